@@ -1,0 +1,117 @@
+# Lint, elaboration, simulation and test entry points, run from the repository root
+
+SHELL := /bin/bash
+.DEFAULT_GOAL := test
+
+JOBS ?= $(shell nproc)
+BUILD_DIR ?= build
+BUILDS ?= large small
+TOP ?= lbg_top
+LIST_large ?= rtl/lbg_large.f
+LIST_small ?= rtl/lbg_small.f
+MODELS ?= rtl/lbg_sim_models.f
+STUBS ?= syn/macro_stubs.v
+WAIVERS ?= rtl/lint_waivers.vlt
+
+VERILATOR ?= verilator
+SLANG ?= slang
+YOSYS ?= yosys
+PYTHON ?= python3
+
+# Checkers go into every simulation, their binds last
+CHECKERS := $(filter-out dv/chk/lbg_binds.sv,$(sort $(wildcard dv/chk/*.sv))) dv/chk/lbg_binds.sv
+
+# Warnings are fatal in lint only, and X and initial values are randomized from the run-time
+# seed (+verilator+seed+N +verilator+rand+reset+2)
+VERILATOR_SIM_FLAGS ?= --binary -j $(JOBS) --assert --x-assign unique --x-initial unique \
+	-Wno-fatal -Wno-lint -Wno-style
+
+# Top-level testbench
+SIM_BUILD ?= large
+TB_TOP ?= lbg_tb
+TB_FILES ?= dv/tb/lbg_tb_pkg.sv dv/tb/lbg_tb_if.sv dv/tb/lbg_tb.sv
+SIM_FLAGS ?=
+
+.PHONY: lint elab test sim help
+
+help:
+	@echo "make lint | elab | test | sim [SIM_BUILD=large|small] | unit-<name>[-small]"
+
+# Lint
+lint: $(addprefix lint-,$(BUILDS))
+
+lint-%:
+	$(VERILATOR) --lint-only -Wall --top-module $(TOP) $(WAIVERS) -f $(LIST_$*) -f $(MODELS)
+	$(SLANG) -q -Werror --top $(TOP) -f $(LIST_$*) -f $(MODELS)
+	@echo "lint $*: clean under verilator -Wall and slang"
+
+# Elaboration
+elab: $(addprefix elab-,$(BUILDS))
+
+elab-%:
+	@mkdir -p $(BUILD_DIR)/elab
+	@LBG_FLIST=$(LIST_$*) LBG_TOP=$(TOP) LBG_STUBS=$(STUBS) LBG_STAT=$(BUILD_DIR)/elab/$*.stat \
+	  TMPDIR=/tmp $(YOSYS) -q -l $(BUILD_DIR)/elab/$*.log -c syn/elab.tcl \
+	  || { echo "elab $*: FAIL, see $(BUILD_DIR)/elab/$*.log"; exit 1; }
+	@echo "elab $*: $(TOP) read, no latch, loop, undriven or multiply driven net," \
+	  "$$(grep -E '^ +[0-9]+ +cells$$' $(BUILD_DIR)/elab/$*.stat | tail -1 | xargs)"
+
+# Top-level testbench against one build
+sim:
+	$(VERILATOR) $(VERILATOR_SIM_FLAGS) --top-module $(TB_TOP) --Mdir $(BUILD_DIR)/sim_$(SIM_BUILD) \
+	  -o V$(TB_TOP) $(SIM_FLAGS) -f $(LIST_$(SIM_BUILD)) -f $(MODELS) $(CHECKERS) $(TB_FILES)
+
+# Unit testbenches: dv/unit/<name>/files.f lists everything, the top is tb_<name>
+unit-%-small:
+	$(VERILATOR) $(VERILATOR_SIM_FLAGS) +define+LBG_SMALL --top-module tb_$* \
+	  --Mdir $(BUILD_DIR)/unit_$*_small -o Vtb -f dv/unit/$*/files.f
+
+unit-%:
+	$(VERILATOR) $(VERILATOR_SIM_FLAGS) --top-module tb_$* --Mdir $(BUILD_DIR)/unit_$* -o Vtb \
+	  -f dv/unit/$*/files.f
+
+# Tests
+test:
+	$(PYTHON) dv/run_tests.py -j $(JOBS)
+
+# Synthesis and layout on ASAP7 with OpenROAD-flow-scripts in FLOW_HOME. SYN_TOP picks a unit
+# as the top and SYN_EXCLUDE drops sources from the list for such a run.
+BUILD ?= large
+SYN_TOP ?= lbg_top
+SYN_EXCLUDE ?=
+PNR_BUILD ?= small
+PNR_TOP ?= lbg_top
+NUM_CORES ?= 2
+
+SYN_WORK = $(abspath $(BUILD_DIR)/synth/$(BUILD)_$(SYN_TOP))
+PNR_WORK = $(abspath $(BUILD_DIR)/pnr/$(PNR_BUILD)_$(PNR_TOP))
+ORFS = env -u MAKEFLAGS -u MFLAGS TMPDIR=/tmp $(MAKE) --no-print-directory \
+	-f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk NUM_CORES=$(NUM_CORES)
+
+.PHONY: synth pnr flow-check
+
+flow-check:
+	@test -n "$(FLOW_HOME)" -a -f "$(FLOW_HOME)/Makefile" \
+	  || { echo "FLOW_HOME does not point to OpenROAD-flow-scripts"; exit 1; }
+
+synth: flow-check
+	rm -rf $(SYN_WORK)
+	@mkdir -p $(SYN_WORK)
+	$(PYTHON) syn/prepare.py $(LIST_$(BUILD)) $(SYN_WORK) --exclude $(SYN_EXCLUDE)
+	$(ORFS) WORK_HOME=$(SYN_WORK) LBG_TOP=$(SYN_TOP) LBG_SOURCES=$(SYN_WORK)/sources.mk synth
+	$(ORFS) WORK_HOME=$(SYN_WORK) LBG_TOP=$(SYN_TOP) LBG_SOURCES=$(SYN_WORK)/sources.mk \
+	  LBG_STA_STAGE=1_synth run RUN_SCRIPT=$(CURDIR)/syn/sta.tcl RUN_LOG_NAME_STEM=lbg_sta
+	@cat $(SYN_WORK)/reports/asap7/lbg/base/lbg_sta_summary.txt
+
+# Layout of the small build to a routed, extracted design, then both corners with the reset
+# tree timed. Runs outside CI and takes hours.
+pnr: flow-check
+	rm -rf $(PNR_WORK)
+	@mkdir -p $(PNR_WORK)
+	$(PYTHON) syn/prepare.py $(LIST_$(PNR_BUILD)) $(PNR_WORK) --exclude $(SYN_EXCLUDE)
+	$(ORFS) WORK_HOME=$(PNR_WORK) LBG_TOP=$(PNR_TOP) LBG_SOURCES=$(PNR_WORK)/sources.mk \
+	  LBG_RESET_TIMED=1 finish
+	$(ORFS) WORK_HOME=$(PNR_WORK) LBG_TOP=$(PNR_TOP) LBG_SOURCES=$(PNR_WORK)/sources.mk \
+	  LBG_RESET_TIMED=1 LBG_STA_STAGE=6_final LBG_STA_STRICT=1 \
+	  run RUN_SCRIPT=$(CURDIR)/syn/sta.tcl RUN_LOG_NAME_STEM=lbg_sta
+	@cat $(PNR_WORK)/reports/asap7/lbg/base/lbg_sta_summary.txt
