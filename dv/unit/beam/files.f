@@ -1,0 +1,10 @@
+rtl/common/lbg_pkg.sv
+rtl/common/lbg_ram_1rw.sv
+-f rtl/lbg_sim_models.f
+rtl/beam/lbg_beam_store.sv
+rtl/beam/lbg_beam_switcher.sv
+dv/chk/lbg_beam_formal.sv
+dv/chk/lbg_beam_chk.sv
+dv/chk/lbg_beam_store_chk.sv
+dv/unit/beam/beam_binds.sv
+dv/unit/beam/tb_beam.sv
