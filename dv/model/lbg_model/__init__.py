@@ -1,0 +1,1 @@
+"""Bit-exact transaction-level reference model of the Lubango-DPD transmit chain."""

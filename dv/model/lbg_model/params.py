@@ -1,0 +1,85 @@
+"""Build constants and the model's reading of the specification.
+
+Every number the model takes from the specification, and every point where the
+specification is silent and the model had to assume something, is kept here.
+"""
+
+from dataclasses import dataclass
+from pathlib import Path
+
+REPO_ROOT = Path(__file__).resolve().parents[3]
+SPEC_DIR = REPO_ROOT / "doc" / "spec"
+
+
+@dataclass(frozen=True)
+class Build:
+    name: str
+    chains: int
+    lanes: int
+    beams: int
+    input_interval: int
+    dpd_rate: float
+
+    @property
+    def slots(self):
+        return self.beams + 2
+
+
+BUILDS = {
+    "large": Build("large", chains=4, lanes=2, beams=16, input_interval=1, dpd_rate=983.04e6),
+    "small": Build("small", chains=1, lanes=1, beams=8, input_interval=2, dpd_rate=491.52e6),
+}
+
+BEAM_TX_OFF = 31
+NUM_BRANCHES = 8
+LUT_ENTRIES = 64
+PULSE_TAPS = 127
+PULSE_CENTRE = 63
+
+# Reset delays (d_b, e_b) of GMP_X_DELAY and GMP_MAG_DELAY
+GMP_RESET_X_DELAY = (0, 1, 2, 3, 0, 0, 1, 2)
+GMP_RESET_MAG_DELAY = (0, 1, 2, 3, 1, 2, 0, 0)
+
+# Numbers and rules of the unit sections
+
+# CFR stage delay D and CPG busy span K (CFR section).  A pulse centred on
+# input sample c lands on output samples c - 63 + D to c + 63 + D, and its CPG
+# is free again for a group that starts at c + K + 1 or later.
+CFR_STAGE_DELAY = {"large": 69, "small": 67}
+CFR_CPG_BUSY_AFTER_CENTRE = {"large": 126, "small": 126}
+
+# Group g is tested with the threshold of stage input beat g + G
+CFR_TEST_LAG = {"large": 2, "small": 3}
+
+# SWITCH_COUNT adds one for every command the switcher executes, TX off included.
+SWITCH_COUNT_INCLUDES_TX_OFF = True
+
+# Coefficient slot word as written through the slot window: Q in 31:16, I in 15:0.
+# Address = base + slot*0x800 + entry*0x20 + branch*4.
+SLOT_WINDOW_BASE = 0x40000
+SLOT_WINDOW_CHAIN_STRIDE = 0x10000
+SLOT_STRIDE = 0x800
+SLOT_ENTRY_STRIDE = 0x20
+SLOT_BRANCH_STRIDE = 0x4
+
+# Beam registers: MAP, SLOT_STATE and TRIAL at 0x01400 + c*0x1000
+BEAM_REG_BASE = 0x01400
+SLOT_STATE_FREE = 0
+SLOT_STATE_MAPPED = 2
+
+# Pulse window: tap t at 0x01800 + c*0x1000 + 4*t
+PULSE_WINDOW_BASE = 0x01800
+
+# Start spacings that are never late, in samples (switcher section)
+BEAM_AFTER_BEAM = {"large": 135, "small": 67}
+TX_OFF_AFTER_BEAM = {"large": 9, "small": 4}
+BEAM_AFTER_TX_OFF = {"large": 103, "small": 51}
+
+# At full rate the beam command after a switch takes 19 clocks after the switch
+# beat and is eligible 48 clocks later.  The section gives these as earliest
+# times, and we take them as exact for the latest switch of a late command,
+# 67 beats after the previous beam's switch beat.
+LATE_SWITCH_BEATS = 67
+
+# DPD_SAT_COUNT counts only lanes that are neither blanked nor bypassed.
+DPD_SAT_COUNTS_BLANKED = False
