@@ -1,0 +1,810 @@
+// Top-level testbench classes: stream drivers, DAC scoreboard and the case script player
+// The package holds every class, so its file is named after the package
+/* verilator lint_off DECLFILENAME */
+package lbg_tb_pkg;
+  import lbg_pkg::*;
+
+  localparam int unsigned DacWidth = IqWidth * Lanes;
+  localparam int unsigned ItemWidth = 64;
+  localparam int unsigned MaxReports = 8;
+  localparam int unsigned EndSettleClocks = 200;
+
+  // 491.52 MHz clock in picoseconds
+  localparam int unsigned ClockHalfPeriod = 1017;
+  localparam int unsigned ClockQuarter = 508;
+
+  // Every driver changes its pins on the falling edge and samples the
+  // handshake one picosecond later, so the decision is settled well before
+  // the rising edge that completes a transfer.
+  localparam int unsigned SettleDelay = 1;
+
+  typedef virtual lbg_tb_if tb_vif_t;
+  typedef logic [ItemWidth-1:0] item_t;
+  typedef logic [DacWidth-1:0] dac_beat_t;
+
+  typedef struct packed {
+    logic                    valid;
+    logic [ChainIdWidth-1:0] tid;
+    lbg_obs_user_t           user;
+    logic [DacWidth-1:0]     data;
+  } obs_beat_t;
+
+  // Test status shared by every class
+  class lbg_tb_log;
+    static int unsigned errors = 0;
+    static string first_error = "";
+    static bit finished = 1'b0;
+    static bit verbose = 1'b0;
+
+    static function void error(string message);
+      if (errors == 0) first_error = message;
+      errors++;
+      $display("[%0t] ERROR %s", $time, message);
+    endfunction
+
+    static function void info(string message);
+      $display("[%0t] %s", $time, message);
+    endfunction
+
+    // A failing run ends through $fatal, so the exit code is nonzero too
+    static function void finish(string reason);
+      if (finished) return;
+      finished = 1'b1;
+      if (reason == "" && errors == 0) begin
+        $display("PASS");
+        $finish;
+      end else begin
+        if (reason == "") reason = first_error;
+        $display("FAIL %s", reason);
+        $fatal(1, "test failed");
+      end
+    endfunction
+  endclass
+
+  // Hex files, one item per line
+  function automatic bit read_items(string file_name, ref item_t items[$]);
+    int fd;
+    string line;
+    item_t value;
+    items.delete();
+    fd = $fopen(file_name, "r");
+    if (fd == 0) begin
+      lbg_tb_log::error($sformatf("cannot open %s", file_name));
+      return 1'b0;
+    end
+    while ($fgets(
+        line, fd
+    ) > 0) begin
+      if ($sscanf(line, "%h", value) == 1) items.push_back(value);
+    end
+    $fclose(fd);
+    return 1'b1;
+  endfunction
+
+  function automatic bit read_obs(string file_name, ref obs_beat_t beats[$]);
+    int fd;
+    string line;
+    logic [ItemWidth-1:0] valid;
+    logic [ItemWidth-1:0] tid;
+    logic [ItemWidth-1:0] user;
+    logic [ItemWidth-1:0] data;
+    obs_beat_t beat;
+    localparam int unsigned UserLimit = 1 << $bits(lbg_obs_user_t);
+    localparam logic [ItemWidth-1:0] DataMask = ItemWidth'({DacWidth{1'b1}});
+    beats.delete();
+    fd = $fopen(file_name, "r");
+    if (fd == 0) begin
+      lbg_tb_log::error($sformatf("cannot open %s", file_name));
+      return 1'b0;
+    end
+    while ($fgets(
+        line, fd
+    ) > 0) begin
+      if ($sscanf(line, "%h %h %h %h", valid, tid, user, data) == 4) begin
+        beat.valid = valid != 0;
+        beat.tid   = ChainIdWidth'(tid);
+        beat.user  = $bits(lbg_obs_user_t)'(user);
+        beat.data  = DacWidth'(data);
+        if (valid > 1 || tid >= ItemWidth'(NumChains) || user >= ItemWidth'(UserLimit)
+            || (data & ~DataMask) != 0)
+          lbg_tb_log::error($sformatf("%s: bad line %s", file_name, line));
+        beats.push_back(beat);
+      end
+    end
+    $fclose(fd);
+    return 1'b1;
+  endfunction
+
+  // Percent draw for gaps and backpressure
+  function automatic bit chance(int unsigned percent);
+    if (percent == 0) return 1'b0;
+    return $urandom_range(99) < percent;
+  endfunction
+
+  // APB4 master
+  class lbg_apb_master;
+    tb_vif_t vif;
+    int unsigned timeout;
+
+    function new(tb_vif_t vif_handle, int unsigned op_timeout);
+      vif = vif_handle;
+      timeout = op_timeout;
+    endfunction
+
+    function void idle();
+      vif.psel = 1'b0;
+      vif.penable = 1'b0;
+      vif.pwrite = 1'b0;
+      vif.paddr = '0;
+      vif.pwdata = '0;
+      vif.pstrb = '0;
+      vif.pprot = '0;
+    endfunction
+
+    // One transfer with an idle clock after it; stuck is set when pready
+    // never came within the operation limit
+    task transfer(input bit write, input logic [ApbAddrWidth-1:0] addr,
+                  input logic [ApbDataWidth-1:0] wdata, input logic [3:0] strb,
+                  output logic [ApbDataWidth-1:0] rdata, output logic err, output bit stuck);
+      int unsigned waited;
+
+      // Setup phase
+      @(negedge vif.clk);
+      vif.paddr = addr;
+      vif.pwrite = write;
+      vif.pwdata = write ? wdata : '0;
+      vif.pstrb = write ? strb : '0;
+      vif.pprot = '0;
+      vif.psel = 1'b1;
+      vif.penable = 1'b0;
+
+      // Access phase until pready
+      @(negedge vif.clk);
+      vif.penable = 1'b1;
+      waited = 0;
+      stuck = 1'b0;
+      forever begin
+        #(SettleDelay);
+        if (vif.pready === 1'b1) break;
+        waited++;
+        if (waited > timeout) begin
+          stuck = 1'b1;
+          break;
+        end
+        @(negedge vif.clk);
+      end
+      rdata = vif.prdata;
+      err   = vif.pslverr;
+      if (lbg_tb_log::verbose)
+        lbg_tb_log::info($sformatf(
+                         "APB %s %h data %h strobe %h pslverr %b",
+                         write ? "write" : "read",
+                         addr,
+                         write ? wdata : rdata,
+                         strb,
+                         err
+                         ));
+
+      @(negedge vif.clk);
+      idle();
+    endtask
+  endclass
+
+  // Stream source for s_axis_tx (32-bit items, random gaps) or s_axis_beam
+  class lbg_axis_source;
+    tb_vif_t vif;
+    int unsigned chain;
+    bit is_beam;
+    int unsigned gap_percent;
+    item_t items[$];
+    item_t current;
+    bit holding;
+    bit fired;
+    longint unsigned sent;
+
+    function new(tb_vif_t vif_handle, int unsigned chain_index, bit beam_stream);
+      vif = vif_handle;
+      chain = chain_index;
+      is_beam = beam_stream;
+      gap_percent = 0;
+      holding = 1'b0;
+      fired = 1'b0;
+      sent = 0;
+      current = '0;
+    endfunction
+
+    function void drive();
+      if (is_beam) begin
+        vif.s_axis_beam_tvalid[chain] = holding;
+        vif.s_axis_beam_tdata[chain]  = current[$bits(lbg_beam_cmd_t)-1:0];
+      end else begin
+        vif.s_axis_tx_tvalid[chain] = holding;
+        vif.s_axis_tx_tdata[chain]  = current[IqWidth-1:0];
+      end
+    endfunction
+
+    function bit ready();
+      return is_beam ? vif.s_axis_beam_tready[chain] : vif.s_axis_tx_tready[chain];
+    endfunction
+
+    function void load(ref item_t more[$]);
+      foreach (more[i]) items.push_back(more[i]);
+    endfunction
+
+    function void push(item_t item);
+      items.push_back(item);
+    endfunction
+
+    function void flush();
+      items.delete();
+      holding = 1'b0;
+      fired   = 1'b0;
+      current = '0;
+      drive();
+    endfunction
+
+    function bit idle();
+      return items.size() == 0 && !holding;
+    endfunction
+
+    task run();
+      forever begin
+        @(negedge vif.clk);
+        if (holding && fired) begin
+          holding = 1'b0;
+          sent++;
+          if (lbg_tb_log::verbose && is_beam)
+            lbg_tb_log::info($sformatf("chain %0d beam command %h accepted", chain, current));
+        end
+
+        // A gap is only taken between beats, never under a held beat
+        if (!holding && items.size() > 0 && vif.rst_n === 1'b1) begin
+          if (is_beam || !chance(gap_percent)) begin
+            current = items.pop_front();
+            holding = 1'b1;
+          end
+        end
+        drive();
+
+        #(SettleDelay);
+        fired = holding && ready() === 1'b1;
+      end
+    endtask
+  endclass
+
+  // Observation stream, one file line per clock
+  class lbg_obs_source;
+    tb_vif_t   vif;
+    obs_beat_t beats[$];
+
+    function new(tb_vif_t vif_handle);
+      vif = vif_handle;
+    endfunction
+
+    function void drive(obs_beat_t beat);
+      vif.s_axis_obs_tvalid = beat.valid;
+      vif.s_axis_obs_tid = beat.tid;
+      vif.s_axis_obs_tuser = beat.user;
+      vif.s_axis_obs_tdata = beat.data;
+    endfunction
+
+    function void flush();
+      beats.delete();
+      drive('0);
+    endfunction
+
+    function bit idle();
+      return beats.size() == 0;
+    endfunction
+
+    task run();
+      forever begin
+        @(negedge vif.clk);
+        if (beats.size() > 0 && vif.rst_n === 1'b1) drive(beats.pop_front());
+        else drive('0);
+      end
+    endtask
+  endclass
+
+  // DAC sink with random backpressure and an in-order scoreboard
+  class lbg_dac_sink;
+    tb_vif_t vif;
+    int unsigned chain;
+    int unsigned bp_percent;
+    item_t expected[$];
+    item_t expected_after[$];
+    bit expecting;
+    bit switching;
+    longint switch_low;
+    longint switch_high;
+    int unsigned index;
+    int unsigned reports;
+    int dump_fd;
+    longint unsigned received;
+
+    function new(tb_vif_t vif_handle, int unsigned chain_index);
+      vif = vif_handle;
+      chain = chain_index;
+      bp_percent = 0;
+      expecting = 1'b0;
+      switching = 1'b0;
+      index = 0;
+      reports = 0;
+      dump_fd = 0;
+      received = 0;
+    endfunction
+
+    function void report(string message);
+      if (reports < MaxReports) lbg_tb_log::error(message);
+      else lbg_tb_log::errors++;
+      reports++;
+    endfunction
+
+    function int unsigned outstanding();
+      return expecting ? expected.size() - index : 0;
+    endfunction
+
+    function void expect_file(ref item_t beats[$]);
+      if (outstanding() != 0)
+        report($sformatf("chain %0d: new expectation with %0d beats still due", chain, outstanding()
+               ));
+      expected = beats;
+      expected_after.delete();
+      expecting = 1'b1;
+      switching = 1'b0;
+      index = 0;
+    endfunction
+
+    function void expect_switch(ref item_t first_beats[$], ref item_t second_beats[$],
+                                input longint low, input longint high);
+      expect_file(first_beats);
+      expected_after = second_beats;
+      switching = 1'b1;
+      switch_low = low;
+      switch_high = high;
+      if (second_beats.size() != first_beats.size())
+        report($sformatf(
+               "chain %0d: switch files differ in length (%0d, %0d)",
+               chain,
+               first_beats.size(),
+               second_beats.size()
+               ));
+    endfunction
+
+    function void discard();
+      expected.delete();
+      expected_after.delete();
+      expecting = 1'b0;
+      switching = 1'b0;
+      index = 0;
+    endfunction
+
+    function void dump_open(string file_name);
+      if (dump_fd != 0) $fclose(dump_fd);
+      dump_fd = $fopen(file_name, "w");
+      if (dump_fd == 0) lbg_tb_log::error($sformatf("cannot write %s", file_name));
+    endfunction
+
+    function void dump_close();
+      if (dump_fd != 0) $fclose(dump_fd);
+      dump_fd = 0;
+    endfunction
+
+    // The switch sample s is narrowed beat by beat: a lane that differs
+    // from the first file forces s at or below its sample, and a lane that
+    // differs from the second forces s above it.
+    function void check_switch(dac_beat_t beat);
+      dac_beat_t old_beat;
+      dac_beat_t new_beat;
+      longint sample;
+      old_beat = expected[index][DacWidth-1:0];
+      new_beat = expected_after[index][DacWidth-1:0];
+      for (int unsigned lane = 0; lane < Lanes; lane++) begin
+        sample = longint'(index) * Lanes + longint'(lane);
+        if (beat[lane*IqWidth+:IqWidth] != old_beat[lane*IqWidth+:IqWidth] && sample < switch_high)
+          switch_high = sample;
+        if (beat[lane*IqWidth+:IqWidth] != new_beat[lane*IqWidth+:IqWidth] && sample + 1 > switch_low)
+          switch_low = sample + 1;
+      end
+      if (switch_low > switch_high)
+        report($sformatf(
+               "chain %0d beat %0d: %h fits no switch sample (before %h, after %h, range %0d..%0d)",
+               chain,
+               index,
+               beat,
+               old_beat,
+               new_beat,
+               switch_low,
+               switch_high
+               ));
+    endfunction
+
+    function void take(dac_beat_t beat);
+      received++;
+      if (dump_fd != 0) $fdisplay(dump_fd, "%h", beat);
+      if (!expecting) begin
+        if (dump_fd == 0)
+          report($sformatf("chain %0d: unexpected DAC beat %h (beat %0d)", chain, beat, received - 1
+                 ));
+      end else if (index >= expected.size()) begin
+        report($sformatf(
+               "chain %0d: DAC beat %h beyond the %0d expected", chain, beat, expected.size()));
+      end else if (switching) begin
+        check_switch(beat);
+        index++;
+      end else begin
+        if (beat != expected[index][DacWidth-1:0])
+          report($sformatf(
+                 "chain %0d beat %0d: expected %h, seen %h",
+                 chain,
+                 index,
+                 expected[index][DacWidth-1:0],
+                 beat
+                 ));
+        index++;
+      end
+    endfunction
+
+    task run();
+      bit ready;
+      forever begin
+        @(negedge vif.clk);
+        ready = !chance(bp_percent);
+        vif.m_axis_dac_tready[chain] = ready;
+        #(SettleDelay);
+        if (vif.rst_n === 1'b1 && ready && vif.m_axis_dac_tvalid[chain] === 1'b1)
+          take(vif.m_axis_dac_tdata[chain]);
+      end
+    endtask
+  endclass
+
+  // Case script player
+  class lbg_case_player;
+    tb_vif_t vif;
+    lbg_apb_master apb;
+    lbg_axis_source tx[NumChains];
+    lbg_axis_source beam[NumChains];
+    lbg_dac_sink dac[NumChains];
+    lbg_obs_source obs;
+    string case_dir;
+    string out_dir;
+    string script_name;
+    int unsigned op_timeout;
+    string lines[$];
+    int unsigned line_numbers[$];
+    bit build_match;
+
+    function new(tb_vif_t vif_handle, string case_path, string out_path, int unsigned op_limit);
+      vif = vif_handle;
+      op_timeout = op_limit;
+      apb = new(vif, op_limit);
+      obs = new(vif);
+      for (int c = 0; c < NumChains; c++) begin
+        tx[c]   = new(vif, c, 1'b0);
+        beam[c] = new(vif, c, 1'b1);
+        dac[c]  = new(vif, c);
+      end
+      if (case_path.len() > 4 && case_path.substr(
+              case_path.len() - 4, case_path.len() - 1
+          ) == ".txt") begin
+        script_name = case_path;
+        case_dir = dirname(case_path);
+      end else begin
+        script_name = {case_path, "/script.txt"};
+        case_dir = case_path;
+      end
+      out_dir = out_path == "" ? case_dir : out_path;
+      build_match = 1'b1;
+    endfunction
+
+    static function string dirname(string path);
+      for (int i = path.len() - 1; i >= 0; i--) begin
+        if (path[i] == "/") return i == 0 ? "/" : path.substr(0, i - 1);
+      end
+      return ".";
+    endfunction
+
+    function void start_drivers();
+      apb.idle();
+      obs.flush();
+      for (int c = 0; c < NumChains; c++) begin
+        tx[c].flush();
+        beam[c].flush();
+        vif.m_axis_dac_tready[c] = 1'b0;
+      end
+      fork
+        obs.run();
+      join_none
+      for (int c = 0; c < NumChains; c++) start_chain(tx[c], beam[c], dac[c]);
+    endfunction
+
+    static function void start_chain(lbg_axis_source tx_source, lbg_axis_source beam_source,
+                                     lbg_dac_sink dac_sink);
+      fork
+        tx_source.run();
+        beam_source.run();
+        dac_sink.run();
+      join_none
+    endfunction
+
+    function bit load_script();
+      int fd;
+      string line;
+      int unsigned number;
+      fd = $fopen(script_name, "r");
+      if (fd == 0) begin
+        lbg_tb_log::error($sformatf("cannot open script %s", script_name));
+        return 1'b0;
+      end
+      number = 0;
+      while ($fgets(
+          line, fd
+      ) > 0) begin
+        number++;
+        lines.push_back(strip(line));
+        line_numbers.push_back(number);
+      end
+      $fclose(fd);
+      return 1'b1;
+    endfunction
+
+    // Drop the comment and the line end
+    static function string strip(string line);
+      int last;
+      last = line.len();
+      for (int i = 0; i < line.len(); i++) begin
+        if (line[i] == "#") begin
+          last = i;
+          break;
+        end
+      end
+      // Trailing blanks and the line end are all at or below the space code
+      while (last > 0 && line[last-1] <= " ") begin
+        last--;
+      end
+      return last == 0 ? "" : line.substr(0, last - 1);
+    endfunction
+
+    function string data_file(string kind, string name, int chain);
+      return $sformatf("%s/%s_%s_%0d.hex", case_dir, kind, name, chain);
+    endfunction
+
+    function bit valid_chain(int chain, string where);
+      if (chain < 0 || chain >= NumChains) begin
+        lbg_tb_log::error($sformatf("%s: chain %0d not in this build", where, chain));
+        return 1'b0;
+      end
+      return 1'b1;
+    endfunction
+
+    function bit drained();
+      for (int c = 0; c < NumChains; c++) begin
+        if (dac[c].outstanding() != 0) return 1'b0;
+      end
+      return 1'b1;
+    endfunction
+
+    function bit feeders_idle();
+      if (!obs.idle()) return 1'b0;
+      for (int c = 0; c < NumChains; c++) begin
+        if (!tx[c].idle() || !beam[c].idle()) return 1'b0;
+      end
+      return 1'b1;
+    endfunction
+
+    function void flush_all();
+      obs.flush();
+      for (int c = 0; c < NumChains; c++) begin
+        tx[c].flush();
+        beam[c].flush();
+        dac[c].discard();
+      end
+    endfunction
+
+    task timed_out(string what);
+      lbg_tb_log::finish($sformatf("timeout after %0d clocks: %s", op_timeout, what));
+    endtask
+
+    task apb_op(string where, bit write, logic [ApbAddrWidth-1:0] addr,
+                logic [ApbDataWidth-1:0] wdata, logic [3:0] strb, bit expect_err, bit check_data,
+                logic [ApbDataWidth-1:0] expected, logic [ApbDataWidth-1:0] mask);
+      logic [ApbDataWidth-1:0] rdata;
+      logic err;
+      bit stuck;
+      apb.transfer(write, addr, wdata, strb, rdata, err, stuck);
+      if (stuck) timed_out($sformatf("%s, APB %s at %h", where, write ? "write" : "read", addr));
+      if (err !== expect_err)
+        lbg_tb_log::error($sformatf(
+                          "%s: %s %h pslverr %b, expected %b",
+                          where,
+                          write ? "write" : "read",
+                          addr,
+                          err,
+                          expect_err
+                          ));
+      if (check_data && !expect_err && (rdata & mask) !== (expected & mask))
+        lbg_tb_log::error(
+            $sformatf(
+            "%s: read %h returned %h, expected %h under mask %h", where, addr, rdata, expected, mask
+            ));
+    endtask
+
+    task wait_clocks(int unsigned count);
+      repeat (count) @(negedge vif.clk);
+    endtask
+
+    task wait_drain(string where, int chain);
+      int unsigned waited;
+      waited = 0;
+      while (chain < 0 ? !drained() : dac[chain].outstanding() != 0) begin
+        @(negedge vif.clk);
+        waited++;
+        if (waited > op_timeout) begin
+          if (chain < 0) timed_out($sformatf("%s, DAC beats still due", where));
+          else
+            timed_out($sformatf(
+                      "%s, chain %0d has %0d DAC beats still due (%0d of %0d seen)",
+                      where,
+                      chain,
+                      dac[chain].outstanding(),
+                      dac[chain].index,
+                      dac[chain].expected.size()
+                      ));
+        end
+      end
+      for (int c = 0; c < NumChains; c++) begin
+        if ((chain < 0 || chain == c) && dac[c].switching)
+          lbg_tb_log::info($sformatf(
+                           "chain %0d switched between samples %0d and %0d",
+                           c,
+                           dac[c].switch_low,
+                           dac[c].switch_high
+                           ));
+      end
+    endtask
+
+    task wait_tx(string where, int chain);
+      int unsigned waited;
+      waited = 0;
+      while (!tx[chain].idle()) begin
+        @(negedge vif.clk);
+        waited++;
+        if (waited > op_timeout)
+          timed_out(
+              $sformatf(
+              "%s, chain %0d tx feed has %0d samples left", where, chain, tx[chain].items.size()));
+      end
+    endtask
+
+    task wait_feeders(string where);
+      int unsigned waited;
+      waited = 0;
+      while (!feeders_idle()) begin
+        @(negedge vif.clk);
+        waited++;
+        if (waited > op_timeout) timed_out($sformatf("%s, a feeder is still busy", where));
+      end
+    endtask
+
+    // Reset is asserted a quarter period after a rising edge, so it falls
+    // between edges, and released the same way.
+    task apply_reset(int unsigned clocks);
+      @(posedge vif.clk);
+      #(ClockQuarter);
+      vif.rst_n = 1'b0;
+      apb.idle();
+      flush_all();
+      repeat (clocks) @(posedge vif.clk);
+      #(ClockQuarter);
+      vif.rst_n = 1'b1;
+    endtask
+
+    task run();
+      string where;
+      string op;
+      string args[5];
+      logic [63:0] value[4];
+      item_t items[$];
+      item_t items_after[$];
+      obs_beat_t obs_beats[$];
+      int chain;
+
+      if (!load_script()) lbg_tb_log::finish("");
+      foreach (lines[i]) begin
+        where = $sformatf("%s:%0d", script_name, line_numbers[i]);
+        // The scan stops at the first missing field, so absent fields stay empty
+        op = "";
+        for (int k = 0; k < 5; k++) args[k] = "";
+        void'($sscanf(
+            lines[i], "%s %s %s %s %s %s", op, args[0], args[1], args[2], args[3], args[4]
+        ));
+        if (op == "") continue;
+        for (int k = 0; k < 4; k++) value[k] = '0;
+        for (int k = 0; k < 4; k++) begin
+          if (args[k] != "") void'($sscanf(args[k], "%h", value[k]));
+        end
+        chain = int'(value[0]);
+
+        if (op == "build") begin
+          build_match = args[0] == "both" || (args[0] == "small") == SmallBuild;
+          if (args[0] != "both" && args[0] != "small" && args[0] != "large")
+            lbg_tb_log::error($sformatf("%s: unknown build %s", where, args[0]));
+          continue;
+        end
+        if (!build_match) continue;
+
+        case (op)
+          "wr":
+          apb_op(where, 1'b1, value[0][ApbAddrWidth-1:0], value[1][31:0], 4'hF, 1'b0, 1'b0, '0, '0);
+          "wrs":
+          apb_op(where, 1'b1, value[0][ApbAddrWidth-1:0], value[1][31:0], value[2][3:0], 1'b0, 1'b0,
+                 '0, '0);
+          "wrerr":
+          apb_op(where, 1'b1, value[0][ApbAddrWidth-1:0], value[1][31:0], 4'hF, 1'b1, 1'b0, '0, '0);
+          "wrserr":
+          apb_op(where, 1'b1, value[0][ApbAddrWidth-1:0], value[1][31:0], value[2][3:0], 1'b1, 1'b0,
+                 '0, '0);
+          "rd":
+          apb_op(where, 1'b0, value[0][ApbAddrWidth-1:0], '0, '0, 1'b0, 1'b1, value[1][31:0],
+                 value[2][31:0]);
+          "rderr": apb_op(where, 1'b0, value[0][ApbAddrWidth-1:0], '0, '0, 1'b1, 1'b0, '0, '0);
+          "wait": wait_clocks(args[0].atoi());
+          "gap": if (valid_chain(chain, where)) tx[chain].gap_percent = args[1].atoi();
+          "bp": if (valid_chain(chain, where)) dac[chain].bp_percent = args[1].atoi();
+          "expect": begin
+            if (valid_chain(chain, where) && read_items(data_file("dac", args[1], chain), items))
+              dac[chain].expect_file(items);
+          end
+          "expectsw": begin
+            if (valid_chain(
+                    chain, where
+                ) && read_items(
+                    data_file("dac", args[1], chain), items
+                ) && read_items(
+                    $sformatf("%s/dac_%s_%0d.alt.hex", case_dir, args[1], chain), items_after
+                ))
+              dac[chain].expect_switch(items, items_after, longint'(args[2].atoi()),
+                                       longint'(args[3].atoi()));
+          end
+          "tx": begin
+            if (valid_chain(chain, where) && read_items(data_file("tx", args[1], chain), items))
+              tx[chain].load(items);
+          end
+          "beam": begin
+            if (valid_chain(chain, where) && read_items(data_file("beam", args[1], chain), items))
+              beam[chain].load(items);
+          end
+          "cmd": if (valid_chain(chain, where)) beam[chain].push(value[1]);
+          "drain": if (valid_chain(chain, where)) wait_drain(where, chain);
+          "waittx": if (valid_chain(chain, where)) wait_tx(where, chain);
+          "irq": begin
+            #(SettleDelay);
+            if (vif.irq !== value[0][0])
+              lbg_tb_log::error($sformatf("%s: irq %b, expected %b", where, vif.irq, value[0][0]));
+          end
+          "reset": apply_reset(args[0].atoi());
+          "obs": begin
+            if (read_obs($sformatf("%s/obs_%s.hex", case_dir, args[0]), obs_beats))
+              foreach (obs_beats[k]) obs.beats.push_back(obs_beats[k]);
+          end
+          "dump": begin
+            if (valid_chain(chain, where))
+              dac[chain].dump_open($sformatf("%s/out_%s_%0d.hex", out_dir, args[1], chain));
+          end
+          "end": begin
+            wait_feeders(where);
+            wait_drain(where, -1);
+            wait_clocks(EndSettleClocks);
+            for (int c = 0; c < NumChains; c++) dac[c].dump_close();
+            lbg_tb_log::finish("");
+            return;
+          end
+          default: lbg_tb_log::error($sformatf("%s: unknown operation %s", where, op));
+        endcase
+      end
+      lbg_tb_log::finish($sformatf("%s has no end operation", script_name));
+    endtask
+  endclass
+
+endpackage
+/* verilator lint_on DECLFILENAME */
