@@ -1,0 +1,1035 @@
+// Unit testbench of the capture engine against a clock-level model of its specification
+
+module tb_capture;
+
+  import lbg_pkg::*;
+  import lbg_capture_pkg::lbg_capture_head_t;
+
+  // Figures of the specification
+  localparam int unsigned Window = 8192;
+  localparam int unsigned WindowBeats = Window / Lanes;
+  localparam int unsigned StreamLag = 6;
+  localparam int unsigned ExecLag = 3;
+  localparam int unsigned AllocLag = 2;
+  localparam int unsigned CompleteLag = 2;
+  localparam int unsigned Slots = 2;
+  localparam logic [19:0] RegBase = 20'h00400;
+  localparam logic [19:0] BufBase = 20'h80000;
+  localparam logic [19:0] RegWatchdog = RegBase + 20'h000;
+  localparam logic [19:0] RegRelease = RegBase + 20'h004;
+  localparam logic [19:0] RegClear = RegBase + 20'h008;
+  localparam logic [19:0] RegQueue = RegBase + 20'h00C;
+  localparam logic [19:0] RegSlot = RegBase + 20'h010;
+  localparam logic [19:0] RegCounters = RegBase + 20'h040;
+  localparam int unsigned NumCounters = 8;
+  localparam longint Never = 64'h7FFF_FFFF_FFFF_FFFF;
+
+  // Reject reasons and their priority
+  localparam int ReasonNext = 1;
+  localparam int ReasonRef = 2;
+  localparam int ReasonObs = 3;
+  localparam int ReasonPort = 4;
+  localparam int ReasonSat = 5;
+  localparam int ReasonWatchdog = 6;
+  localparam int OutcomeComplete = 7;
+
+  // Faults the stimulus can place into a window
+  typedef enum int {
+    FaultNone,
+    FaultRefBubble,
+    FaultObsInvalid,
+    FaultObsOther,
+    FaultObsPort,
+    FaultObsOver,
+    FaultFullPos,
+    FaultFullNeg,
+    FaultDisable
+  } fault_e;
+
+  typedef struct {
+    longint start;
+    bit     capture;
+    int     beam;
+    int     slot;
+    int     generation;
+    int     port;
+    fault_e fault;
+    int     fault_at;
+  } command_t;
+
+  typedef struct {
+    longint clock;
+    int     chain;
+    longint start;
+    bit     capture;
+    int     beam;
+    int     slot;
+    int     generation;
+  } exec_t;
+
+  typedef struct {
+    longint first;
+    longint last;
+    int     chain;
+    int     port;
+    fault_e fault;
+    longint fault_clock;
+  } plan_t;
+
+  typedef struct {
+    bit          valid;
+    int          chain;
+    int          port;
+    bit          over;
+    logic [31:0] lanes[Lanes];
+  } obs_t;
+
+  typedef struct {
+    longint clock;
+    logic [31:0] lanes[Lanes];
+  } beat_t;
+
+  typedef struct {
+    int     chain;
+    int     slot;
+    longint trigger;
+    longint trigger_clock;
+    int     delay;
+    int     beam;
+    int     beam_slot;
+    int     generation;
+    int     port;
+    longint done;
+    int     outcome;
+  } capture_t;
+
+  typedef struct {
+    longint clock;
+    int     slot;
+    int     chain;
+    int     beam;
+    int     beam_slot;
+    int     generation;
+    int     port;
+  } pop_t;
+
+  typedef struct {
+    int          pop;
+    bit          obs;
+    int          index;
+    logic [31:0] value;
+  } read_t;
+
+  // Design ports
+  logic clk;
+  logic rst_n;
+  lbg_tap_t [NumChains-1:0] tap;
+  lbg_cmd_exec_t [NumChains-1:0] exec;
+  logic [NumChains-1:0] chain_enable;
+  logic [NumChains-1:0][15:0] settle;
+  logic [NumChains-1:0][15:0] delay;
+  logic obs_valid;
+  logic [32*Lanes-1:0] obs_data;
+  logic [ChainIdWidth-1:0] obs_tid;
+  lbg_obs_user_t obs_user;
+  lbg_win_req_t win_req;
+  lbg_win_rsp_t win_rsp;
+  lbg_capture_event_t cap_event;
+  lbg_capture_head_t head;
+  logic head_ready;
+  logic [Slots-1:0] engine_release;
+  logic [NumChains-1:0][NumBeams-1:0] engine_decline;
+
+  lbg_capture u_dut (
+      .clk                      (clk),
+      .rst_n                    (rst_n),
+      .chain_capture_tap        (tap),
+      .chain_capture_exec       (exec),
+      .regs_capture_chain_enable(chain_enable),
+      .regs_capture_settle      (settle),
+      .regs_capture_delay       (delay),
+      .s_axis_obs_tvalid        (obs_valid),
+      .s_axis_obs_tdata         (obs_data),
+      .s_axis_obs_tid           (obs_tid),
+      .s_axis_obs_tuser         (obs_user),
+      .regs_capture_win_req     (win_req),
+      .capture_regs_win_rsp     (win_rsp),
+      .capture_regs_event       (cap_event),
+      .capture_adapt_head       (head),
+      .adapt_capture_head_ready (head_ready),
+      .adapt_capture_release    (engine_release),
+      .adapt_capture_decline    (engine_decline)
+  );
+
+  // Clock and test state
+  longint cycle;
+  int errors;
+  int checks;
+  bit running;
+  bit engine_mode;
+  longint watchdog_from[$];
+  longint watchdog_value[$];
+  string test_name;
+
+  // Stimulus
+  longint next_number[NumChains];
+  command_t commands[NumChains][$];
+  command_t armed[NumChains][$];
+  exec_t exec_pending[NumChains][longint];
+  bit bubble_at[NumChains][longint];
+  bit disable_at[NumChains][longint];
+  plan_t plans[$];
+
+  // Logs
+  beat_t tap_log[NumChains][longint];
+  bit tap_valid_log[NumChains][longint];
+  bit enable_low_log[NumChains][longint];
+  obs_t obs_log[longint];
+  exec_t exec_log[$];
+  longint release_log[Slots][$];
+  pop_t pops[$];
+  int pops_served;
+  bit head_seen_q;
+  logic head_seen_slot_q;
+  read_t reads[$];
+  longint reject_events[$];
+  longint complete_events[$];
+  longint decline_events[$];
+
+  initial clk = 1'b0;
+  always #1 clk = ~clk;
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  function automatic logic [15:0] clean_word();
+    logic [15:0] value;
+    value = 16'($urandom);
+    if (value == 16'h7FFF || value == 16'h8000) value = 16'h1234;
+    return value;
+  endfunction
+
+  function automatic longint round_up(longint value);
+    return ((value + Lanes - 1) / Lanes) * Lanes;
+  endfunction
+
+  function automatic longint wrap48(longint value);
+    return value & 64'h0000_FFFF_FFFF_FFFF;
+  endfunction
+
+  // Signed 48-bit difference a - b
+  function automatic longint diff48(longint a, longint b);
+    longint d;
+    d = wrap48(a - b);
+    if (d[47]) d = d - 64'h0001_0000_0000_0000;
+    return d;
+  endfunction
+
+  task automatic fail(string what);
+    errors++;
+    $display("ERROR: [%s] %s", test_name, what);
+  endtask
+
+  task automatic expect_eq(longint seen, longint expected, string what);
+    checks++;
+    if (seen != expected) begin
+      fail($sformatf(
+           "%s: expected %0d (0x%0h), seen %0d (0x%0h)", what, expected, expected, seen, seen));
+    end
+  endtask
+
+  // Stream driver, one clock per negative edge
+  always @(negedge clk) begin
+    longint n;
+    n = cycle + 1;
+    head_ready <= 1'b0;
+    if (!running) begin
+      tap <= '0;
+      exec <= '0;
+      obs_valid <= 1'b0;
+      obs_data <= '0;
+      obs_tid <= '0;
+      obs_user <= '0;
+    end else begin
+      for (int c = 0; c < NumChains; c++) begin
+        lbg_tap_t beat;
+        beat = '0;
+        if (disable_at[c].exists(n)) begin
+          chain_enable[c] <= 1'b0;
+          enable_low_log[c][n] = 1'b1;
+        end else begin
+          chain_enable[c] <= 1'b1;
+        end
+        if (!bubble_at[c].exists(n) && !disable_at[c].exists(n)) begin
+          beat_t entry;
+          beat.valid  = 1'b1;
+          beat.number = SampleNumWidth'(next_number[c]);
+          entry.clock = n;
+          for (int l = 0; l < Lanes; l++) begin
+            beat.data[l]   = {16'($urandom), 16'($urandom)};
+            entry.lanes[l] = beat.data[l];
+          end
+          tap_log[c][next_number[c]/Lanes] = entry;
+          tap_valid_log[c][n] = 1'b1;
+
+          // Commands switch on the beat holding their start and reach the engine 3 clocks later
+          while (commands[c].size() > 0 && commands[c][0].start < next_number[c] + Lanes) begin
+            command_t cmd;
+            exec_t record;
+            cmd = commands[c].pop_front();
+            record = '{n + ExecLag, c, cmd.start, cmd.capture, cmd.beam, cmd.slot, cmd.generation};
+            exec_pending[c][n+ExecLag] = record;
+            if (cmd.capture && cmd.beam != 31) begin
+              cmd.start = round_up(cmd.start + longint'(settle[c]));
+              armed[c].push_back(cmd);
+            end
+          end
+
+          // Observation plan from the trigger beat, as the plant would return it
+          for (int k = 0; k < armed[c].size(); k++) begin
+            if (armed[c][k].start == next_number[c]) begin
+              plan_t plan;
+              plan.first = n + longint'(delay[c]);
+              plan.last = plan.first + WindowBeats - 1;
+              plan.chain = c;
+              plan.port = armed[c][k].port;
+              plan.fault = armed[c][k].fault;
+              plan.fault_clock = (armed[c][k].fault == FaultRefBubble ||
+                                  armed[c][k].fault == FaultDisable) ?
+                  n + armed[c][k].fault_at : plan.first + armed[c][k].fault_at;
+              if (plan.fault == FaultRefBubble) bubble_at[c][plan.fault_clock] = 1'b1;
+              if (plan.fault == FaultDisable) begin
+                for (int j = 0; j < 20; j++) disable_at[c][plan.fault_clock+j] = 1'b1;
+              end
+              plans.push_back(plan);
+              armed[c].delete(k);
+              break;
+            end
+          end
+          next_number[c] += Lanes;
+        end
+        tap[c] <= beat;
+
+        if (exec_pending[c].exists(n)) begin
+          exec_t record;
+          record = exec_pending[c][n];
+          exec[c].valid <= 1'b1;
+          exec[c].capture <= record.capture;
+          exec[c].beam <= BeamIdWidth'(record.beam);
+          exec[c].slot <= SlotIdWidth'(record.slot);
+          exec[c].generation <= GenWidth'(record.generation);
+          exec[c].start <= SampleNumWidth'(record.start);
+          exec_log.push_back(record);
+          exec_pending[c].delete(n);
+        end else begin
+          exec[c] <= '0;
+        end
+      end
+
+      // Observation beat
+      begin
+        obs_t o;
+        bit   planned;
+        planned = 1'b0;
+        o.valid = ($urandom % 8) != 0;
+        o.chain = $urandom % 4;
+        o.port  = $urandom % 4;
+        o.over  = ($urandom % 64) == 0;
+        for (int l = 0; l < Lanes; l++) o.lanes[l] = {16'($urandom), 16'($urandom)};
+        for (int p = plans.size() - 1; p >= 0; p--) begin
+          if (!planned && n >= plans[p].first && n <= plans[p].last) begin
+            planned = 1'b1;
+            o.valid = 1'b1;
+            o.chain = plans[p].chain;
+            o.port  = plans[p].port;
+            o.over  = 1'b0;
+            for (int l = 0; l < Lanes; l++) o.lanes[l] = {clean_word(), clean_word()};
+            if (n == plans[p].fault_clock) begin
+              case (plans[p].fault)
+                FaultObsInvalid: o.valid = 1'b0;
+                FaultObsOther: o.chain = (plans[p].chain + 1) % 4;
+                FaultObsPort: o.port = (plans[p].port + 1) % 4;
+                FaultObsOver: o.over = 1'b1;
+                FaultFullPos: o.lanes[0][15:0] = 16'h7FFF;
+                FaultFullNeg: o.lanes[Lanes-1][31:16] = 16'h8000;
+                default: ;
+              endcase
+            end
+          end
+        end
+        obs_log[n] = o;
+        obs_valid <= o.valid;
+        obs_tid   <= ChainIdWidth'(o.chain);
+        obs_user  <= '{over_range: o.over, port: PortWidth'(o.port)};
+        for (int l = 0; l < Lanes; l++) obs_data[32*l+:32] <= o.lanes[l];
+      end
+
+      // Engine side: take every head at once
+      if (engine_mode && head.valid) begin
+        pops.push_back('{n, int'(head.slot), int'(head.rec.chain), int'(head.rec.beam),
+                       int'(head.rec.beam_slot), int'(head.rec.generation), int'(head.rec.port)});
+        head_ready <= 1'b1;
+      end
+      if (!engine_mode && head.valid && (!head_seen_q || head.slot != head_seen_slot_q)) begin
+        pops.push_back('{n, int'(head.slot), int'(head.rec.chain), int'(head.rec.beam),
+                       int'(head.rec.beam_slot), int'(head.rec.generation), int'(head.rec.port)});
+      end
+      head_seen_q = head.valid;
+      head_seen_slot_q = head.slot;
+    end
+
+    // Event strobes
+    if (running && cap_event.rejected) reject_events.push_back(n);
+    if (running && cap_event.complete) complete_events.push_back(n);
+    if (running && cap_event.declined) decline_events.push_back(n);
+  end
+
+  // Window access
+  task automatic win_access(input bit write, input logic [19:0] addr, input logic [31:0] wdata,
+                            output logic [31:0] rdata, output bit err, output longint clock);
+    @(negedge clk);
+    clock = cycle + 1;
+    win_req <= '{valid: 1'b1, write: write, addr: addr, wdata: wdata};
+    @(negedge clk);
+    win_req <= '0;
+    while (!win_rsp.valid) @(negedge clk);
+    rdata = win_rsp.rdata;
+    err   = win_rsp.err;
+  endtask
+
+  task automatic reg_read(input logic [19:0] addr, output logic [31:0] rdata);
+    bit err;
+    longint clock;
+    win_access(1'b0, addr, '0, rdata, err, clock);
+    checks++;
+    if (err) fail($sformatf("read of 0x%05h answered an error", addr));
+  endtask
+
+  task automatic reg_write(input logic [19:0] addr, input logic [31:0] wdata, output longint clock);
+    bit err;
+    logic [31:0] rdata;
+    win_access(1'b1, addr, wdata, rdata, err, clock);
+    checks++;
+    if (err) fail($sformatf("write of 0x%05h answered an error", addr));
+  endtask
+
+  task automatic expect_error(input bit write, input logic [19:0] addr, string what);
+    bit err;
+    logic [31:0] rdata;
+    longint clock;
+    win_access(write, addr, 32'h1, rdata, err, clock);
+    checks++;
+    if (!err) fail($sformatf("%s (0x%05h) was not refused", what, addr));
+  endtask
+
+  function automatic logic [19:0] buf_addr(int slot, bit obs, int index);
+    return BufBase + 20'(slot * 32'h10000) + 20'(obs ? 32'h8000 : 0) + 20'(4 * index);
+  endfunction
+
+  // Read a set of samples of the capture in a slot, tagged with its completion index
+  task automatic read_samples(int slot, int pop, bit full);
+    int indices[$];
+    if (full) begin
+      for (int i = 0; i < Window; i++) indices.push_back(i);
+    end else begin
+      for (int i = 0; i < 24; i++) indices.push_back(i);
+      for (int i = 0; i < 24; i++) indices.push_back(Window - 24 + i);
+      for (int i = 0; i < 48; i++) indices.push_back($urandom % Window);
+    end
+    foreach (indices[k]) begin
+      for (int b = 0; b < 2; b++) begin
+        logic [31:0] value;
+        reg_read(buf_addr(slot, b[0], indices[k]), value);
+        reads.push_back('{pop, b[0], indices[k], value});
+      end
+    end
+  endtask
+
+  // Read a popped capture and release its slot
+  task automatic serve_pop(int pop, bit full, bit release_by_register);
+    int slot;
+    slot = pops[pop].slot;
+    read_samples(slot, pop, full);
+    if (release_by_register) begin
+      longint clock;
+      reg_write(RegRelease, 32'(1 << slot), clock);
+      release_log[slot].push_back(clock + 1);
+    end else begin
+      @(negedge clk);
+      engine_release <= Slots'(1 << slot);
+      release_log[slot].push_back(cycle + 1);
+      @(negedge clk);
+      engine_release <= '0;
+    end
+  endtask
+
+  // Run the streams for a number of clocks, serving every popped capture
+  task automatic run_for(longint clocks, bit full_first);
+    longint stop;
+    stop = cycle + clocks;
+    while (cycle < stop) begin
+      if (engine_mode && pops_served < pops.size()) begin
+        serve_pop(pops_served, full_first && pops_served == 0, 1'b0);
+        pops_served++;
+      end else begin
+        @(negedge clk);
+      end
+    end
+  endtask
+
+  // Model: outcome of one capture from the logs
+  function automatic void model_outcome(ref capture_t cap, input longint alloc_clock,
+                                        input longint exec_clock);
+    longint best;
+    int reason;
+    longint trigger_port;
+    bit triggered;
+    int port0;
+
+    best   = Never;
+    reason = 0;
+
+    // Watchdog value in force at the allocation
+    begin
+      longint dog;
+      dog = 0;
+      foreach (watchdog_from[k]) if (watchdog_from[k] <= alloc_clock) dog = watchdog_value[k];
+      if (dog != 0) begin
+        best   = alloc_clock + dog;
+        reason = ReasonWatchdog;
+      end
+    end
+
+    // Chain disabled while the slot is busy
+    foreach (enable_low_log[cap.chain][p]) begin
+      if (p >= alloc_clock) begin
+        if (p + 1 < best || (p + 1 == best && ReasonRef < reason)) begin
+          best   = p + 1;
+          reason = ReasonRef;
+        end
+        break;
+      end
+    end
+
+    // Next command of the chain starting before the end of the reference window
+    foreach (exec_log[e]) begin
+      if (exec_log[e].chain == cap.chain && exec_log[e].clock > exec_clock && diff48(
+              exec_log[e].start, cap.trigger
+          ) < longint'(Window)) begin
+        longint d;
+        d = exec_log[e].clock + AllocLag;
+        if (d < best || (d == best && ReasonNext < reason)) begin
+          best   = d;
+          reason = ReasonNext;
+        end
+        break;
+      end
+    end
+
+    // Trigger and windows
+    triggered = 1'b0;
+    if (tap_log[cap.chain].exists(cap.trigger / Lanes)) begin
+      trigger_port = tap_log[cap.chain][cap.trigger/Lanes].clock;
+      triggered = trigger_port + StreamLag >= alloc_clock + 1;
+    end
+    if (triggered && trigger_port + StreamLag < best) begin
+      cap.trigger_clock = trigger_port;
+      for (int j = 1; j < WindowBeats; j++) begin
+        longint p;
+        p = trigger_port + j;
+        if (!tap_valid_log[cap.chain].exists(p)) begin
+          if (p + StreamLag < best || (p + StreamLag == best && ReasonRef < reason)) begin
+            best   = p + StreamLag;
+            reason = ReasonRef;
+          end
+          break;
+        end
+      end
+      port0 = obs_log[trigger_port+cap.delay].port;
+      cap.port = port0;
+      for (int j = 0; j < WindowBeats; j++) begin
+        longint p;
+        int r;
+        obs_t o;
+        p = trigger_port + cap.delay + j;
+        o = obs_log[p];
+        r = 0;
+        if (!o.valid || o.chain != cap.chain) r = ReasonObs;
+        else if (j > 0 && o.port != port0) r = ReasonPort;
+        else begin
+          bit sat;
+          sat = o.over;
+          for (int l = 0; l < Lanes; l++) begin
+            if (o.lanes[l][15:0] == 16'h7FFF || o.lanes[l][15:0] == 16'h8000 ||
+                o.lanes[l][31:16] == 16'h7FFF || o.lanes[l][31:16] == 16'h8000)
+              sat = 1'b1;
+          end
+          if (sat) r = ReasonSat;
+        end
+        if (r != 0) begin
+          if (p + StreamLag < best || (p + StreamLag == best && r < reason)) begin
+            best   = p + StreamLag;
+            reason = r;
+          end
+          break;
+        end
+      end
+      begin
+        longint d;
+        d = trigger_port + cap.delay + WindowBeats - 1 + StreamLag + CompleteLag;
+        if (d < best) begin
+          best   = d;
+          reason = OutcomeComplete;
+        end
+      end
+    end
+    cap.done = best;
+    cap.outcome = reason;
+  endfunction
+
+  // Model over the whole test, then compare
+  task automatic check_test(bit expect_quiet);
+    longint free_from[Slots];
+    int last_reason[Slots];
+    int release_index[Slots];
+    capture_t captures[$];
+    capture_t done_list[$];
+    longint expect_reject[$];
+    longint expect_complete[$];
+    longint expect_decline[$];
+    longint counters[NumCounters];
+    longint last_trigger[Slots];
+    int state_end[Slots];
+    capture_t slot_last[Slots];
+
+    for (int s = 0; s < Slots; s++) begin
+      free_from[s] = 0;
+      last_reason[s] = 0;
+      release_index[s] = 0;
+      state_end[s] = 0;
+      last_trigger[s] = -1;
+    end
+    foreach (counters[k]) counters[k] = 0;
+
+    foreach (exec_log[e]) begin
+      exec_t x;
+      longint alloc_clock;
+      int got;
+      x = exec_log[e];
+      if (!x.capture) continue;
+      alloc_clock = x.clock + AllocLag;
+      got = -1;
+      if (x.beam != 31 && !engine_decline[x.chain][x.beam % NumBeams] &&
+          !enable_low_log[x.chain].exists(
+              alloc_clock - 1
+          )) begin
+        for (int s = 0; s < Slots; s++) begin
+          if (got < 0 && free_from[s] <= alloc_clock) got = s;
+        end
+      end
+      if (got < 0) begin
+        counters[1]++;
+        expect_decline.push_back(alloc_clock + 1);
+        continue;
+      end
+      begin
+        capture_t cap;
+        cap.chain = x.chain;
+        cap.slot = got;
+        cap.trigger = wrap48(round_up(x.start + longint'(settle[x.chain])));
+        cap.delay = int'(delay[x.chain]);
+        cap.beam = x.beam;
+        cap.beam_slot = x.slot;
+        cap.generation = x.generation;
+        cap.port = 0;
+        cap.trigger_clock = -1;
+        model_outcome(cap, alloc_clock, x.clock);
+        last_trigger[got] = cap.trigger;
+        slot_last[got] = cap;
+        if (cap.done == Never) begin
+          free_from[got] = Never;
+          state_end[got] = 1;
+        end else if (cap.outcome == OutcomeComplete) begin
+          counters[0]++;
+          expect_complete.push_back(cap.done + 1);
+          done_list.push_back(cap);
+          free_from[got] = Never;
+          state_end[got] = 3;
+          while (release_index[got] < release_log[got].size()) begin
+            longint r;
+            r = release_log[got][release_index[got]];
+            release_index[got]++;
+            if (r >= cap.done + 1) begin
+              free_from[got] = r;
+              state_end[got] = 0;
+              break;
+            end
+          end
+        end else begin
+          counters[1+cap.outcome]++;
+          expect_reject.push_back(cap.done + 1);
+          last_reason[got] = cap.outcome;
+          free_from[got]   = cap.done;
+          state_end[got]   = 0;
+        end
+        captures.push_back(cap);
+      end
+    end
+
+    // Completions in order, with their records and buffers
+    for (int i = 1; i < done_list.size(); i++) begin
+      for (int j = i; j > 0; j--) begin
+        if (done_list[j].done * 4 + done_list[j].slot <
+            done_list[j-1].done * 4 + done_list[j-1].slot) begin
+          capture_t swap;
+          swap = done_list[j];
+          done_list[j] = done_list[j-1];
+          done_list[j-1] = swap;
+        end
+      end
+    end
+    expect_eq(pops.size(), done_list.size(), "completed captures seen at the queue head");
+    foreach (pops[k]) begin
+      if (k >= done_list.size()) break;
+      expect_eq(pops[k].slot, done_list[k].slot, $sformatf("capture %0d slot", k));
+      expect_eq(pops[k].chain, done_list[k].chain, $sformatf("capture %0d chain", k));
+      expect_eq(pops[k].beam, done_list[k].beam, $sformatf("capture %0d beam", k));
+      expect_eq(pops[k].beam_slot, done_list[k].beam_slot, $sformatf("capture %0d beam slot", k));
+      expect_eq(pops[k].generation, done_list[k].generation, $sformatf("capture %0d generation", k
+                ));
+      expect_eq(pops[k].port, done_list[k].port, $sformatf("capture %0d port", k));
+      if (engine_mode) begin
+        longint first;
+        first = done_list[k].done + 1;
+        if (k > 0 && pops[k-1].clock + 1 > first) first = pops[k-1].clock + 1;
+        expect_eq(pops[k].clock, first, $sformatf("capture %0d head clock", k));
+      end
+    end
+    foreach (reads[k]) begin
+      capture_t cap;
+      logic [31:0] expected;
+      int i;
+      if (reads[k].pop >= done_list.size()) continue;
+      cap = done_list[reads[k].pop];
+      i   = reads[k].index;
+      if (reads[k].obs) begin
+        expected = obs_log[cap.trigger_clock+cap.delay+i/Lanes].lanes[i%Lanes];
+      end else begin
+        expected = tap_log[cap.chain][cap.trigger/Lanes+i/Lanes].lanes[i%Lanes];
+      end
+      expect_eq(
+          reads[k].value, expected, $sformatf(
+          "capture %0d %s sample %0d", reads[k].pop, reads[k].obs ? "observation" : "reference", i
+          ));
+    end
+
+    // Event strobes
+    expect_eq(reject_events.size(), expect_reject.size(), "rejected strobes");
+    expect_eq(decline_events.size(), expect_decline.size(), "declined strobes");
+    expect_eq(complete_events.size(), expect_complete.size(), "complete strobes");
+    expect_reject.sort();
+    expect_complete.sort();
+    foreach (reject_events[k]) begin
+      if (k < expect_reject.size()) expect_eq(reject_events[k], expect_reject[k], "reject clock");
+    end
+    foreach (decline_events[k]) begin
+      if (k < expect_decline.size()) begin
+        expect_eq(decline_events[k], expect_decline[k], "decline clock");
+      end
+    end
+    foreach (complete_events[k]) begin
+      if (k < expect_complete.size()) begin
+        expect_eq(complete_events[k], expect_complete[k], "complete clock");
+      end
+    end
+
+    // Registers
+    for (int n = 0; n < NumCounters; n++) begin
+      logic [31:0] value;
+      reg_read(RegCounters + 20'(4 * n), value);
+      expect_eq(value, counters[n], $sformatf("counter at 0x%03h", 12'h040 + 4 * n));
+    end
+    for (int s = 0; s < Slots; s++) begin
+      logic [31:0] value;
+      reg_read(RegSlot + 20'(16 * s), value);
+      expect_eq(value[1:0], state_end[s], $sformatf("slot %0d state", s));
+      expect_eq(value[6:4], last_reason[s], $sformatf("slot %0d last reason", s));
+      if (last_trigger[s] >= 0) begin
+        logic [31:0] low;
+        logic [31:0] high;
+        reg_read(RegSlot + 20'(16 * s + 8), low);
+        reg_read(RegSlot + 20'(16 * s + 12), high);
+        expect_eq({high[15:0], low}, last_trigger[s], $sformatf("slot %0d trigger", s));
+        reg_read(RegSlot + 20'(16 * s + 4), value);
+        expect_eq(value[1:0], slot_last[s].chain, $sformatf("slot %0d record chain", s));
+        expect_eq(value[8:4], slot_last[s].beam, $sformatf("slot %0d record beam", s));
+        expect_eq(value[16:12], slot_last[s].beam_slot, $sformatf("slot %0d record slot", s));
+        expect_eq(value[31:24], slot_last[s].generation, $sformatf("slot %0d record gen", s));
+      end
+    end
+    if (expect_quiet) begin
+      logic [31:0] value;
+      reg_read(RegQueue, value);
+      expect_eq(value[4], 0, "queue empty at the end");
+    end
+    $display("[%s] %0d requests, %0d completed, %0d declined, rejects %0d/%0d/%0d/%0d/%0d/%0d",
+             test_name, captures.size() + counters[1], counters[0], counters[1], counters[2],
+             counters[3], counters[4], counters[5], counters[6], counters[7]);
+  endtask
+
+  // A watchdog write is used by allocations from the clock after its request
+  task automatic set_watchdog(longint dog);
+    longint clock;
+    reg_write(RegWatchdog, 32'(dog), clock);
+    watchdog_from.push_back(clock + 1);
+    watchdog_value.push_back(dog);
+  endtask
+
+  // Test setup
+  task automatic start_test(string name, int settle_base, int delay_base, longint dog);
+    longint clock;
+    test_name = name;
+    running = 1'b0;
+    rst_n = 1'b0;
+    win_req = '0;
+    engine_release = '0;
+    engine_decline = '0;
+    engine_mode = 1'b1;
+    chain_enable = '1;
+    for (int c = 0; c < NumChains; c++) begin
+      settle[c] = 16'(settle_base * (c + 1) + c);
+      delay[c] = 16'(delay_base * (c + 1) + c);
+      next_number[c] = 100 * c;
+      commands[c].delete();
+      armed[c].delete();
+      exec_pending[c].delete();
+      bubble_at[c].delete();
+      disable_at[c].delete();
+      tap_log[c].delete();
+      tap_valid_log[c].delete();
+      enable_low_log[c].delete();
+    end
+    plans.delete();
+    watchdog_from.delete();
+    watchdog_value.delete();
+    obs_log.delete();
+    exec_log.delete();
+    for (int s = 0; s < Slots; s++) release_log[s].delete();
+    pops.delete();
+    pops_served = 0;
+    reads.delete();
+    reject_events.delete();
+    complete_events.delete();
+    decline_events.delete();
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    repeat (2) @(negedge clk);
+    set_watchdog(dog);
+    running = 1'b1;
+  endtask
+
+  function automatic command_t cmd(longint start, bit capture, int beam, int port = 0,
+                                   fault_e fault = FaultNone, int fault_at = 0);
+    command_t c;
+    c.start = start;
+    c.capture = capture;
+    c.beam = beam;
+    c.slot = (beam * 3 + 1) % 18;
+    c.generation = (beam * 7 + int'(start % 200)) % 256;
+    c.port = port;
+    c.fault = fault;
+    c.fault_at = fault_at;
+    return c;
+  endfunction
+
+  // Commands are kept in start order, as the switcher executes them
+  task automatic push_cmd(int c, command_t command);
+    int at;
+    at = commands[c].size();
+    for (int k = 0; k < commands[c].size(); k++) begin
+      if (commands[c][k].start > command.start) begin
+        at = k;
+        break;
+      end
+    end
+    commands[c].insert(at, command);
+  endtask
+
+  // Beat number of chain c some clocks from now, at full rate
+  function automatic longint ahead(int c, int clocks);
+    return next_number[c] + longint'(clocks) * Lanes;
+  endfunction
+
+  // Clean captures at several settling offsets and delays
+  task automatic test_clean(int settle_base, int delay_base);
+    start_test($sformatf("clean_s%0d_d%0d", settle_base, delay_base), settle_base, delay_base, 0);
+    for (int k = 0; k < 6; k++) begin
+      int c;
+      longint start;
+      c = k % NumChains;
+      start = ahead(c, 40) + (k % 2);
+      push_cmd(c, cmd(start, 1'b1, k % NumBeams, k % 4));
+      push_cmd(
+          c, cmd(
+          round_up(start + longint'(settle[c])) + Window + 2 * (k % 3), 1'b0, (k + 1) % NumBeams));
+      run_for(WindowBeats + 1600 + int'(delay[c]) + int'(settle[c]) / Lanes, k == 0);
+    end
+    run_for(3000, 1'b0);
+    check_test(1'b1);
+  endtask
+
+  // Each reject reason alone, each followed by a clean capture
+  task automatic test_rejects();
+    fault_e faults[$];
+    int offsets[$];
+    start_test("rejects", 20, 3, 0);
+    faults = '{
+        FaultRefBubble,
+        FaultObsInvalid,
+        FaultObsOther,
+        FaultObsPort,
+        FaultObsOver,
+        FaultFullPos,
+        FaultFullNeg,
+        FaultDisable,
+        FaultNone
+    };
+    offsets = '{1000, 50, 2000, 3000, 10, 4000, WindowBeats - 1, 700, 0};
+    foreach (faults[k]) begin
+      int c;
+      longint start;
+      c = k % NumChains;
+      start = ahead(c, 30);
+      push_cmd(c, cmd(start, 1'b1, 2, 1, faults[k], offsets[k]));
+      push_cmd(c, cmd(round_up(start + longint'(settle[c])) + Window + 4, 1'b0, 3));
+      run_for(WindowBeats + 300, 1'b0);
+    end
+
+    // Next command inside the window, then one on the first sample after it
+    push_cmd(0, cmd(ahead(0, 30), 1'b1, 4, 2));
+    push_cmd(0, cmd(ahead(0, 30) + 20 + 5000, 1'b0, 5));
+    run_for(WindowBeats + 300, 1'b0);
+    push_cmd(0, cmd(ahead(0, 30), 1'b1, 6, 2));
+    push_cmd(0, cmd(round_up(ahead(0, 30) + 20) + Window, 1'b1, 7, 3));
+    run_for(2 * WindowBeats + 600, 1'b0);
+    push_cmd(0, cmd(ahead(0, 30), 1'b1, 4, 2));
+    push_cmd(0, cmd(round_up(ahead(0, 30) + 20) + Window - 1, 1'b0, 31));
+    run_for(WindowBeats + 300, 1'b0);
+    run_for(2000, 1'b0);
+    check_test(1'b1);
+
+    // Watchdog
+    start_test("watchdog", 20, 3, 2000);
+    push_cmd(0, cmd(ahead(0, 30), 1'b1, 1, 0));
+    run_for(WindowBeats + 300, 1'b0);
+    set_watchdog(0);
+    push_cmd(0, cmd(ahead(0, 30), 1'b1, 2, 0));
+    run_for(WindowBeats + 1000, 1'b0);
+    check_test(1'b1);
+  endtask
+
+  // Both slots busy, firmware release, same-clock reuse and readout rules
+  task automatic test_busy();
+    logic [31:0] value;
+    longint clock;
+    start_test("busy", 10, 2, 0);
+    engine_mode = 1'b0;
+
+    // Two completed captures hold both slots
+    push_cmd(0, cmd(ahead(0, 30), 1'b1, 1, 1));
+    push_cmd(0, cmd(ahead(0, 30) + 8300, 1'b1, 2, 2));
+    run_for(WindowBeats / 2, 1'b0);
+    expect_error(1'b0, buf_addr(0, 1'b0, 5), "read of a filling slot");
+    expect_error(1'b0, buf_addr(0, 1'b1, 5), "read of a filling observation buffer");
+    run_for(WindowBeats * 2 + 500, 1'b0);
+
+    // Third request declined, TX off with the flag declined, engine decline
+    push_cmd(0, cmd(ahead(0, 30), 1'b1, 3, 0));
+    push_cmd(0, cmd(ahead(0, 30) + 100, 1'b1, 31, 0));
+    run_for(400, 1'b0);
+
+    // Firmware reads and releases slot 0, which fills again while slot 1 is read. The second
+    // request starts inside the first one's window, so it takes the slot back on the same clock.
+    reg_read(RegSlot, value);
+    expect_eq(value[1:0], 3, "slot 0 complete before release");
+    read_samples(0, 0, 1'b0);
+    reg_write(RegRelease, 32'h1, clock);
+    release_log[0].push_back(clock + 1);
+    push_cmd(0, cmd(ahead(0, 30), 1'b1, 4, 3));
+    push_cmd(0, cmd(ahead(0, 30) + 5000, 1'b1, 5, 1));
+    run_for(200, 1'b0);
+    read_samples(1, 1, 1'b0);
+    run_for(WindowBeats * 2 + 600, 1'b0);
+
+    // Window errors
+    expect_error(1'b1, buf_addr(1, 1'b0, 0), "write to a buffer");
+    expect_error(1'b1, RegQueue, "write to a read-only register");
+    expect_error(1'b0, RegBase + 20'h3F0, "read of an unmapped offset");
+    expect_error(1'b0, RegBase + 20'h001, "unaligned read");
+
+    // Release in queue order, so every capture is seen at the head once
+    reg_write(RegRelease, 32'h2, clock);
+    release_log[1].push_back(clock + 1);
+    run_for(20, 1'b0);
+    reg_write(RegRelease, 32'h1, clock);
+    release_log[0].push_back(clock + 1);
+    run_for(20, 1'b0);
+    check_test(1'b1);
+
+    // Engine decline input
+    start_test("engine_decline", 10, 2, 0);
+    engine_decline[0][6] = 1'b1;
+    push_cmd(0, cmd(ahead(0, 30), 1'b1, 6, 0));
+    push_cmd(0, cmd(ahead(0, 30) + 200, 1'b1, 7, 0));
+    run_for(WindowBeats + 600, 1'b0);
+    check_test(1'b1);
+  endtask
+
+  // Two chains with overlapping reference windows and consecutive observation windows
+  task automatic test_overlap();
+    start_test("overlap", 0, 0, 0);
+    delay[0]  = 16'd0;
+    delay[1]  = 16'(WindowBeats + 700);
+    settle[0] = 16'd0;
+    settle[1] = 16'd0;
+    push_cmd(0, cmd(ahead(0, 30), 1'b1, 1, 1));
+    push_cmd(1, cmd(ahead(1, 530), 1'b1, 2, 3));
+    run_for(2 * WindowBeats + 2000, 1'b1);
+    check_test(1'b1);
+  endtask
+
+  initial begin
+    int seed;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    errors = 0;
+    checks = 0;
+    running = 1'b0;
+    cycle = 0;
+    rst_n = 1'b0;
+    win_req = '0;
+    engine_release = '0;
+    engine_decline = '0;
+    chain_enable = '0;
+    settle = '0;
+    delay = '0;
+
+    test_clean(0, 0);
+    test_clean(1, 1);
+    test_clean(37, 300);
+    test_clean(1000, 7);
+    test_rejects();
+    test_busy();
+    if (NumChains > 1) test_overlap();
+
+    $display("%0d checks, %0d errors", checks, errors);
+    if (errors != 0) $fatal(1, "tb_capture failed with %0d errors", errors);
+    $display("PASS tb_capture");
+    $finish;
+  end
+
+  initial begin
+    #40_000_000;
+    $fatal(1, "tb_capture timed out");
+  end
+
+endmodule

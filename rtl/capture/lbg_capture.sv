@@ -1,0 +1,610 @@
+// Capture engine shared by the chains
+//
+// A command executed with the capture flag gets the lowest free of the two capture slots, which
+// then records its chain's tap from the trigger sample and the observation stream from the coarse
+// loop delay on. Taps and observation run through a short delay line first, so an execution
+// record is always seen before its start sample reaches a slot. Completed captures wait in a
+// queue for the adaptation engine and stay readable until the engine or firmware releases them.
+module lbg_capture
+  import lbg_pkg::*;
+  import lbg_capture_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // Chains
+    input lbg_tap_t      [NumChains-1:0]       chain_capture_tap,
+    input lbg_cmd_exec_t [NumChains-1:0]       chain_capture_exec,
+    input logic          [NumChains-1:0]       regs_capture_chain_enable,
+    input logic          [NumChains-1:0][15:0] regs_capture_settle,
+    input logic          [NumChains-1:0][15:0] regs_capture_delay,
+
+    // Observation stream
+    input logic                             s_axis_obs_tvalid,
+    input logic          [    32*Lanes-1:0] s_axis_obs_tdata,
+    input logic          [ChainIdWidth-1:0] s_axis_obs_tid,
+    input lbg_obs_user_t                    s_axis_obs_tuser,
+
+    // Register bank
+    input  lbg_win_req_t       regs_capture_win_req,
+    output lbg_win_rsp_t       capture_regs_win_rsp,
+    output lbg_capture_event_t capture_regs_event,
+
+    // Adaptation engine
+    output lbg_capture_head_t                                  capture_adapt_head,
+    input  logic                                               adapt_capture_head_ready,
+    input  logic              [CaptureSlots-1:0]               adapt_capture_release,
+    input  logic              [   NumChains-1:0][NumBeams-1:0] adapt_capture_decline
+);
+
+  localparam int unsigned SampleLowWidth = SampleNumWidth / 2;
+  localparam int unsigned SampleHighWidth = SampleNumWidth - SampleLowWidth;
+  localparam logic [SampleLowWidth-1:0] LaneRound = SampleLowWidth'(Lanes - 1);
+  localparam logic [SampleLowWidth-1:0] LaneMask = ~LaneRound;
+  localparam logic [SampleWidth-1:0] FullScalePos = 16'h7FFF;
+  localparam logic [SampleWidth-1:0] FullScaleNeg = 16'h8000;
+  localparam int unsigned CounterWidth = 32;
+  localparam logic [CounterWidth-1:0] CounterMax = '1;
+  localparam int unsigned NumCounters = NumRejectReasons + 2;
+  localparam int unsigned CountAddWidth = $clog2(NumChains + 1);
+  localparam int unsigned SampleSelWidth = $clog2(WordSamples);
+
+  // Register offsets from 0x00400, in words
+  localparam int unsigned RegWordWidth = 8;
+  localparam logic [RegWordWidth-1:0] RegWatchdog = 8'h00;
+  localparam logic [RegWordWidth-1:0] RegRelease = 8'h01;
+  localparam logic [RegWordWidth-1:0] RegCounterClear = 8'h02;
+  localparam logic [RegWordWidth-1:0] RegQueue = 8'h03;
+  localparam logic [RegWordWidth-1:0] RegSlotBase = 8'h04;
+  localparam int unsigned SlotRegs = 4;
+  localparam logic [RegWordWidth-1:0] RegCounterBase = 8'h10;
+
+  // Address decode
+  localparam logic [9:0] RegBlock = 10'h001;
+  localparam logic [2:0] BufBlock = 3'b100;
+  localparam int unsigned BufSlotBit = 16;
+  localparam int unsigned BufBufferBit = 15;
+
+  typedef struct packed {
+    lbg_sample_num_t number;
+    lbg_beat_t       data;
+  } tap_body_t;
+
+  typedef struct packed {
+    lbg_chain_id_t        chain;
+    logic [PortWidth-1:0] port;
+    logic                 saturated;
+    lbg_beat_t            data;
+  } obs_body_t;
+
+  // Stream delay line
+  logic               [       NumChains-1:0]                     tap_valid_q        [StreamDelay];
+  tap_body_t          [       NumChains-1:0]                     tap_body_q         [StreamDelay];
+  logic                                                          obs_valid_q        [StreamDelay];
+  obs_body_t                                                     obs_body_q         [StreamDelay];
+  obs_body_t                                                     obs_in;
+  lbg_tap_t           [       NumChains-1:0]                     slot_tap;
+  lbg_capture_obs_t                                              slot_obs;
+  logic               [       NumChains-1:0]                     chain_enable_q;
+
+  // Execution records
+  logic               [       NumChains-1:0]                     exec_valid_s1_q;
+  lbg_cmd_exec_t      [       NumChains-1:0]                     exec_s1_q;
+  lbg_cmd_exec_t      [       NumChains-1:0]                     exec_s1;
+  logic               [       NumChains-1:0][  SampleLowWidth:0] trigger_low_sum;
+  logic               [       NumChains-1:0]                     exec_valid_s2_q;
+  lbg_cmd_exec_t      [       NumChains-1:0]                     exec_s2_q;
+  logic               [       NumChains-1:0][SampleLowWidth-1:0] trigger_low_s2_q;
+  logic               [       NumChains-1:0]                     trigger_carry_s2_q;
+  logic               [       NumChains-1:0][    DelayWidth-1:0] delay_s2_q;
+
+  // Allocation
+  logic               [       NumChains-1:0]                     request;
+  logic               [       NumChains-1:0]                     decline;
+  logic               [    CaptureSlots-1:0]                     slot_free;
+  logic               [    CaptureSlots-1:0]                     alloc;
+  lbg_capture_rec_t   [    CaptureSlots-1:0]                     alloc_rec;
+  lbg_sample_num_t    [    CaptureSlots-1:0]                     alloc_trigger;
+  logic               [    CaptureSlots-1:0][    DelayWidth-1:0] alloc_delay;
+  logic               [   WatchdogWidth-1:0]                     watchdog_q;
+
+  // Slots
+  lbg_capture_state_e [    CaptureSlots-1:0]                     slot_state;
+  lbg_capture_rec_t   [    CaptureSlots-1:0]                     slot_rec;
+  lbg_sample_num_t    [    CaptureSlots-1:0]                     slot_trigger;
+  lbg_reject_reason_e [    CaptureSlots-1:0]                     slot_last_reason;
+  logic               [    CaptureSlots-1:0]                     slot_reject;
+  lbg_reject_reason_e [    CaptureSlots-1:0]                     slot_reject_reason;
+  logic               [    CaptureSlots-1:0]                     slot_complete;
+  logic               [    CaptureSlots-1:0][     WordWidth-1:0] slot_ref_word;
+  logic               [    CaptureSlots-1:0][     WordWidth-1:0] slot_obs_word;
+  logic               [    CaptureSlots-1:0]                     slot_read;
+  logic               [    CaptureSlots-1:0]                     slot_release;
+
+  // Completion queue
+  logic               [    CaptureSlots-1:0]                     queued_q;
+  logic                                                          older_q;
+  logic                                                          head_slot;
+  logic                                                          head_pop;
+  logic               [    CaptureSlots-1:0]                     queued_next;
+
+  // Window
+  logic                                                          req_reg;
+  logic                                                          req_buf;
+  logic                                                          req_aligned;
+  logic               [    RegWordWidth-1:0]                     req_word;
+  logic                                                          req_slot;
+  logic                                                          req_buffer;
+  logic               [ BufferAddrWidth-1:0]                     req_buf_word;
+  logic                                                          req_buf_ok;
+  logic                                                          reg_known;
+  logic                                                          reg_writable;
+  logic               [    ApbDataWidth-1:0]                     reg_rdata;
+  logic               [    CaptureSlots-1:0]                     release_q;
+  logic                                                          counter_clear_q;
+  logic                                                          buf_read_s1_q;
+  logic                                                          buf_read_s2_q;
+  logic                                                          buf_slot_s1_q;
+  logic                                                          buf_slot_s2_q;
+  logic                                                          buf_buffer_s1_q;
+  logic                                                          buf_buffer_s2_q;
+  logic               [  SampleSelWidth-1:0]                     buf_sample_s1_q;
+  logic               [  SampleSelWidth-1:0]                     buf_sample_s2_q;
+  logic               [       WordWidth-1:0]                     buf_word;
+  lbg_win_rsp_t                                                  rsp_q;
+
+  // Events and counters
+  logic               [   CountAddWidth-1:0]                     complete_add;
+  logic               [   CountAddWidth-1:0]                     decline_add;
+  logic               [NumRejectReasons-1:0][ CountAddWidth-1:0] reject_add;
+  logic               [     NumCounters-1:0][ CountAddWidth-1:0] counter_add;
+  logic               [     NumCounters-1:0][ CountAddWidth-1:0] counter_add_q;
+  logic               [     NumCounters-1:0][    CounterWidth:0] counter_sum;
+  logic               [     NumCounters-1:0][  CounterWidth-1:0] counter_q;
+  lbg_capture_event_t                                            event_q;
+
+  // Observation input flags
+  always_comb begin
+    obs_in.chain = s_axis_obs_tid;
+    obs_in.port = s_axis_obs_tuser.port;
+    obs_in.data = s_axis_obs_tdata;
+    obs_in.saturated = s_axis_obs_tuser.over_range;
+    for (int l = 0; l < Lanes; l++) begin
+      if (obs_in.data[l].i == FullScalePos || obs_in.data[l].i == FullScaleNeg ||
+          obs_in.data[l].q == FullScalePos || obs_in.data[l].q == FullScaleNeg) begin
+        obs_in.saturated = 1'b1;
+      end
+    end
+  end
+
+  // Stream delay line
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int k = 0; k < StreamDelay; k++) begin
+        tap_valid_q[k] <= '0;
+        obs_valid_q[k] <= 1'b0;
+      end
+      chain_enable_q <= '0;
+    end else begin
+      for (int c = 0; c < NumChains; c++) begin
+        tap_valid_q[0][c] <= chain_capture_tap[c].valid;
+      end
+      obs_valid_q[0] <= s_axis_obs_tvalid;
+      for (int k = 1; k < StreamDelay; k++) begin
+        tap_valid_q[k] <= tap_valid_q[k-1];
+        obs_valid_q[k] <= obs_valid_q[k-1];
+      end
+      chain_enable_q <= regs_capture_chain_enable;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int c = 0; c < NumChains; c++) begin
+      if (chain_capture_tap[c].valid) begin
+        tap_body_q[0][c] <= '{
+            number: chain_capture_tap[c].number,
+            data: chain_capture_tap[c].data
+        };
+      end
+      for (int k = 1; k < StreamDelay; k++) begin
+        if (tap_valid_q[k-1][c]) begin
+          tap_body_q[k][c] <= tap_body_q[k-1][c];
+        end
+      end
+    end
+    if (s_axis_obs_tvalid) begin
+      obs_body_q[0] <= obs_in;
+    end
+    for (int k = 1; k < StreamDelay; k++) begin
+      if (obs_valid_q[k-1]) begin
+        obs_body_q[k] <= obs_body_q[k-1];
+      end
+    end
+  end
+
+  always_comb begin
+    for (int c = 0; c < NumChains; c++) begin
+      slot_tap[c].valid  = tap_valid_q[StreamDelay-1][c];
+      slot_tap[c].number = tap_body_q[StreamDelay-1][c].number;
+      slot_tap[c].data   = tap_body_q[StreamDelay-1][c].data;
+    end
+    slot_obs.valid = obs_valid_q[StreamDelay-1];
+    slot_obs.chain = obs_body_q[StreamDelay-1].chain;
+    slot_obs.port = obs_body_q[StreamDelay-1].port;
+    slot_obs.saturated = obs_body_q[StreamDelay-1].saturated;
+    slot_obs.data = obs_body_q[StreamDelay-1].data;
+  end
+
+  // Execution records, stage 1
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      exec_valid_s1_q <= '0;
+    end else begin
+      for (int c = 0; c < NumChains; c++) begin
+        exec_valid_s1_q[c] <= chain_capture_exec[c].valid;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int c = 0; c < NumChains; c++) begin
+      if (chain_capture_exec[c].valid) begin
+        exec_s1_q[c] <= chain_capture_exec[c];
+      end
+    end
+  end
+
+  // Trigger, low half: start + CAP_SETTLE rounded up to a whole beat
+  always_comb begin
+    for (int c = 0; c < NumChains; c++) begin
+      exec_s1[c] = exec_s1_q[c];
+      exec_s1[c].valid = exec_valid_s1_q[c];
+      trigger_low_sum[c] = {1'b0, exec_s1_q[c].start[SampleLowWidth-1:0]} +
+          (SampleLowWidth + 1)'(regs_capture_settle[c]) + (SampleLowWidth + 1)'(LaneRound);
+    end
+  end
+
+  // Execution records, stage 2
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      exec_valid_s2_q <= '0;
+    end else begin
+      exec_valid_s2_q <= exec_valid_s1_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int c = 0; c < NumChains; c++) begin
+      if (exec_valid_s1_q[c]) begin
+        exec_s2_q[c] <= exec_s1_q[c];
+        trigger_low_s2_q[c] <= trigger_low_sum[c][SampleLowWidth-1:0] & LaneMask;
+        trigger_carry_s2_q[c] <= trigger_low_sum[c][SampleLowWidth];
+        delay_s2_q[c] <= regs_capture_delay[c];
+      end
+    end
+  end
+
+  // Requests. A TX-off command has no dwell to capture, so its flag is declined.
+  always_comb begin
+    for (int c = 0; c < NumChains; c++) begin
+      request[c] = exec_valid_s2_q[c] && exec_s2_q[c].capture && chain_enable_q[c] &&
+          (exec_s2_q[c].beam != BeamTxOff);
+      for (int b = 0; b < NumBeams; b++) begin
+        if (exec_s2_q[c].beam == BeamIdWidth'(b) && adapt_capture_decline[c][b]) begin
+          request[c] = 1'b0;
+        end
+      end
+    end
+  end
+
+  // A slot that is rejected or released in this clock can be allocated in the same clock
+  always_comb begin
+    for (int s = 0; s < CaptureSlots; s++) begin
+      slot_free[s] = (slot_state[s] == CapIdle) || slot_reject[s] ||
+          ((slot_state[s] == CapComplete) && slot_release[s]);
+    end
+  end
+
+  // Lowest free slot to the lowest requesting chain
+  always_comb begin
+    logic [CaptureSlots-1:0] free;
+    logic granted;
+    free = slot_free;
+    alloc = '0;
+    decline = '0;
+    alloc_rec = '0;
+    alloc_trigger = '0;
+    alloc_delay = '0;
+    for (int c = 0; c < NumChains; c++) begin
+      granted = 1'b0;
+      for (int s = 0; s < CaptureSlots; s++) begin
+        if (request[c] && !granted && free[s]) begin
+          granted = 1'b1;
+          free[s] = 1'b0;
+          alloc[s] = 1'b1;
+          alloc_rec[s].chain = ChainIdWidth'(c);
+          alloc_rec[s].beam = exec_s2_q[c].beam;
+          alloc_rec[s].beam_slot = exec_s2_q[c].slot;
+          alloc_rec[s].generation = exec_s2_q[c].generation;
+          alloc_trigger[s] = {
+            exec_s2_q[c].start[SampleNumWidth-1:SampleLowWidth] +
+                SampleHighWidth'(trigger_carry_s2_q[c]),
+            trigger_low_s2_q[c]
+          };
+          alloc_delay[s] = delay_s2_q[c];
+        end
+      end
+      decline[c] = exec_valid_s2_q[c] && exec_s2_q[c].capture && !granted;
+    end
+  end
+
+  // Slots
+  for (genvar s = 0; s < CaptureSlots; s++) begin : g_slot
+    lbg_capture_slot u_slot (
+        .clk                        (clk),
+        .rst_n                      (rst_n),
+        .capture_slot_tap           (slot_tap),
+        .capture_slot_obs           (slot_obs),
+        .capture_slot_chain_enable  (chain_enable_q),
+        .capture_slot_exec          (exec_s1),
+        .capture_slot_alloc         (alloc[s]),
+        .capture_slot_alloc_rec     (alloc_rec[s]),
+        .capture_slot_alloc_trigger (alloc_trigger[s]),
+        .capture_slot_alloc_delay   (alloc_delay[s]),
+        .capture_slot_alloc_watchdog(watchdog_q),
+        .capture_slot_release       (slot_release[s]),
+        .capture_slot_read          (slot_read[s]),
+        .capture_slot_read_buffer   (req_buffer),
+        .capture_slot_read_word     (req_buf_word),
+        .slot_capture_ref_word      (slot_ref_word[s]),
+        .slot_capture_obs_word      (slot_obs_word[s]),
+        .slot_capture_state         (slot_state[s]),
+        .slot_capture_rec           (slot_rec[s]),
+        .slot_capture_trigger       (slot_trigger[s]),
+        .slot_capture_last_reason   (slot_last_reason[s]),
+        .slot_capture_reject        (slot_reject[s]),
+        .slot_capture_reject_reason (slot_reject_reason[s]),
+        .slot_capture_complete      (slot_complete[s])
+    );
+  end
+
+  assign slot_release = release_q | adapt_capture_release;
+
+  // Completion queue, two entries in completion order, lower slot first on a tie
+  assign head_slot = (queued_q[0] && queued_q[1]) ? older_q : queued_q[1];
+  assign head_pop = (queued_q != '0) && adapt_capture_head_ready;
+
+  always_comb begin
+    for (int s = 0; s < CaptureSlots; s++) begin
+      queued_next[s] = queued_q[s];
+      if (head_pop && (head_slot == CaptureSlotWidth'(s))) begin
+        queued_next[s] = 1'b0;
+      end
+      if ((slot_state[s] == CapComplete) && slot_release[s]) begin
+        queued_next[s] = 1'b0;
+      end
+      if (slot_complete[s]) begin
+        queued_next[s] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      queued_q <= '0;
+      older_q  <= 1'b0;
+    end else begin
+      queued_q <= queued_next;
+      if (slot_complete[0] && slot_complete[1]) begin
+        older_q <= 1'b0;
+      end else if (slot_complete[0] && queued_next[1]) begin
+        older_q <= 1'b1;
+      end else if (slot_complete[1] && queued_next[0]) begin
+        older_q <= 1'b0;
+      end
+    end
+  end
+
+  always_comb begin
+    capture_adapt_head.valid = (queued_q != '0);
+    capture_adapt_head.slot  = head_slot;
+    capture_adapt_head.rec   = slot_rec[head_slot];
+  end
+
+  // Window decode
+  assign req_reg = regs_capture_win_req.addr[ApbAddrWidth-1:10] == RegBlock;
+  assign req_buf = regs_capture_win_req.addr[ApbAddrWidth-1:17] == BufBlock;
+  assign req_aligned = regs_capture_win_req.addr[1:0] == 2'b00;
+  assign req_word = regs_capture_win_req.addr[RegWordWidth+1:2];
+  assign req_slot = regs_capture_win_req.addr[BufSlotBit];
+  assign req_buffer = regs_capture_win_req.addr[BufBufferBit];
+  assign req_buf_word = regs_capture_win_req.addr[BufBufferBit-1:SampleSelWidth+2];
+
+  // A buffer read needs its slot neither armed nor filling, nor allocated in this clock
+  assign req_buf_ok = req_buf && req_aligned && !regs_capture_win_req.write &&
+      ((slot_state[req_slot] == CapIdle) || (slot_state[req_slot] == CapComplete)) &&
+      !alloc[req_slot];
+
+  always_comb begin
+    for (int s = 0; s < CaptureSlots; s++) begin
+      slot_read[s] = regs_capture_win_req.valid && req_buf_ok && (req_slot == CaptureSlotWidth'(s));
+    end
+  end
+
+  // Register read mux
+  always_comb begin
+    reg_known = 1'b1;
+    reg_writable = 1'b0;
+    reg_rdata = '0;
+    if (req_word == RegWatchdog) begin
+      reg_writable = 1'b1;
+      reg_rdata = watchdog_q;
+    end else if (req_word == RegRelease || req_word == RegCounterClear) begin
+      reg_writable = 1'b1;
+    end else if (req_word == RegQueue) begin
+      reg_rdata[1:0] = queued_q;
+      reg_rdata[4]   = (queued_q != '0);
+      reg_rdata[5]   = head_slot;
+    end else if (req_word >= RegSlotBase &&
+                 req_word < RegSlotBase + RegWordWidth'(CaptureSlots * SlotRegs)) begin
+      for (int s = 0; s < CaptureSlots; s++) begin
+        if (req_word == RegSlotBase + RegWordWidth'(s * SlotRegs)) begin
+          reg_rdata[1:0] = slot_state[s];
+          reg_rdata[6:4] = slot_last_reason[s];
+          reg_rdata[8]   = queued_q[s];
+        end else if (req_word == RegSlotBase + RegWordWidth'(s * SlotRegs + 1)) begin
+          reg_rdata[1:0]   = slot_rec[s].chain;
+          reg_rdata[3:2]   = slot_rec[s].port;
+          reg_rdata[8:4]   = slot_rec[s].beam;
+          reg_rdata[16:12] = slot_rec[s].beam_slot;
+          reg_rdata[31:24] = slot_rec[s].generation;
+        end else if (req_word == RegSlotBase + RegWordWidth'(s * SlotRegs + 2)) begin
+          reg_rdata = slot_trigger[s][31:0];
+        end else if (req_word == RegSlotBase + RegWordWidth'(s * SlotRegs + 3)) begin
+          reg_rdata[SampleNumWidth-33:0] = slot_trigger[s][SampleNumWidth-1:32];
+        end
+      end
+    end else if (req_word >= RegCounterBase && req_word < RegCounterBase + RegWordWidth'(NumCounters)) begin
+      for (int n = 0; n < NumCounters; n++) begin
+        if (req_word == RegCounterBase + RegWordWidth'(n)) begin
+          reg_rdata = counter_q[n];
+        end
+      end
+    end else begin
+      reg_known = 1'b0;
+    end
+  end
+
+  // Register writes
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      watchdog_q <= WatchdogReset;
+      release_q <= '0;
+      counter_clear_q <= 1'b0;
+    end else begin
+      release_q <= '0;
+      counter_clear_q <= 1'b0;
+      if (regs_capture_win_req.valid && regs_capture_win_req.write && req_reg && req_aligned) begin
+        if (req_word == RegWatchdog) begin
+          watchdog_q <= regs_capture_win_req.wdata;
+        end
+        if (req_word == RegRelease) begin
+          release_q <= regs_capture_win_req.wdata[CaptureSlots-1:0];
+        end
+        if (req_word == RegCounterClear) begin
+          counter_clear_q <= regs_capture_win_req.wdata[0];
+        end
+      end
+    end
+  end
+
+  // Buffer read pipeline: RAM in clock A, collect register in A+1, lane select in A+2
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      buf_read_s1_q <= 1'b0;
+      buf_read_s2_q <= 1'b0;
+    end else begin
+      buf_read_s1_q <= slot_read != '0;
+      buf_read_s2_q <= buf_read_s1_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (slot_read != '0) begin
+      buf_slot_s1_q   <= req_slot;
+      buf_buffer_s1_q <= req_buffer;
+      buf_sample_s1_q <= regs_capture_win_req.addr[SampleSelWidth+1:2];
+    end
+    if (buf_read_s1_q) begin
+      buf_slot_s2_q   <= buf_slot_s1_q;
+      buf_buffer_s2_q <= buf_buffer_s1_q;
+      buf_sample_s2_q <= buf_sample_s1_q;
+    end
+  end
+
+  assign buf_word = buf_buffer_s2_q ? slot_obs_word[buf_slot_s2_q] : slot_ref_word[buf_slot_s2_q];
+
+  // Window answer
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rsp_q <= '0;
+    end else begin
+      rsp_q <= '0;
+      if (buf_read_s2_q) begin
+        rsp_q.valid <= 1'b1;
+        rsp_q.rdata <= buf_word[buf_sample_s2_q*IqWidth+:IqWidth];
+      end else if (regs_capture_win_req.valid && !(slot_read != '0)) begin
+        rsp_q.valid <= 1'b1;
+        if (req_reg && req_aligned && reg_known &&
+            (!regs_capture_win_req.write || reg_writable)) begin
+          rsp_q.rdata <= regs_capture_win_req.write ? '0 : reg_rdata;
+        end else begin
+          rsp_q.err <= 1'b1;
+        end
+      end
+    end
+  end
+
+  assign capture_regs_win_rsp = rsp_q;
+
+  // Events of this clock
+  always_comb begin
+    complete_add = '0;
+    decline_add  = '0;
+    reject_add   = '0;
+    for (int s = 0; s < CaptureSlots; s++) begin
+      complete_add += CountAddWidth'(slot_complete[s]);
+      for (int r = 0; r < NumRejectReasons; r++) begin
+        if (slot_reject[s] && (slot_reject_reason[s] == lbg_reject_reason_e'(r + 1))) begin
+          reject_add[r] += CountAddWidth'(1);
+        end
+      end
+    end
+    for (int c = 0; c < NumChains; c++) begin
+      decline_add += CountAddWidth'(decline[c]);
+    end
+    counter_add[0] = complete_add;
+    counter_add[1] = decline_add;
+    for (int r = 0; r < NumRejectReasons; r++) begin
+      counter_add[r+2] = reject_add[r];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      event_q <= '0;
+      counter_add_q <= '0;
+    end else begin
+      event_q.complete <= slot_complete != '0;
+      event_q.rejected <= slot_reject != '0;
+      event_q.declined <= decline != '0;
+      counter_add_q <= counter_add;
+    end
+  end
+
+  assign capture_regs_event = event_q;
+
+  // Saturating counters, one clock behind the events
+  always_comb begin
+    for (int n = 0; n < NumCounters; n++) begin
+      counter_sum[n] = {1'b0, counter_q[n]} + (CounterWidth + 1)'(counter_add_q[n]);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      counter_q <= '0;
+    end else begin
+      for (int n = 0; n < NumCounters; n++) begin
+        if (counter_clear_q) begin
+          counter_q[n] <= '0;
+        end else if (counter_sum[n][CounterWidth]) begin
+          counter_q[n] <= CounterMax;
+        end else begin
+          counter_q[n] <= counter_sum[n][CounterWidth-1:0];
+        end
+      end
+    end
+  end
+
+endmodule
