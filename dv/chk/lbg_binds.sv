@@ -1,0 +1,145 @@
+// Checker binds of the design modules
+
+bind lbg_fifo lbg_fifo_chk #(
+    .Depth(Depth),
+    .Width(Width)
+) u_fifo_chk (
+    .clk     (clk),
+    .rst_n   (rst_n),
+    .clear   (clear),
+    .push    (push),
+    .full    (full),
+    .pop     (pop),
+    .pop_data(pop_data),
+    .empty   (empty),
+    .level   (level)
+);
+
+bind lbg_skid lbg_axis_chk #(
+    .Width(Width)
+) u_in_chk (
+    .clk   (clk),
+    .rst_n (rst_n),
+    .tvalid(in_valid),
+    .tready(in_ready),
+    .tdata (in_data)
+);
+
+bind lbg_skid lbg_axis_chk #(
+    .Width(Width)
+) u_out_chk (
+    .clk   (clk),
+    .rst_n (rst_n),
+    .tvalid(out_valid),
+    .tready(out_ready),
+    .tdata (out_data)
+);
+
+bind lbg_ram_1rw lbg_ram_chk #(
+    .Depth    (Depth),
+    .AddrWidth(AddrWidth)
+) u_port_chk (
+    .clk (clk),
+    .en  (en),
+    .addr(addr)
+);
+
+bind lbg_ram_1r1w lbg_ram_chk #(
+    .Depth    (Depth),
+    .AddrWidth(AddrWidth)
+) u_write_chk (
+    .clk (clk),
+    .en  (write_en),
+    .addr(write_addr)
+);
+
+bind lbg_ram_1r1w lbg_ram_chk #(
+    .Depth    (Depth),
+    .AddrWidth(AddrWidth)
+) u_read_chk (
+    .clk (clk),
+    .en  (read_en),
+    .addr(read_addr)
+);
+
+bind lbg_gmp_actuator lbg_gmp_chk u_gmp_chk (
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .chain_act_clear    (chain_act_clear),
+    .cfr_act_valid      (cfr_act_valid),
+    .switcher_act_sel   (switcher_act_sel),
+    .read_en            (read_en_s24),
+    .write_en           (write_en_q),
+    .act_blank_valid    (act_blank_valid),
+    .act_blank_blank    (act_blank_blank),
+    .act_chain_sat_count(act_chain_sat_count)
+);
+
+bind lbg_hb_interp lbg_hb_interp_chk u_hb_interp_chk (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .chain_hb_clear(chain_hb_clear),
+    .chain_hb_valid(chain_hb_valid),
+    .chain_hb_data (chain_hb_data),
+    .hb_cfr_valid  (hb_cfr_valid),
+    .hb_cfr_data   (hb_cfr_data)
+);
+
+bind lbg_regs lbg_apb_chk u_apb_chk (
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .paddr               (paddr),
+    .psel                (psel),
+    .penable             (penable),
+    .pwrite              (pwrite),
+    .pwdata              (pwdata),
+    .pstrb               (pstrb),
+    .prdata              (prdata),
+    .pready              (pready),
+    .pslverr             (pslverr),
+    .regs_chain_win_req  (regs_chain_win_req),
+    .chain_regs_win_rsp  (chain_regs_win_rsp),
+    .regs_capture_win_req(regs_capture_win_req),
+    .capture_regs_win_rsp(capture_regs_win_rsp)
+);
+// Checker binds of the beam store and switcher
+bind lbg_beam_switcher lbg_beam_chk #(
+    .QueueLevelWidth(QueueLevelWidth)
+) u_beam_chk (
+    .clk                         (clk),
+    .rst_n                       (rst_n),
+    .disabled                    (disabled),
+    .s_axis_beam_tvalid          (s_axis_beam_tvalid),
+    .s_axis_beam_tready          (s_axis_beam_tready),
+    .queue_level_q               (queue_level_q),
+    .queue_push                  (queue_push),
+    .queue_pop                   (queue_pop),
+    .cfr_act_valid               (cfr_act_valid),
+    .switcher_act_sel            (switcher_act_sel),
+    .switcher_act_lut_write      (switcher_act_lut_write),
+    .switcher_store_preload_start(switcher_store_preload_start),
+    .pending_armed               (pending_armed)
+);
+
+bind lbg_beam_store lbg_beam_store_chk #(
+    .RamAddrWidth(RamAddrWidth)
+) u_beam_store_chk (
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .regs_chain_enable  (regs_chain_enable),
+    .ram_en             (ram_en),
+    .ram_write          (ram_write),
+    .ram_addr           (ram_addr),
+    .slot_state_q       (slot_state_q),
+    .slot_reserved_q    (slot_reserved_q),
+    .slot_locked        (slot_locked),
+    .map_slot_q         (map_slot_q),
+    .pred_slot_q        (pred_slot_q),
+    .trial_q            (trial_q),
+    .chain_store_win_req(chain_store_win_req),
+    .store_chain_win_rsp(store_chain_win_rsp),
+    .win_idle           (win_state_q == WinIdle),
+    .adapt_store_req    (adapt_store_req),
+    .store_adapt_rsp    (store_adapt_rsp),
+    .adapt_idle         (adapt_state_q == AdaptIdle)
+);

@@ -1,0 +1,229 @@
+"""Test table of the project, read by dv/run_tests.py.
+
+Each entry names a test, the build it needs and the command that runs it, both run from the
+repository root. Tests that give the same build command share one build, which runs once before
+any test. A test passes when its command exits with 0 and prints no error line. Known failures
+are listed in dv/known_issues.txt.
+"""
+
+from dataclasses import dataclass
+from pathlib import Path
+
+
+@dataclass(frozen=True)
+class Test:
+    name: str
+    run: str
+    build: str = ""
+    timeout: int = 900
+
+
+PRIMITIVES = "build/unit_primitives/Vtb"
+RANDOM_INIT = "+verilator+rand+reset+2"
+
+TESTS = [
+    Test(
+        "unit_fifo",
+        f"{PRIMITIVES} +unit=fifo +verilator+seed+1 {RANDOM_INIT}",
+        build="make -s unit-primitives",
+    ),
+    Test(
+        "unit_fifo_seed2",
+        f"{PRIMITIVES} +unit=fifo +verilator+seed+2 {RANDOM_INIT}",
+        build="make -s unit-primitives",
+    ),
+    Test(
+        "unit_ram",
+        f"{PRIMITIVES} +unit=ram +verilator+seed+1 {RANDOM_INIT}",
+        build="make -s unit-primitives",
+    ),
+    Test(
+        "unit_skid",
+        f"{PRIMITIVES} +unit=skid +verilator+seed+1 {RANDOM_INIT}",
+        build="make -s unit-primitives",
+    ),
+]
+
+# Reference model: self-tests, case generation and the measured targets.  A top-level test of
+# build B uses TOP_BUILD[B], which compiles the testbench and generates build/cases/B, so every
+# test of that build shares one build step.
+TOP_BUILD = {
+    build: f"make -s sim SIM_BUILD={build} && python3 dv/model/gen_cases.py --build {build}"
+    for build in ("large", "small")
+}
+TOP_SIM = {build: f"build/sim_{build}/Vlbg_tb" for build in ("large", "small")}
+
+
+def metrics_run(build):
+    out = f"build/metrics/{build}"
+    sims = " ; ".join(
+        f"{TOP_SIM[build]} +case=build/cases/{build}/{case} +outdir={out} +seed=1"
+        for case in ("hb_tones", "cfr_ofdm"))
+    return (f"mkdir -p {out} && rm -f {out}/out_*.hex && {{ {sims} ; }} ; "
+            f"python3 dv/model/metrics.py --no-model --build {build} --dump-dir build/metrics")
+
+
+TESTS += [
+    Test("model_selftest", "python3 dv/model/test_model.py"),
+    Test("model_cases", "python3 dv/model/gen_cases.py --out build/model/cases_check"),
+    Test("metrics_model", "python3 dv/model/metrics.py --no-cases"),
+    Test("metrics_large", metrics_run("large"), build=TOP_BUILD["large"], timeout=1800),
+    Test("metrics_small", metrics_run("small"), build=TOP_BUILD["small"], timeout=1800),
+]
+
+# GMP actuator: bit-exact unit runs against dv/unit/gmp/gmp_model.py and the accuracy target
+TESTS += [
+    Test(
+        "unit_gmp",
+        "python3 dv/unit/gmp/run_gmp.py --build large --seed 1",
+        build="make -s unit-gmp",
+    ),
+    Test(
+        "unit_gmp_seed2",
+        "python3 dv/unit/gmp/run_gmp.py --build large --seed 2",
+        build="make -s unit-gmp",
+    ),
+    Test(
+        "unit_gmp_small",
+        "python3 dv/unit/gmp/run_gmp.py --build small --seed 3",
+        build="make -s unit-gmp-small",
+    ),
+    Test("gmp_error", "python3 dv/unit/gmp/gmp_error.py"),
+]
+
+# Arithmetic primitives and the half-band interpolator against dv/unit/recip/prim_model.py and
+# dv/unit/hb/hb_model.py, and the measured accuracy and filter figures
+RANDOM_SEED1 = f"+verilator+seed+1 {RANDOM_INIT}"
+TESTS += [
+    Test(
+        "unit_recip",
+        "python3 dv/unit/recip/prim_model.py --out build/unit_recip/cases --count 20000 --seed 1"
+        f" && build/unit_recip/Vtb +cases=build/unit_recip/cases +count=20000 +seed=7 {RANDOM_SEED1}",
+        build="make -s unit-recip",
+    ),
+    Test("recip_accuracy",
+         "python3 rtl/common/gen_recip_seed.py --check && python3 dv/unit/recip/prim_model.py --accuracy"),
+    Test(
+        "unit_hb",
+        "python3 dv/unit/hb/hb_model.py --out build/unit_hb/cases --seed 3"
+        f" && build/unit_hb/Vtb +cases=build/unit_hb/cases {RANDOM_SEED1}",
+        build="make -s unit-hb",
+    ),
+    Test(
+        "unit_hb_small",
+        "python3 dv/unit/hb/hb_model.py --out build/unit_hb_small/cases --seed 4 --small"
+        f" && build/unit_hb_small/Vtb +cases=build/unit_hb_small/cases {RANDOM_SEED1}",
+        build="make -s unit-hb-small",
+    ),
+    Test("hb_coeffs", "python3 rtl/hb/gen_hb_coeffs.py --check"),
+]
+
+# Peak-cancellation CFR: bit-exact unit runs against dv/unit/cfr/cfr_ref.py, with gaps, enable
+# and threshold changes, clears in mid-stream, CPG exhaustion and a complex pulse
+CFR_UNIT = "python3 dv/unit/cfr/run_cfr.py"
+TESTS += [
+    Test(
+        "unit_cfr",
+        f"{CFR_UNIT} --build large --seed 1 --samples 12000 --gap 30 --change 400 --complex-pulse",
+        build="make -s unit-cfr",
+    ),
+    Test(
+        "unit_cfr_clear",
+        f"{CFR_UNIT} --build large --seed 2 --samples 8000 --gap 50 --clear-at 4000 --bursts 80",
+        build="make -s unit-cfr",
+    ),
+    Test(
+        "unit_cfr_small",
+        f"{CFR_UNIT} --build small --seed 3 --samples 8000 --gap 20 --change 400 --clear-at 3000 "
+        "--complex-pulse",
+        build="make -s unit-cfr-small",
+    ),
+    Test(
+        "unit_cfr_measure",
+        f"{CFR_UNIT} --build large --seed 11 --samples 200000 --gap 0 --bursts 0 --rms 5000 "
+        "--papr 7.5 --measure",
+        build="make -s unit-cfr",
+    ),
+]
+
+
+# Top-level testbench: every generated case of dv/model/gen_cases.py and every hand-written
+# script of dv/tests/cases/ in both builds, from random initial state on fixed seeds, and a few
+# of them again on a second initial state and stimulus seed
+def _generated_cases():
+    import ast
+    source = (Path(__file__).resolve().parent / "model" / "gen_cases.py").read_text()
+    for node in ast.parse(source).body:
+        if isinstance(node, ast.Assign) and any(
+                isinstance(t, ast.Name) and t.id == "CASES" for t in node.targets):
+            return list(ast.literal_eval(node.value))
+    raise RuntimeError("dv/model/gen_cases.py has no CASES list")
+
+
+def _top_run(build, name, case, seed, init_seed):
+    out = f"build/tests/out/{name}"
+    return (f"mkdir -p {out} && {TOP_SIM[build]} +case={case} +seed={seed} +outdir={out} "
+            f"+verilator+seed+{init_seed} {RANDOM_INIT}")
+
+
+TOP_GENERATED = _generated_cases()
+TOP_SCRIPTS = sorted(p.stem for p in (Path(__file__).resolve().parent / "tests" / "cases").glob(
+    "*.txt"))
+TOP_SECOND_INIT = ["regs_reset", "hb_passthrough", "gmp_random", "reset_traffic", "reenable"]
+
+for _build in ("large", "small"):
+    for _case in TOP_GENERATED:
+        TESTS.append(
+            Test(f"top_{_build}_{_case}",
+                 _top_run(_build, f"top_{_build}_{_case}", f"build/cases/{_build}/{_case}", 1, 1),
+                 build=TOP_BUILD[_build]))
+        if _case in TOP_SECOND_INIT:
+            TESTS.append(
+                Test(f"top_{_build}_{_case}_init2",
+                     _top_run(_build, f"top_{_build}_{_case}_init2",
+                              f"build/cases/{_build}/{_case}", 2, 2),
+                     build=TOP_BUILD[_build]))
+    for _script in TOP_SCRIPTS:
+        TESTS.append(
+            Test(f"top_{_build}_{_script}",
+                 _top_run(_build, f"top_{_build}_{_script}", f"dv/tests/cases/{_script}.txt", 1, 1),
+                 build=TOP_BUILD[_build]))
+    TESTS.append(
+        Test(f"top_{_build}_regs_reset_values_init2",
+             _top_run(_build, f"top_{_build}_regs_reset_values_init2",
+                      "dv/tests/cases/regs_reset_values.txt", 2, 3),
+             build=TOP_BUILD[_build]))
+
+# Register bank against the register table, and the package, header and table kept in step
+REGS_UNIT = {"large": "build/unit_regs/Vtb", "small": "build/unit_regs_small/Vtb"}
+TESTS += [
+    Test("unit_regs", f"{REGS_UNIT['large']} +seed=1 +verilator+seed+1 {RANDOM_INIT}",
+         build="make -s unit-regs"),
+    Test("unit_regs_seed2", f"{REGS_UNIT['large']} +seed=2 +verilator+seed+2 {RANDOM_INIT}",
+         build="make -s unit-regs"),
+    Test("unit_regs_small", f"{REGS_UNIT['small']} +seed=3 +verilator+seed+3 {RANDOM_INIT}",
+         build="make -s unit-regs-small"),
+    Test("regs_header", "python3 dv/unit/regs/check_header.py"),
+]
+
+# Beam store and switcher together, against the testbench's own model of the switcher section
+BEAM_UNIT = {"large": "build/unit_beam/Vtb", "small": "build/unit_beam_small/Vtb"}
+TESTS += [
+    Test("unit_beam", f"{BEAM_UNIT['large']} +seed=1 +clocks=400000 +verilator+seed+1 {RANDOM_INIT}",
+         build="make -s unit-beam"),
+    Test("unit_beam_seed2",
+         f"{BEAM_UNIT['large']} +seed=2 +clocks=400000 +verilator+seed+2 {RANDOM_INIT}",
+         build="make -s unit-beam"),
+    Test("unit_beam_small",
+         f"{BEAM_UNIT['small']} +seed=1 +clocks=400000 +verilator+seed+1 {RANDOM_INIT}",
+         build="make -s unit-beam-small"),
+]
+
+# Capture engine against the testbench's own model of the capture section
+CAPTURE_UNIT = {"large": "build/unit_capture/Vtb", "small": "build/unit_capture_small/Vtb"}
+TESTS += [
+    Test("unit_capture", f"{CAPTURE_UNIT['large']} +seed=1 +verilator+seed+1 {RANDOM_INIT}",
+         build="make -s unit-capture"),
+    Test("unit_capture_small", f"{CAPTURE_UNIT['small']} +seed=2 +verilator+seed+2 {RANDOM_INIT}",
+         build="make -s unit-capture-small"),
+]
