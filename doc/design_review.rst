@@ -36,8 +36,10 @@ built yet.
      - high
      - A chain starts in TX off with no active half and stays blanked until its first beam command
        switches. Control history is reset or masked until it fills.
-     - top-level cases with output checked as zero before the first switch, and runs from random
-       initial state (``make test``)
+     - top-level cases ``hb_passthrough``, ``gmp_random`` and ``tx_off_edges`` of both builds,
+       which expect zeros until the first switch, every top-level case run from random initial
+       state, and the CFR unit testbench from random initial state (``make test``). The netlist
+       run from unknown values is not done yet.
    * - DR-4
      - With both spares held by trials, every other beam's capture was aligned and accumulated for
        450 microseconds before failing for lack of a spare.
@@ -51,8 +53,9 @@ built yet.
      - high
      - At most 8,064 samples are processed, from 8 samples into the reference buffer, and the
        specification states the windows.
-     - windows stated in the capture section of the interface specification; the test at lag 63 needs
-       the alignment unit and is not yet written
+     - the processing windows are stated in the capture section of the interface
+       specification. The test at lag 63 and the maximum count needs the alignment unit and is
+       not written yet.
    * - DR-6
      - Abort left the predecessors of trial beams HELD, so no spare came back and untested sets stayed
        on air.
@@ -65,7 +68,8 @@ built yet.
      - high
      - A remap is accepted only for an IDLE beam outside the open iteration and is refused with
        ``pslverr`` otherwise.
-     - beam store unit testbench, remap in each slot state
+     - ``unit_beam`` (remap and force in every slot state) and the top-level case
+       ``regs_beam_window``. The open-iteration half of the rule needs the adaptation engine.
    * - DR-8
      - An open iteration whose beam was no longer scheduled declined every other capture, and an
        unevaluated trial held its spare for good.
@@ -78,8 +82,9 @@ built yet.
      - high
      - Disable aborts the chain's work before its slots become writable, and captures carry the
        beam's mapping generation.
-     - generation counter tested in the beam store unit testbench; the disable-during-compile case
-       needs the adaptation engine and is not yet covered
+     - ``unit_beam`` checks the generation on every table change and ``unit_capture`` checks that
+       the capture record carries it. Disable during a compile needs the adaptation engine and is
+       not covered yet.
    * - DR-10
      - A refinement residual against the unregularized matrix, or with the diagonal rounded to
        binary32, stalled between -9 and -59 dB instead of reaching -70 dB.
@@ -99,4 +104,5 @@ built yet.
        so large steps saturated or wrapped.
      - medium
      - The slope is stored halved with rounding, and the reference model does the same.
-     - actuator unit testbench and top-level case with random LUT contents including full-scale steps
+     - ``unit_gmp`` and the top-level ``gmp_random`` cases of both builds, with random LUT contents
+       that include full-scale steps

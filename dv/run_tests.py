@@ -18,20 +18,28 @@ sys.path.insert(0, str(ROOT / "dv"))
 from tests import TESTS  # noqa: E402
 
 LOG_DIR = ROOT / "build" / "tests"
-KNOWN_ISSUES = ROOT / "dv" / "known_issues.txt"
+KNOWN_ISSUES = ROOT / "doc" / "known_issues.rst"
 
 # Simulators that report an error but still exit with 0 (Icarus $error) are caught here
 ERROR_LINE = re.compile(r"^(%Error|%Fatal|ERROR:|FATAL:)", re.MULTILINE)
 
 
 def read_known_issues():
+    """Failing tests listed in the known-issues table, with their reasons."""
     known = {}
+    rows = []
     for line in KNOWN_ISSUES.read_text().splitlines():
-        line = line.strip()
-        if not line or line.startswith("#"):
-            continue
-        name, _, reason = line.partition(" ")
-        known[name] = reason.strip() or "no reason given"
+        row = re.match(r"^\s*\* - (.*)$", line)
+        cell = re.match(r"^\s+- (.*)$", line)
+        if row:
+            rows.append([row.group(1).strip()])
+        elif cell and rows:
+            rows[-1].append(cell.group(1).strip())
+        elif rows and line.strip() and len(rows[-1]) > 0 and line.startswith("       "):
+            rows[-1][-1] += " " + line.strip()
+    for cells in rows:
+        if len(cells) >= 3 and cells[1] == "failing test":
+            known[cells[0].strip("`")] = cells[2]
     return known
 
 

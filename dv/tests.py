@@ -3,7 +3,7 @@
 Each entry names a test, the build it needs and the command that runs it, both run from the
 repository root. Tests that give the same build command share one build, which runs once before
 any test. A test passes when its command exits with 0 and prints no error line. Known failures
-are listed in dv/known_issues.txt.
+are listed in the known-issues table of doc/known_issues.rst.
 """
 
 from dataclasses import dataclass

@@ -162,8 +162,8 @@ The adaptation engine does not exist yet, so the top level ties ``adapt_capture_
 stays in its slot for firmware until it is released through ``CAP_RELEASE``, and the head shows
 the oldest one.
 
-Registers
-~~~~~~~~~
+Capture registers
+~~~~~~~~~~~~~~~~~
 
 Offsets are from ``0x00400``. Every register is one 32-bit word, and an address that is not
 4-byte aligned, an unlisted offset and a write to a read-only register answer with an error.

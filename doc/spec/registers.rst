@@ -1,5 +1,5 @@
-Registers
----------
+Register bank
+-------------
 
 The register bank (``lbg_regs``) terminates APB4 and holds the global registers and the
 configuration, status and counters of every chain. Every other range of the address map is a

@@ -1,0 +1,48 @@
+Known issues
+============
+
+This is the one list of what does not work yet, what misses its target and what is not built.
+Each line has a reason. The test runner reads the rows of kind "failing test" and reports those
+tests as known failures without failing the run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 14 58
+
+   * - Item
+     - Kind
+     - Reason
+   * - adaptation engine
+     - not built
+     - Time and gain alignment, the Farrow filter, the main-lobe observation model, the quality
+       monitor, the normal-equation accumulator, the binary32 solver, the LUT compiler and the
+       adaptation control are not written. The beam store's adaptation port and the capture
+       engine's queue are tied off in ``lbg_top``. The closed-loop NMSE and ACLR targets and the
+       solver accuracy target are therefore not measured.
+   * - formal, coverage and mutants
+     - not run
+     - The SymbiYosys proofs, the coverage target and the mutant table join once the adaptation
+       engine runs at the top level. The switcher's invariants already exist as one-expression
+       assertions in ``dv/chk/lbg_beam_formal.sv``, checked in simulation only.
+   * - netlist run from unknown state
+     - not run
+     - The synthesized netlist has not been simulated in Icarus. ``dv/chk/lbg_top_known_chk.sv``
+       is written for that run.
+   * - capture allocation enable
+     - weakness
+     - The same-clock slot allocation in ``lbg_capture`` is combinational and enables about 150
+       record flops per slot, which goes against the rule that high-fanout enables come from
+       flops. Registering it moves the allocation one clock, which the 6-clock tap delay line can
+       absorb.
+   * - reciprocal seed table
+     - weakness
+     - The 512-entry reciprocal-square-root seed table costs about 7,300 generic cells per
+       ``lbg_recip`` instance, one per CFR stage. A smaller table with a linear seed would cut it.
+   * - unit testbench independence
+     - weakness
+     - The beam store and capture unit testbenches were written together with their RTL, so their
+       models are not independent. Both units are also checked at the top level against the
+       reference model.
+   * - reset inside an APB transfer
+     - not tested
+     - The testbench applies reset between script operations only.

@@ -1,0 +1,37 @@
+Requests that meet
+------------------
+
+The unit sections give the outcome wherever two requests can meet on one address, slot or half.
+This table collects the cases seen at the ports and registers of the whole block.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+   * - ``COMMIT`` of a chain while samples flow
+     - every unit takes the new active values on the clock after the commit, and a sample uses
+       the values that its unit section says it samples (CFR per input beat of the stage, the
+       actuator when the sample enters its tap line)
+   * - counter increment and ``COUNTER_CLEAR`` on one clock
+     - the clear wins and the increment is lost
+   * - ``IRQ_STATUS`` event and write-one-to-clear of the same bit on one clock
+     - the set wins and the bit stays set
+   * - write to a CFR pulse tap while either CFR stage of the chain is enabled
+     - refused with ``pslverr``, nothing written
+   * - slot write while the chain is enabled to a slot that is not FREE, is reserved or is
+       locked by a preload
+     - refused with ``pslverr``, nothing written
+   * - beam switch on the same clock as a remap or commit of that beam's mapping
+     - the switch uses the half already preloaded, and the new mapping is used at the beam's
+       next preload
+   * - remap while that beam's slot is being preloaded
+     - the preload finishes from its latched slot, which stays locked until the preload ends
+   * - back-to-back beam commands closer than the preload time
+     - the next preload starts once its half is free, and a start sample that has passed by
+       then switches late with ``LATE``
+   * - chain disabled with commands queued or a preload running
+     - the queue is emptied, the preload is abandoned and its lock released, and the chain
+       returns to TX off with no active half
+   * - two APB accesses
+     - APB has one access in flight, so accesses complete in order

@@ -1,0 +1,93 @@
+# Lubango-DPD
+
+Lubango-DPD is a beam-oriented digital predistortion and crest-factor-reduction block for
+hybrid-beamforming mmWave radios, written in SystemVerilog for a single 491.52 MHz clock on
+ASAP7. Each transmit chain interpolates its carrier by two, clips it with two stages of
+peak-cancellation CFR and predistorts it with a LUT-based GMP actuator whose coefficients switch
+with the beam schedule on the exact scheduled sample. A shared capture engine records a chain's
+actuator input beside a coupler observation. The adaptation engine that will learn the
+coefficients from those captures is not built yet (see [known issues](doc/known_issues.rst)).
+
+```
+                 +----------------------------- lbg_chain x NumChains ------------------------------+
+ s_axis_tx  ---->| credit | half-band | CFR     | CFR     | GMP actuator | blank | output  |-------> m_axis_dac
+ (32 bit)        |  gate  |  x2       | stage 0 | stage 1 | 8 branches   |       | FIFO    |         (32 bit x lanes)
+                 +--------+-----------+---------+---------+-----^--------+-------+---------+
+ s_axis_beam --->| beam switcher: 8-deep queue, preload, per-lane select | beam store: slots, table |
+                 +--------------------------------------------+----------------------------------+
+                                                              | tap and command records
+ s_axis_obs ------------------------------------------> lbg_capture: 2 slots x (8,192 ref + 8,192 obs)
+ APB4 <-----> lbg_regs: shadows and commit, status, counters, irq, window bus to every unit
+```
+
+## Builds
+
+One source gives both builds. The small build is selected by the `LBG_SMALL` define in its file
+list.
+
+| | large (`rtl/lbg_large.f`) | small (`rtl/lbg_small.f`) |
+| --- | --- | --- |
+| chains | 4 | 1 |
+| carrier, input rate | 400 MHz, 491.52 Msps | 200 MHz, 245.76 Msps |
+| DPD rate, samples per clock | 983.04 Msps, 2 | 491.52 Msps, 1 |
+| beams, coefficient slots per chain | 16, 18 | 8, 10 |
+| `m_axis_dac` and `s_axis_obs` tdata | 64 bits | 32 bits |
+
+## Features
+
+- AXI4-Stream transmit input with credit admission, so a stalled DAC never stalls the datapath
+  inside and never loses or repeats a sample.
+- Polyphase half-band interpolator, 20 odd-phase taps of 18 bits from a generated table.
+- Two CFR stages, each with 8 cancellation-pulse generators, peak detection on the samples and the
+  midpoints between them, a programmable 127-tap complex pulse and a per-stage threshold.
+- GMP actuator with 8 branches (4 main taps, 2 lagging and 2 leading cross terms), each a
+  64-entry complex LUT with linear interpolation, saturating output.
+- Beam coefficient store with an indirection table and slot states, ping-pong working LUTs
+  preloaded in 70 clocks, switches resolved per lane, TX-off blanking, late and invalid command
+  flags, and an adaptation port for the engine to come.
+- Capture engine with two slots of paired 8,192-sample buffers, triggers aligned to the beam
+  schedule, and rejection on a beam switch, TX off, a missing beat, a port change, ADC over-range
+  or a watchdog.
+- APB4 register bank with shadow registers and a per-chain atomic commit, sticky interrupts, and
+  memory windows for the slots, the CFR pulse and the capture buffers. The C header is
+  `sw/include/lbg_regs.h`.
+
+## Measured results
+
+| Figure | Target | Large | Small | Measured by |
+| --- | --- | --- | --- | --- |
+| interpolator passband ripple, quantized table | within ±0.01 dB | 0.0013 dB | 0.0013 dB | `make test` (`hb_coeffs`, `metrics_model`) |
+| interpolator image rejection, quantized table | 70 dB or more | 76.8 dB | 76.8 dB | `make test` (`hb_coeffs`, `metrics_model`) |
+| interpolator ripple and rejection, tones at the top level | as above | 0.0013 dB, 76.9 dB | 0.0013 dB, 76.9 dB | `make test` (`metrics_large`, `metrics_small`) |
+| CFR PAPR at 1e-4 CCDF, from unclipped OFDM (about 9.4 dB) | 8.0 dB | 7.73 dB | 7.73 dB | `make test` (`metrics_large`, `metrics_small`) |
+| CFR EVM, demodulated against the unclipped signal | 3% or less | 1.99% | 2.08% | `make test` (`metrics_large`, `metrics_small`) |
+| fixed-point actuator error against float64 GMP, -32 to -12 dBFS rms | -60 dB or less | -67.2 dB | -67.2 dB | `make test` (`metrics_model`); the top-level cases check the design against the fixed-point model bit for bit |
+
+The CFR figures come from the design's DAC output in simulation, on 15 OFDM symbols (large) and
+31 (small) of the team's own generated signals. The closed-loop NMSE and ACLR targets and the
+solver accuracy target need the adaptation engine and are not measured. Synthesis and layout
+are described in `doc/synthesis.rst`.
+
+## Running
+
+```
+make lint test elab        # what CI runs (.ci/run installs SciPy and softfloatpy first)
+make sim SIM_BUILD=small   # top-level testbench, then build/sim_small/Vlbg_tb +case=...
+python3 dv/run_tests.py -k 'top_small_*'   # a subset of the tests
+```
+
+`make lint` runs Verilator `-Wall` and slang on both builds, `make elab` reads both builds into
+Yosys and fails on a latch, a combinational loop, an undriven or a multiply driven net, and
+`make test` runs the unit testbenches, the top-level cases of both builds against the NumPy
+reference model, and the measurements above. It needs Verilator 5, slang, Yosys with
+`read_slang`, Python 3 with NumPy and SciPy.
+
+## Layout
+
+| Folder | Content |
+| --- | --- |
+| `rtl/` | RTL by unit, file lists, macro simulation models |
+| `dv/` | reference model, top-level testbench, unit testbenches, bound checkers, test cases |
+| `doc/` | interface specification, design description, design review, known issues |
+| `syn/` | elaboration and synthesis scripts |
+| `sw/include/` | C register header |
