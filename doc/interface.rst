@@ -174,7 +174,11 @@ Admission is by credit. The chain accepts an input beat only when the output FIF
 large build and two in the small build. The small build also accepts at most one input beat
 every other clock. With ``m_axis_dac_tready`` held high the chain sustains one input sample
 per clock (large) or one every other clock (small). ``m_axis_dac`` follows AXI4-Stream rules:
-once ``tvalid`` is high, it and ``tdata`` hold until ``tready``.
+once ``tvalid`` is high, it and ``tdata`` hold until ``tready``. The one exception is a chain
+disable, which discards the queued output at once, so ``tvalid`` can fall without a transfer
+once the disable takes effect. At most
+``OutFifoDepth`` output beats are ever outstanding, counted from the accepted input beats to the
+beats taken on ``m_axis_dac``.
 
 Chain timing
 ~~~~~~~~~~~~

@@ -20,6 +20,7 @@ bind lbg_skid lbg_axis_chk #(
 ) u_in_chk (
     .clk   (clk),
     .rst_n (rst_n),
+    .flush (clear),
     .tvalid(in_valid),
     .tready(in_ready),
     .tdata (in_data)
@@ -30,6 +31,7 @@ bind lbg_skid lbg_axis_chk #(
 ) u_out_chk (
     .clk   (clk),
     .rst_n (rst_n),
+    .flush (clear),
     .tvalid(out_valid),
     .tready(out_ready),
     .tdata (out_data)
@@ -142,4 +144,38 @@ bind lbg_beam_store lbg_beam_store_chk #(
     .adapt_store_req    (adapt_store_req),
     .store_adapt_rsp    (store_adapt_rsp),
     .adapt_idle         (adapt_state_q == AdaptIdle)
+);
+
+// Chain streams; a disable abandons the DAC beat that waits
+bind lbg_chain lbg_axis_chk #(
+    .Width(IqWidth)
+) u_tx_chk (
+    .clk   (clk),
+    .rst_n (rst_n),
+    .flush (1'b0),
+    .tvalid(s_axis_tx_tvalid),
+    .tready(s_axis_tx_tready),
+    .tdata (s_axis_tx_tdata)
+);
+
+bind lbg_chain lbg_axis_chk #(
+    .Width(64)
+) u_beam_cmd_chk (
+    .clk   (clk),
+    .rst_n (rst_n),
+    .flush (1'b0),
+    .tvalid(s_axis_beam_tvalid),
+    .tready(s_axis_beam_tready),
+    .tdata (s_axis_beam_tdata)
+);
+
+bind lbg_chain lbg_axis_chk #(
+    .Width(IqWidth * Lanes)
+) u_dac_chk (
+    .clk   (clk),
+    .rst_n (rst_n),
+    .flush (chain_clear),
+    .tvalid(m_axis_dac_tvalid),
+    .tready(m_axis_dac_tready),
+    .tdata (m_axis_dac_tdata)
 );

@@ -232,7 +232,7 @@ module lbg_top_chk
     else $error("chain %0d: %0d beats admitted beyond the output FIFO", c, credit_q);
 
     // One input beat every other clock in the small build
-    if (InputInterval > 1) begin : g_interval
+    if (SmallBuild) begin : g_interval
       a_tx_interval :
       assert property (@(posedge clk) disable iff (!rst_n) tx_fire |=> !tx_fire)
       else $error("chain %0d: s_axis_tx accepted on consecutive clocks", c);

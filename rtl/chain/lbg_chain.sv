@@ -76,6 +76,9 @@ module lbg_chain
   logic      blank_fifo_valid_q;
   lbg_beat_t blank_fifo_data_q;
 
+  logic                      dac_handshake;
+  logic                      skid_in_ready;
+  logic                      out_reg_valid;
   logic                      fifo_full;
   logic                      fifo_empty;
   logic                      fifo_pop;
@@ -127,7 +130,7 @@ module lbg_chain
   assign credit_ok = credit_count_q >= CreditsPerInput;
   assign s_axis_tx_tready = chain_enable_q && credit_ok && !(SmallBuild && in_accept_q);
   assign in_accept = s_axis_tx_tvalid && s_axis_tx_tready;
-  assign fifo_pop = m_axis_dac_tvalid && m_axis_dac_tready;
+  assign dac_handshake = m_axis_dac_tvalid && m_axis_dac_tready;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -137,7 +140,7 @@ module lbg_chain
       credit_count_q <= CreditsFull;
       in_accept_q    <= 1'b0;
     end else begin
-      credit_count_q <= credit_count_q + CreditWidth'(fifo_pop)
+      credit_count_q <= credit_count_q + CreditWidth'(dac_handshake)
                         - (in_accept ? CreditsPerInput : '0);
       in_accept_q    <= in_accept;
     end
@@ -286,8 +289,24 @@ module lbg_chain
   assign unused_fifo_status = ^{fifo_full, fifo_level};
   assign unused_cfg = ^{regs_chain_cfg.capture_settle, regs_chain_cfg.capture_delay};
 
-  assign m_axis_dac_tvalid = chain_enable_q && !fifo_empty;
-  assign m_axis_dac_tdata  = fifo_pop_data;
+  // Output register, so the DAC's tready reaches no RAM enable. Credits come back as beats
+  // leave the chain, which keeps the FIFO and the register together within OutFifoDepth.
+  assign fifo_pop = !fifo_empty && skid_in_ready;
+  assign m_axis_dac_tvalid = out_reg_valid && !chain_clear;
+
+  lbg_skid #(
+    .Width(IqWidth * Lanes)
+  ) u_out_reg (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .clear    (chain_clear),
+    .in_valid (!fifo_empty),
+    .in_ready (skid_in_ready),
+    .in_data  (fifo_pop_data),
+    .out_valid(out_reg_valid),
+    .out_ready(m_axis_dac_tready),
+    .out_data (m_axis_dac_tdata)
+  );
 
   // Window decode
   assign win_is_store = regs_chain_win_req.addr[18]

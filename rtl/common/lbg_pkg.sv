@@ -13,8 +13,7 @@ package lbg_pkg;
   localparam int unsigned NumBeams = SmallBuild ? 8 : 16;
   localparam int unsigned NumSpares = 2;
   localparam int unsigned NumSlots = NumBeams + NumSpares;
-  // Clocks between input samples and output beats per accepted input beat
-  localparam int unsigned InputInterval = SmallBuild ? 2 : 1;
+  // Output beats per accepted input beat
   localparam int unsigned OutBeatsPerInput = SmallBuild ? 2 : 1;
 
   // Widths

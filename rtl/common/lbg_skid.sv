@@ -3,11 +3,13 @@
 // The output register carries the head beat and a second register catches the beat that arrives
 // while the output stalls. in_ready comes straight from a flop, so neither side sees a
 // combinational path through the buffer, and one beat per clock passes when out_ready is high.
+// A clear drops both beats.
 module lbg_skid #(
     parameter int unsigned Width = 32
 ) (
     input  logic             clk,
     input  logic             rst_n,
+    input  logic             clear,
     input  logic             in_valid,
     output logic             in_ready,
     input  logic [Width-1:0] in_data,
@@ -26,7 +28,7 @@ module lbg_skid #(
   logic             spare_load;
 
   assign in_ready   = !spare_valid_q;
-  assign in_accept  = in_valid && in_ready;
+  assign in_accept  = in_valid && in_ready && !clear;
 
   // Output register loads whenever it is empty or its beat leaves
   assign out_load   = !skid_out_valid_q || out_ready;
@@ -34,6 +36,9 @@ module lbg_skid #(
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      skid_out_valid_q <= 1'b0;
+      spare_valid_q    <= 1'b0;
+    end else if (clear) begin
       skid_out_valid_q <= 1'b0;
       spare_valid_q    <= 1'b0;
     end else begin

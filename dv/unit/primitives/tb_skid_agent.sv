@@ -32,6 +32,7 @@ module tb_skid_agent #(
   ) u_skid (
       .clk      (clk),
       .rst_n    (rst_n),
+      .clear    (1'b0),
       .in_valid (in_valid),
       .in_ready (in_ready),
       .in_data  (in_data),
