@@ -7,35 +7,35 @@
 module lbg_chain
   import lbg_pkg::*;
 (
-  input  logic                          clk,
-  input  logic                          rst_n,
+    input logic clk,
+    input logic rst_n,
 
-  input  logic                          s_axis_tx_tvalid,
-  output logic                          s_axis_tx_tready,
-  input  logic [IqWidth-1:0]            s_axis_tx_tdata,
+    input  logic               s_axis_tx_tvalid,
+    output logic               s_axis_tx_tready,
+    input  logic [IqWidth-1:0] s_axis_tx_tdata,
 
-  input  logic                          s_axis_beam_tvalid,
-  output logic                          s_axis_beam_tready,
-  input  logic [63:0]                   s_axis_beam_tdata,
+    input  logic        s_axis_beam_tvalid,
+    output logic        s_axis_beam_tready,
+    input  logic [63:0] s_axis_beam_tdata,
 
-  output logic                          m_axis_dac_tvalid,
-  input  logic                          m_axis_dac_tready,
-  output logic [IqWidth*Lanes-1:0]      m_axis_dac_tdata,
+    output logic                     m_axis_dac_tvalid,
+    input  logic                     m_axis_dac_tready,
+    output logic [IqWidth*Lanes-1:0] m_axis_dac_tdata,
 
-  input  lbg_chain_cfg_t                regs_chain_cfg,
-  input  logic                          regs_chain_enable,
-  output lbg_chain_status_t             chain_regs_status,
-  output lbg_chain_event_t              chain_regs_event,
-  input  lbg_win_req_t                  regs_chain_win_req,
-  output lbg_win_rsp_t                  chain_regs_win_rsp,
+    input  lbg_chain_cfg_t    regs_chain_cfg,
+    input  logic              regs_chain_enable,
+    output lbg_chain_status_t chain_regs_status,
+    output lbg_chain_event_t  chain_regs_event,
+    input  lbg_win_req_t      regs_chain_win_req,
+    output lbg_win_rsp_t      chain_regs_win_rsp,
 
-  output lbg_tap_t                      chain_capture_tap,
-  output lbg_cmd_exec_t                 chain_capture_exec,
+    output lbg_tap_t      chain_capture_tap,
+    output lbg_cmd_exec_t chain_capture_exec,
 
-  input  lbg_store_req_t                adapt_store_req,
-  output lbg_store_rsp_t                store_adapt_rsp,
-  input  logic [NumBeams-1:0]           adapt_store_beam_busy,
-  input  logic                          adapt_store_job_idle
+    input  lbg_store_req_t                adapt_store_req,
+    output lbg_store_rsp_t                store_adapt_rsp,
+    input  logic           [NumBeams-1:0] adapt_store_beam_busy,
+    input  logic                          adapt_store_job_idle
 );
 
   localparam int unsigned CreditWidth = $clog2(OutFifoDepth + 1);
@@ -47,73 +47,73 @@ module lbg_chain
   localparam logic [1:0] StoreBlockSel = 2'b01;
   localparam logic [2:0] CfrBlockSel = 3'b100;
 
-  logic chain_enable_q;
-  logic chain_clear;
+  logic                                      chain_enable_q;
+  logic                                      chain_clear;
 
-  logic                   in_accept;
-  logic                   in_accept_q;
-  logic [CreditWidth-1:0] credit_count_q;
-  logic                   credit_ok;
+  logic                                      in_accept;
+  logic                                      in_accept_q;
+  logic            [   CreditWidth-1:0]      credit_count_q;
+  logic                                      credit_ok;
 
-  logic    chain_hb_valid_q;
-  lbg_iq_t chain_hb_data_q;
+  logic                                      chain_hb_valid_q;
+  lbg_iq_t                                   chain_hb_data_q;
 
-  logic      hb_cfr_valid;
-  lbg_beat_t hb_cfr_data;
-  logic      cfr_act_valid;
-  lbg_beat_t cfr_act_data;
+  logic                                      hb_cfr_valid;
+  lbg_beat_t                                 hb_cfr_data;
+  logic                                      cfr_act_valid;
+  lbg_beat_t                                 cfr_act_data;
 
-  lbg_beat_sel_t   switcher_act_sel;
-  lbg_lut_write_t  switcher_act_lut_write;
-  lbg_sample_num_t switcher_chain_sample_num;
-  lbg_cmd_exec_t   switcher_capture_exec;
+  lbg_beat_sel_t                             switcher_act_sel;
+  lbg_lut_write_t                            switcher_act_lut_write;
+  lbg_sample_num_t                           switcher_chain_sample_num;
+  lbg_cmd_exec_t                             switcher_capture_exec;
 
-  logic             act_blank_valid;
-  lbg_beat_t        act_blank_data;
-  logic [Lanes-1:0] act_blank_blank;
-  logic [1:0]       act_chain_sat_count;
+  logic                                      act_blank_valid;
+  lbg_beat_t                                 act_blank_data;
+  logic            [         Lanes-1:0]      act_blank_blank;
+  logic            [               1:0]      act_chain_sat_count;
 
-  logic      blank_fifo_valid_q;
-  lbg_beat_t blank_fifo_data_q;
+  logic                                      blank_fifo_valid_q;
+  lbg_beat_t                                 blank_fifo_data_q;
 
-  logic                      dac_handshake;
-  logic                      skid_in_ready;
-  logic                      out_reg_valid;
-  logic                      fifo_full;
-  logic                      fifo_empty;
-  logic                      fifo_pop;
-  logic [IqWidth*Lanes-1:0]  fifo_pop_data;
-  logic [FifoLevelWidth-1:0] fifo_level;
+  logic                                      dac_handshake;
+  logic                                      skid_in_ready;
+  logic                                      out_reg_valid;
+  logic                                      fifo_full;
+  logic                                      fifo_empty;
+  logic                                      fifo_pop;
+  logic            [ IqWidth*Lanes-1:0]      fifo_pop_data;
+  logic            [FifoLevelWidth-1:0]      fifo_level;
 
-  logic           switcher_store_preload_start;
-  lbg_beam_id_t   switcher_store_preload_beam;
-  logic           switcher_store_preload_abort;
-  logic           store_switcher_preload_valid;
-  lbg_slot_word_t store_switcher_preload_word;
-  lbg_slot_id_t   store_switcher_preload_slot;
-  lbg_gen_t       store_switcher_preload_generation;
+  logic                                      switcher_store_preload_start;
+  lbg_beam_id_t                              switcher_store_preload_beam;
+  logic                                      switcher_store_preload_abort;
+  logic                                      store_switcher_preload_valid;
+  lbg_slot_word_t                            store_switcher_preload_word;
+  lbg_slot_id_t                              store_switcher_preload_slot;
+  lbg_gen_t                                  store_switcher_preload_generation;
 
-  lbg_win_req_t chain_store_win_req;
-  lbg_win_rsp_t store_chain_win_rsp;
-  lbg_win_req_t chain_cfr_win_req;
-  lbg_win_rsp_t cfr_chain_win_rsp;
-  logic         win_hole_valid_q;
-  logic         win_is_store;
-  logic         win_is_cfr;
+  lbg_win_req_t                              chain_store_win_req;
+  lbg_win_rsp_t                              store_chain_win_rsp;
+  lbg_win_req_t                              chain_cfr_win_req;
+  lbg_win_rsp_t                              cfr_chain_win_rsp;
+  logic                                      win_hole_valid_q;
+  logic                                      win_is_store;
+  logic                                      win_is_cfr;
 
-  logic          tap_valid_q;
-  lbg_tap_t      tap_q;
-  logic          exec_valid_q;
-  lbg_cmd_exec_t exec_q;
+  logic                                      tap_valid_q;
+  lbg_tap_t                                  tap_q;
+  logic                                      exec_valid_q;
+  lbg_cmd_exec_t                             exec_q;
 
   // The capture fields of the configuration are used by the shared engine
-  logic unused_cfg;
-  logic unused_fifo_status;
+  logic                                      unused_cfg;
+  logic                                      unused_fifo_status;
 
-  logic [CfrStages-1:0][1:0] cfr_chain_drop_count;
-  logic                      switcher_chain_switched;
-  logic                      switcher_chain_late;
-  logic                      switcher_chain_invalid;
+  logic            [     CfrStages-1:0][1:0] cfr_chain_drop_count;
+  logic                                      switcher_chain_switched;
+  logic                                      switcher_chain_late;
+  logic                                      switcher_chain_invalid;
 
   // Enable and clear
   always_ff @(posedge clk or negedge rst_n) begin
@@ -142,7 +142,7 @@ module lbg_chain
     end else begin
       credit_count_q <= credit_count_q + CreditWidth'(dac_handshake)
                         - (in_accept ? CreditsPerInput : '0);
-      in_accept_q    <= in_accept;
+      in_accept_q <= in_accept;
     end
   end
 
@@ -163,93 +163,93 @@ module lbg_chain
 
   // Half-band interpolator
   lbg_hb_interp u_hb_interp (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .chain_hb_clear(chain_clear),
-    .chain_hb_valid(chain_hb_valid_q),
-    .chain_hb_data (chain_hb_data_q),
-    .hb_cfr_valid  (hb_cfr_valid),
-    .hb_cfr_data   (hb_cfr_data)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .chain_hb_clear(chain_clear),
+      .chain_hb_valid(chain_hb_valid_q),
+      .chain_hb_data (chain_hb_data_q),
+      .hb_cfr_valid  (hb_cfr_valid),
+      .hb_cfr_data   (hb_cfr_data)
   );
 
   // Crest-factor reduction
   lbg_cfr u_cfr (
-    .clk                 (clk),
-    .rst_n               (rst_n),
-    .chain_cfr_clear     (chain_clear),
-    .hb_cfr_valid        (hb_cfr_valid),
-    .hb_cfr_data         (hb_cfr_data),
-    .cfr_act_valid       (cfr_act_valid),
-    .cfr_act_data        (cfr_act_data),
-    .regs_cfr_enable     (regs_chain_cfg.cfr_enable),
-    .regs_cfr_threshold  (regs_chain_cfg.cfr_threshold),
-    .chain_cfr_win_req   (chain_cfr_win_req),
-    .cfr_chain_win_rsp   (cfr_chain_win_rsp),
-    .cfr_chain_drop_count(cfr_chain_drop_count)
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .chain_cfr_clear     (chain_clear),
+      .hb_cfr_valid        (hb_cfr_valid),
+      .hb_cfr_data         (hb_cfr_data),
+      .cfr_act_valid       (cfr_act_valid),
+      .cfr_act_data        (cfr_act_data),
+      .regs_cfr_enable     (regs_chain_cfg.cfr_enable),
+      .regs_cfr_threshold  (regs_chain_cfg.cfr_threshold),
+      .chain_cfr_win_req   (chain_cfr_win_req),
+      .cfr_chain_win_rsp   (cfr_chain_win_rsp),
+      .cfr_chain_drop_count(cfr_chain_drop_count)
   );
 
   // GMP actuator
   lbg_gmp_actuator u_actuator (
-    .clk                   (clk),
-    .rst_n                 (rst_n),
-    .chain_act_clear       (chain_clear),
-    .cfr_act_valid         (cfr_act_valid),
-    .cfr_act_data          (cfr_act_data),
-    .switcher_act_sel      (switcher_act_sel),
-    .switcher_act_lut_write(switcher_act_lut_write),
-    .regs_act_x_delay      (regs_chain_cfg.gmp_x_delay),
-    .regs_act_mag_delay    (regs_chain_cfg.gmp_mag_delay),
-    .regs_act_bypass       (regs_chain_cfg.dpd_bypass),
-    .act_blank_valid       (act_blank_valid),
-    .act_blank_data        (act_blank_data),
-    .act_blank_blank       (act_blank_blank),
-    .act_chain_sat_count   (act_chain_sat_count)
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .chain_act_clear       (chain_clear),
+      .cfr_act_valid         (cfr_act_valid),
+      .cfr_act_data          (cfr_act_data),
+      .switcher_act_sel      (switcher_act_sel),
+      .switcher_act_lut_write(switcher_act_lut_write),
+      .regs_act_x_delay      (regs_chain_cfg.gmp_x_delay),
+      .regs_act_mag_delay    (regs_chain_cfg.gmp_mag_delay),
+      .regs_act_bypass       (regs_chain_cfg.dpd_bypass),
+      .act_blank_valid       (act_blank_valid),
+      .act_blank_data        (act_blank_data),
+      .act_blank_blank       (act_blank_blank),
+      .act_chain_sat_count   (act_chain_sat_count)
   );
 
   // Beam switcher and coefficient store
   lbg_beam_switcher u_switcher (
-    .clk                              (clk),
-    .rst_n                            (rst_n),
-    .regs_chain_enable                (chain_enable_q),
-    .chain_switcher_clear             (chain_clear),
-    .s_axis_beam_tvalid               (s_axis_beam_tvalid),
-    .s_axis_beam_tready               (s_axis_beam_tready),
-    .s_axis_beam_tdata                (s_axis_beam_tdata),
-    .cfr_act_valid                    (cfr_act_valid),
-    .switcher_chain_sample_num        (switcher_chain_sample_num),
-    .switcher_act_sel                 (switcher_act_sel),
-    .switcher_act_lut_write           (switcher_act_lut_write),
-    .switcher_store_preload_start     (switcher_store_preload_start),
-    .switcher_store_preload_beam      (switcher_store_preload_beam),
-    .switcher_store_preload_abort     (switcher_store_preload_abort),
-    .store_switcher_preload_valid     (store_switcher_preload_valid),
-    .store_switcher_preload_word      (store_switcher_preload_word),
-    .store_switcher_preload_slot      (store_switcher_preload_slot),
-    .store_switcher_preload_generation(store_switcher_preload_generation),
-    .switcher_capture_exec            (switcher_capture_exec),
-    .switcher_chain_status            (chain_regs_status),
-    .switcher_chain_switched          (switcher_chain_switched),
-    .switcher_chain_late              (switcher_chain_late),
-    .switcher_chain_invalid_beam      (switcher_chain_invalid)
+      .clk                              (clk),
+      .rst_n                            (rst_n),
+      .regs_chain_enable                (chain_enable_q),
+      .chain_switcher_clear             (chain_clear),
+      .s_axis_beam_tvalid               (s_axis_beam_tvalid),
+      .s_axis_beam_tready               (s_axis_beam_tready),
+      .s_axis_beam_tdata                (s_axis_beam_tdata),
+      .cfr_act_valid                    (cfr_act_valid),
+      .switcher_chain_sample_num        (switcher_chain_sample_num),
+      .switcher_act_sel                 (switcher_act_sel),
+      .switcher_act_lut_write           (switcher_act_lut_write),
+      .switcher_store_preload_start     (switcher_store_preload_start),
+      .switcher_store_preload_beam      (switcher_store_preload_beam),
+      .switcher_store_preload_abort     (switcher_store_preload_abort),
+      .store_switcher_preload_valid     (store_switcher_preload_valid),
+      .store_switcher_preload_word      (store_switcher_preload_word),
+      .store_switcher_preload_slot      (store_switcher_preload_slot),
+      .store_switcher_preload_generation(store_switcher_preload_generation),
+      .switcher_capture_exec            (switcher_capture_exec),
+      .switcher_chain_status            (chain_regs_status),
+      .switcher_chain_switched          (switcher_chain_switched),
+      .switcher_chain_late              (switcher_chain_late),
+      .switcher_chain_invalid_beam      (switcher_chain_invalid)
   );
 
   lbg_beam_store u_store (
-    .clk                              (clk),
-    .rst_n                            (rst_n),
-    .regs_chain_enable                (chain_enable_q),
-    .chain_store_win_req              (chain_store_win_req),
-    .store_chain_win_rsp              (store_chain_win_rsp),
-    .adapt_store_req                  (adapt_store_req),
-    .store_adapt_rsp                  (store_adapt_rsp),
-    .adapt_store_beam_busy            (adapt_store_beam_busy),
-    .adapt_store_job_idle             (adapt_store_job_idle),
-    .switcher_store_preload_start     (switcher_store_preload_start),
-    .switcher_store_preload_beam      (switcher_store_preload_beam),
-    .switcher_store_preload_abort     (switcher_store_preload_abort),
-    .store_switcher_preload_valid     (store_switcher_preload_valid),
-    .store_switcher_preload_word      (store_switcher_preload_word),
-    .store_switcher_preload_slot      (store_switcher_preload_slot),
-    .store_switcher_preload_generation(store_switcher_preload_generation)
+      .clk                              (clk),
+      .rst_n                            (rst_n),
+      .regs_chain_enable                (chain_enable_q),
+      .chain_store_win_req              (chain_store_win_req),
+      .store_chain_win_rsp              (store_chain_win_rsp),
+      .adapt_store_req                  (adapt_store_req),
+      .store_adapt_rsp                  (store_adapt_rsp),
+      .adapt_store_beam_busy            (adapt_store_beam_busy),
+      .adapt_store_job_idle             (adapt_store_job_idle),
+      .switcher_store_preload_start     (switcher_store_preload_start),
+      .switcher_store_preload_beam      (switcher_store_preload_beam),
+      .switcher_store_preload_abort     (switcher_store_preload_abort),
+      .store_switcher_preload_valid     (store_switcher_preload_valid),
+      .store_switcher_preload_word      (store_switcher_preload_word),
+      .store_switcher_preload_slot      (store_switcher_preload_slot),
+      .store_switcher_preload_generation(store_switcher_preload_generation)
   );
 
   // Blanking
@@ -271,19 +271,19 @@ module lbg_chain
 
   // Output FIFO
   lbg_fifo #(
-    .Depth(OutFifoDepth),
-    .Width(IqWidth * Lanes)
+      .Depth(OutFifoDepth),
+      .Width(IqWidth * Lanes)
   ) u_out_fifo (
-    .clk      (clk),
-    .rst_n    (rst_n),
-    .clear    (chain_clear),
-    .push     (blank_fifo_valid_q),
-    .push_data(blank_fifo_data_q),
-    .full     (fifo_full),
-    .pop      (fifo_pop),
-    .pop_data (fifo_pop_data),
-    .empty    (fifo_empty),
-    .level    (fifo_level)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (chain_clear),
+      .push     (blank_fifo_valid_q),
+      .push_data(blank_fifo_data_q),
+      .full     (fifo_full),
+      .pop      (fifo_pop),
+      .pop_data (fifo_pop_data),
+      .empty    (fifo_empty),
+      .level    (fifo_level)
   );
 
   assign unused_fifo_status = ^{fifo_full, fifo_level};
@@ -295,17 +295,17 @@ module lbg_chain
   assign m_axis_dac_tvalid = out_reg_valid && !chain_clear;
 
   lbg_skid #(
-    .Width(IqWidth * Lanes)
+      .Width(IqWidth * Lanes)
   ) u_out_reg (
-    .clk      (clk),
-    .rst_n    (rst_n),
-    .clear    (chain_clear),
-    .in_valid (!fifo_empty),
-    .in_ready (skid_in_ready),
-    .in_data  (fifo_pop_data),
-    .out_valid(out_reg_valid),
-    .out_ready(m_axis_dac_tready),
-    .out_data (m_axis_dac_tdata)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (chain_clear),
+      .in_valid (!fifo_empty),
+      .in_ready (skid_in_ready),
+      .in_data  (fifo_pop_data),
+      .out_valid(out_reg_valid),
+      .out_ready(m_axis_dac_tready),
+      .out_data (m_axis_dac_tdata)
   );
 
   // Window decode
@@ -331,7 +331,7 @@ module lbg_chain
   end
 
   always_comb begin
-    chain_regs_win_rsp       = '0;
+    chain_regs_win_rsp = '0;
     chain_regs_win_rsp.valid = store_chain_win_rsp.valid || cfr_chain_win_rsp.valid
                                || win_hole_valid_q;
     chain_regs_win_rsp.err   = (store_chain_win_rsp.valid && store_chain_win_rsp.err)

@@ -108,11 +108,11 @@ package lbg_pkg;
 
   // One-clock event strobes of one chain, counted and raised as interrupts
   typedef struct packed {
-    logic                        switched;
-    logic                        late;
-    logic                        invalid_beam;
-    logic [CfrStages-1:0][1:0]   cfr_drop_count;
-    logic [1:0]                  dpd_sat_count;
+    logic                      switched;
+    logic                      late;
+    logic                      invalid_beam;
+    logic [CfrStages-1:0][1:0] cfr_drop_count;
+    logic [1:0]                dpd_sat_count;
   } lbg_chain_event_t;
 
   // Registered window bus from the register bank, one access outstanding
@@ -144,10 +144,10 @@ package lbg_pkg;
   } lbg_lut_word_t;
 
   typedef struct packed {
-    logic                                 valid;
-    logic                                 half;
-    logic [LutIndexWidth-1:0]             entry;
-    lbg_lut_word_t [NumBranches-1:0]      data;
+    logic                            valid;
+    logic                            half;
+    logic [LutIndexWidth-1:0]        entry;
+    lbg_lut_word_t [NumBranches-1:0] data;
   } lbg_lut_write_t;
 
   // Slot word: one entry index of all eight branches

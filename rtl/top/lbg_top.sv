@@ -6,122 +6,122 @@
 module lbg_top
   import lbg_pkg::*;
 (
-  input  logic                                  clk,
-  input  logic                                  rst_n,
+    input logic clk,
+    input logic rst_n,
 
-  input  logic [NumChains-1:0]                  s_axis_tx_tvalid,
-  output logic [NumChains-1:0]                  s_axis_tx_tready,
-  input  logic [NumChains-1:0][IqWidth-1:0]     s_axis_tx_tdata,
+    input  logic [NumChains-1:0]              s_axis_tx_tvalid,
+    output logic [NumChains-1:0]              s_axis_tx_tready,
+    input  logic [NumChains-1:0][IqWidth-1:0] s_axis_tx_tdata,
 
-  input  logic [NumChains-1:0]                  s_axis_beam_tvalid,
-  output logic [NumChains-1:0]                  s_axis_beam_tready,
-  input  logic [NumChains-1:0][63:0]            s_axis_beam_tdata,
+    input  logic [NumChains-1:0]       s_axis_beam_tvalid,
+    output logic [NumChains-1:0]       s_axis_beam_tready,
+    input  logic [NumChains-1:0][63:0] s_axis_beam_tdata,
 
-  output logic [NumChains-1:0]                  m_axis_dac_tvalid,
-  input  logic [NumChains-1:0]                  m_axis_dac_tready,
-  output logic [NumChains-1:0][IqWidth*Lanes-1:0] m_axis_dac_tdata,
+    output logic [NumChains-1:0]                    m_axis_dac_tvalid,
+    input  logic [NumChains-1:0]                    m_axis_dac_tready,
+    output logic [NumChains-1:0][IqWidth*Lanes-1:0] m_axis_dac_tdata,
 
-  input  logic                                  s_axis_obs_tvalid,
-  output logic                                  s_axis_obs_tready,
-  input  logic [IqWidth*Lanes-1:0]              s_axis_obs_tdata,
-  input  logic [ChainIdWidth-1:0]               s_axis_obs_tid,
-  input  logic [2:0]                            s_axis_obs_tuser,
+    input  logic                     s_axis_obs_tvalid,
+    output logic                     s_axis_obs_tready,
+    input  logic [IqWidth*Lanes-1:0] s_axis_obs_tdata,
+    input  logic [ ChainIdWidth-1:0] s_axis_obs_tid,
+    input  logic [              2:0] s_axis_obs_tuser,
 
-  input  logic [ApbAddrWidth-1:0]               paddr,
-  input  logic                                  psel,
-  input  logic                                  penable,
-  input  logic                                  pwrite,
-  input  logic [ApbDataWidth-1:0]               pwdata,
-  input  logic [3:0]                            pstrb,
-  input  logic [2:0]                            pprot,
-  output logic [ApbDataWidth-1:0]               prdata,
-  output logic                                  pready,
-  output logic                                  pslverr,
+    input  logic [ApbAddrWidth-1:0] paddr,
+    input  logic                    psel,
+    input  logic                    penable,
+    input  logic                    pwrite,
+    input  logic [ApbDataWidth-1:0] pwdata,
+    input  logic [             3:0] pstrb,
+    input  logic [             2:0] pprot,
+    output logic [ApbDataWidth-1:0] prdata,
+    output logic                    pready,
+    output logic                    pslverr,
 
-  output logic                                  irq
+    output logic irq
 );
 
-  logic sync_rst_n;
+  logic                                                     sync_rst_n;
 
-  lbg_chain_cfg_t     [NumChains-1:0] regs_chain_cfg;
-  logic               [NumChains-1:0] regs_chain_enable;
-  lbg_chain_status_t  [NumChains-1:0] chain_regs_status;
-  lbg_chain_event_t   [NumChains-1:0] chain_regs_event;
-  lbg_win_req_t       [NumChains-1:0] regs_chain_win_req;
-  lbg_win_rsp_t       [NumChains-1:0] chain_regs_win_rsp;
-  lbg_tap_t           [NumChains-1:0] chain_capture_tap;
-  lbg_cmd_exec_t      [NumChains-1:0] chain_capture_exec;
-  lbg_store_rsp_t     [NumChains-1:0] store_adapt_rsp;
-  logic [NumChains-1:0][15:0]         regs_capture_settle;
-  logic [NumChains-1:0][15:0]         regs_capture_delay;
+  lbg_chain_cfg_t                     [NumChains-1:0]       regs_chain_cfg;
+  logic                               [NumChains-1:0]       regs_chain_enable;
+  lbg_chain_status_t                  [NumChains-1:0]       chain_regs_status;
+  lbg_chain_event_t                   [NumChains-1:0]       chain_regs_event;
+  lbg_win_req_t                       [NumChains-1:0]       regs_chain_win_req;
+  lbg_win_rsp_t                       [NumChains-1:0]       chain_regs_win_rsp;
+  lbg_tap_t                           [NumChains-1:0]       chain_capture_tap;
+  lbg_cmd_exec_t                      [NumChains-1:0]       chain_capture_exec;
+  lbg_store_rsp_t                     [NumChains-1:0]       store_adapt_rsp;
+  logic                               [NumChains-1:0][15:0] regs_capture_settle;
+  logic                               [NumChains-1:0][15:0] regs_capture_delay;
 
-  lbg_capture_event_t capture_regs_event;
-  lbg_capture_pkg::lbg_capture_head_t capture_adapt_head;
+  lbg_capture_event_t                                       capture_regs_event;
+  lbg_capture_pkg::lbg_capture_head_t                       capture_adapt_head;
 
   // The adaptation engine is not built, so its ports on the store and the capture engine are idle
-  logic unused_adapt;
-  lbg_win_req_t       regs_capture_win_req;
-  lbg_win_rsp_t       capture_regs_win_rsp;
+  logic                                                     unused_adapt;
+  lbg_win_req_t                                             regs_capture_win_req;
+  lbg_win_rsp_t                                             capture_regs_win_rsp;
 
   // Reset synchronizer
   lbg_reset_sync u_reset_sync (
-    .clk      (clk),
-    .rst_n_in (rst_n),
-    .rst_n_out(sync_rst_n)
+      .clk      (clk),
+      .rst_n_in (rst_n),
+      .rst_n_out(sync_rst_n)
   );
 
   // Register bank
   lbg_regs u_regs (
-    .clk                  (clk),
-    .rst_n                (sync_rst_n),
-    .paddr                (paddr),
-    .psel                 (psel),
-    .penable              (penable),
-    .pwrite               (pwrite),
-    .pwdata               (pwdata),
-    .pstrb                (pstrb),
-    .pprot                (pprot),
-    .prdata               (prdata),
-    .pready               (pready),
-    .pslverr              (pslverr),
-    .irq                  (irq),
-    .regs_chain_cfg       (regs_chain_cfg),
-    .regs_chain_enable    (regs_chain_enable),
-    .chain_regs_status    (chain_regs_status),
-    .chain_regs_event     (chain_regs_event),
-    .regs_chain_win_req   (regs_chain_win_req),
-    .chain_regs_win_rsp   (chain_regs_win_rsp),
-    .capture_regs_event   (capture_regs_event),
-    .regs_capture_win_req (regs_capture_win_req),
-    .capture_regs_win_rsp (capture_regs_win_rsp)
+      .clk                 (clk),
+      .rst_n               (sync_rst_n),
+      .paddr               (paddr),
+      .psel                (psel),
+      .penable             (penable),
+      .pwrite              (pwrite),
+      .pwdata              (pwdata),
+      .pstrb               (pstrb),
+      .pprot               (pprot),
+      .prdata              (prdata),
+      .pready              (pready),
+      .pslverr             (pslverr),
+      .irq                 (irq),
+      .regs_chain_cfg      (regs_chain_cfg),
+      .regs_chain_enable   (regs_chain_enable),
+      .chain_regs_status   (chain_regs_status),
+      .chain_regs_event    (chain_regs_event),
+      .regs_chain_win_req  (regs_chain_win_req),
+      .chain_regs_win_rsp  (chain_regs_win_rsp),
+      .capture_regs_event  (capture_regs_event),
+      .regs_capture_win_req(regs_capture_win_req),
+      .capture_regs_win_rsp(capture_regs_win_rsp)
   );
 
   // Transmit chains
   for (genvar chain = 0; chain < NumChains; chain++) begin : g_chain
     lbg_chain u_chain (
-      .clk                (clk),
-      .rst_n              (sync_rst_n),
-      .s_axis_tx_tvalid   (s_axis_tx_tvalid[chain]),
-      .s_axis_tx_tready   (s_axis_tx_tready[chain]),
-      .s_axis_tx_tdata    (s_axis_tx_tdata[chain]),
-      .s_axis_beam_tvalid (s_axis_beam_tvalid[chain]),
-      .s_axis_beam_tready (s_axis_beam_tready[chain]),
-      .s_axis_beam_tdata  (s_axis_beam_tdata[chain]),
-      .m_axis_dac_tvalid  (m_axis_dac_tvalid[chain]),
-      .m_axis_dac_tready  (m_axis_dac_tready[chain]),
-      .m_axis_dac_tdata   (m_axis_dac_tdata[chain]),
-      .regs_chain_cfg     (regs_chain_cfg[chain]),
-      .regs_chain_enable  (regs_chain_enable[chain]),
-      .chain_regs_status  (chain_regs_status[chain]),
-      .chain_regs_event   (chain_regs_event[chain]),
-      .regs_chain_win_req (regs_chain_win_req[chain]),
-      .chain_regs_win_rsp (chain_regs_win_rsp[chain]),
-      .chain_capture_tap  (chain_capture_tap[chain]),
-      .chain_capture_exec (chain_capture_exec[chain]),
-      .adapt_store_req    ('0),
-      .store_adapt_rsp    (store_adapt_rsp[chain]),
-      .adapt_store_beam_busy ('0),
-      .adapt_store_job_idle  (1'b1)
+        .clk                  (clk),
+        .rst_n                (sync_rst_n),
+        .s_axis_tx_tvalid     (s_axis_tx_tvalid[chain]),
+        .s_axis_tx_tready     (s_axis_tx_tready[chain]),
+        .s_axis_tx_tdata      (s_axis_tx_tdata[chain]),
+        .s_axis_beam_tvalid   (s_axis_beam_tvalid[chain]),
+        .s_axis_beam_tready   (s_axis_beam_tready[chain]),
+        .s_axis_beam_tdata    (s_axis_beam_tdata[chain]),
+        .m_axis_dac_tvalid    (m_axis_dac_tvalid[chain]),
+        .m_axis_dac_tready    (m_axis_dac_tready[chain]),
+        .m_axis_dac_tdata     (m_axis_dac_tdata[chain]),
+        .regs_chain_cfg       (regs_chain_cfg[chain]),
+        .regs_chain_enable    (regs_chain_enable[chain]),
+        .chain_regs_status    (chain_regs_status[chain]),
+        .chain_regs_event     (chain_regs_event[chain]),
+        .regs_chain_win_req   (regs_chain_win_req[chain]),
+        .chain_regs_win_rsp   (chain_regs_win_rsp[chain]),
+        .chain_capture_tap    (chain_capture_tap[chain]),
+        .chain_capture_exec   (chain_capture_exec[chain]),
+        .adapt_store_req      ('0),
+        .store_adapt_rsp      (store_adapt_rsp[chain]),
+        .adapt_store_beam_busy('0),
+        .adapt_store_job_idle (1'b1)
     );
 
     assign regs_capture_settle[chain] = regs_chain_cfg[chain].capture_settle;
@@ -130,24 +130,24 @@ module lbg_top
 
   // Shared capture engine
   lbg_capture u_capture (
-    .clk                       (clk),
-    .rst_n                     (sync_rst_n),
-    .chain_capture_tap         (chain_capture_tap),
-    .chain_capture_exec        (chain_capture_exec),
-    .regs_capture_chain_enable (regs_chain_enable),
-    .regs_capture_settle       (regs_capture_settle),
-    .regs_capture_delay        (regs_capture_delay),
-    .s_axis_obs_tvalid         (s_axis_obs_tvalid),
-    .s_axis_obs_tdata          (s_axis_obs_tdata),
-    .s_axis_obs_tid            (s_axis_obs_tid),
-    .s_axis_obs_tuser          (s_axis_obs_tuser),
-    .regs_capture_win_req      (regs_capture_win_req),
-    .capture_regs_win_rsp      (capture_regs_win_rsp),
-    .capture_regs_event        (capture_regs_event),
-    .capture_adapt_head        (capture_adapt_head),
-    .adapt_capture_head_ready  (1'b0),
-    .adapt_capture_release     ('0),
-    .adapt_capture_decline     ('0)
+      .clk                      (clk),
+      .rst_n                    (sync_rst_n),
+      .chain_capture_tap        (chain_capture_tap),
+      .chain_capture_exec       (chain_capture_exec),
+      .regs_capture_chain_enable(regs_chain_enable),
+      .regs_capture_settle      (regs_capture_settle),
+      .regs_capture_delay       (regs_capture_delay),
+      .s_axis_obs_tvalid        (s_axis_obs_tvalid),
+      .s_axis_obs_tdata         (s_axis_obs_tdata),
+      .s_axis_obs_tid           (s_axis_obs_tid),
+      .s_axis_obs_tuser         (s_axis_obs_tuser),
+      .regs_capture_win_req     (regs_capture_win_req),
+      .capture_regs_win_rsp     (capture_regs_win_rsp),
+      .capture_regs_event       (capture_regs_event),
+      .capture_adapt_head       (capture_adapt_head),
+      .adapt_capture_head_ready (1'b0),
+      .adapt_capture_release    ('0),
+      .adapt_capture_decline    ('0)
   );
 
   assign unused_adapt = ^{store_adapt_rsp, capture_adapt_head};
