@@ -182,7 +182,9 @@ accepted while CFR was enabled may still be reading the pulse, so no answer take
 clocks.
 
 The pulse RAMs are not reset, so the pulse must be written before CFR is enabled. A tap that
-has never been written reads and acts as an unknown value. A chain that is disabled and
+has never been written reads and acts as an unknown value. The CPG amplitudes are reset to
+zero, so a CPG that has not yet taken a peak contributes exactly zero, also in a 4-state
+simulation. A chain that is disabled and
 enabled again keeps its pulse, and so does a stage that is disabled and enabled.
 
 Ports

@@ -35,8 +35,8 @@ module lbg_cfr_cpg
 
   localparam int signed LastTap = PulseTaps - 1;
   localparam int unsigned ProductWidth = 2 * SampleWidth;
-  localparam int unsigned SumWidth = ProductWidth + 1;
   localparam int unsigned RoundShift = 15;
+  localparam int unsigned LowWidth = RoundShift + 1;
   localparam int unsigned Depth = 5;
   localparam logic signed [TapWidth-1:0] TapStep = TapWidth'(Lanes);
 
@@ -70,8 +70,12 @@ module lbg_cfr_cpg
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (stage_cpg_valid_q29 && stage_cpg_grant_q29) begin
+  // The amplitude is reset because a CPG that never took a peak still multiplies its zero
+  // pulse by it, and 0 * X would put X on every output beat of a 4-state simulation.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      amplitude_q <= '0;
+    end else if (stage_cpg_valid_q29 && stage_cpg_grant_q29) begin
       amplitude_q <= stage_cpg_amplitude_q29;
     end
   end
@@ -232,35 +236,46 @@ module lbg_cfr_cpg
     end
   end
 
-  // Complex sum
-  logic signed [Lanes-1:0][SumWidth-1:0] sum_i_q34;
-  logic signed [Lanes-1:0][SumWidth-1:0] sum_q_q34;
+  // Complex sum, split at the rounding point
+  // The subtracted product enters inverted in both parts, and its +1 is the carry into the
+  // low part. The low carry joins the high part in the rounding stage, which keeps every add
+  // within 18 bits.
+  logic [Lanes-1:0][ContribWidth-1:0] sum_i_high_q34;
+  logic [Lanes-1:0][    LowWidth-1:0] sum_i_low_q34;
+  logic [Lanes-1:0][ContribWidth-1:0] sum_q_high_q34;
+  logic [Lanes-1:0][    LowWidth-1:0] sum_q_low_q34;
 
   always_ff @(posedge clk) begin
     if (valid_q[3]) begin
       for (int l = 0; l < Lanes; l++) begin
-        sum_i_q34[l] <= SumWidth'($signed(
-            product_ii_q33[l]
-        )) - SumWidth'($signed(
-            product_qq_q33[l]
+        sum_i_high_q34[l] <= ContribWidth'($signed(
+            product_ii_q33[l][ProductWidth-1:RoundShift]
+        )) + ContribWidth'($signed(
+            ~product_qq_q33[l][ProductWidth-1:RoundShift]
         ));
-        sum_q_q34[l] <= SumWidth'($signed(
-            product_iq_q33[l]
-        )) + SumWidth'($signed(
-            product_qi_q33[l]
+        sum_i_low_q34[l] <= LowWidth'(product_ii_q33[l][RoundShift-1:0])
+            + {1'b0, ~product_qq_q33[l][RoundShift-1:0]} + LowWidth'(1);
+        sum_q_high_q34[l] <= ContribWidth'($signed(
+            product_iq_q33[l][ProductWidth-1:RoundShift]
+        )) + ContribWidth'($signed(
+            product_qi_q33[l][ProductWidth-1:RoundShift]
         ));
+        sum_q_low_q34[l] <= LowWidth'(product_iq_q33[l][RoundShift-1:0])
+            + LowWidth'(product_qi_q33[l][RoundShift-1:0]);
       end
     end
   end
 
-  // Round by 2^15
+  // Low carry and round by 2^15
   always_ff @(posedge clk) begin
     if (valid_q[4]) begin
       for (int l = 0; l < Lanes; l++) begin
-        cpg_stage_contrib_i_q35[l] <= sum_i_q34[l][SumWidth-1:RoundShift] +
-            ContribWidth'(sum_i_q34[l][RoundShift-1]);
-        cpg_stage_contrib_q_q35[l] <= sum_q_q34[l][SumWidth-1:RoundShift] +
-            ContribWidth'(sum_q_q34[l][RoundShift-1]);
+        cpg_stage_contrib_i_q35[l] <= sum_i_high_q34[l]
+            + ContribWidth'(sum_i_low_q34[l][LowWidth-1])
+            + ContribWidth'(sum_i_low_q34[l][RoundShift-1]);
+        cpg_stage_contrib_q_q35[l] <= sum_q_high_q34[l]
+            + ContribWidth'(sum_q_low_q34[l][LowWidth-1])
+            + ContribWidth'(sum_q_low_q34[l][RoundShift-1]);
       end
     end
   end

@@ -18,6 +18,12 @@ module lbg_recip
 
   localparam int unsigned OperandWidth = 32;
   localparam int unsigned LeadWidth = 5;
+  localparam int unsigned ByteWidth = 8;
+  localparam int unsigned Bytes = OperandWidth / ByteWidth;
+  localparam int unsigned ByteLeadWidth = $clog2(ByteWidth);
+  localparam int unsigned ByteIndexWidth = LeadWidth - ByteLeadWidth;
+  localparam int unsigned NibbleWidth = ByteWidth / 2;
+  localparam int unsigned NibbleLeadWidth = ByteLeadWidth - 1;
   localparam int unsigned NormWidth = 23;
   localparam int unsigned PartWidth = 18;
   localparam int unsigned PartLowWidth = NormWidth - PartWidth;
@@ -45,12 +51,37 @@ module lbg_recip
     $error("lbg_recip pipeline depth differs from RecipLatency");
   end
 
-  // Leading-zero count of a nonzero word
+  // Leading zeros of one nibble, three when it is empty
+  function automatic logic [NibbleLeadWidth-1:0] nibble_lead(input logic [NibbleWidth-1:0] value);
+    casez (value)
+      4'b1???: nibble_lead = NibbleLeadWidth'(0);
+      4'b01??: nibble_lead = NibbleLeadWidth'(1);
+      4'b001?: nibble_lead = NibbleLeadWidth'(2);
+      default: nibble_lead = NibbleLeadWidth'(3);
+    endcase
+  endfunction
+
+  // Leading zeros of one nonzero byte
+  function automatic logic [ByteLeadWidth-1:0] byte_lead(input logic [ByteWidth-1:0] value);
+    if (value[ByteWidth-1-:NibbleWidth] != '0) begin
+      byte_lead = {1'b0, nibble_lead(value[ByteWidth-1-:NibbleWidth])};
+    end else begin
+      byte_lead = {1'b1, nibble_lead(value[NibbleWidth-1:0])};
+    end
+  endfunction
+
+  // Leading-zero count of a nonzero word, per-byte counts and then the highest nonzero byte
   function automatic logic [LeadWidth-1:0] lead_zeros(input logic [OperandWidth-1:0] value);
+    logic [Bytes-1:0][ByteLeadWidth-1:0] counts;
+    logic [Bytes-1:0]                    occupied;
+    for (int b = 0; b < Bytes; b++) begin
+      counts[b]   = byte_lead(value[b*ByteWidth+:ByteWidth]);
+      occupied[b] = value[b*ByteWidth+:ByteWidth] != '0;
+    end
     lead_zeros = '0;
-    for (int i = 0; i < OperandWidth; i++) begin
-      if (value[i]) begin
-        lead_zeros = LeadWidth'(OperandWidth - 1 - i);
+    for (int b = 0; b < Bytes; b++) begin
+      if (occupied[b]) begin
+        lead_zeros = {ByteIndexWidth'(Bytes - 1 - b), counts[b]};
       end
     end
   endfunction
