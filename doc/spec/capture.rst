@@ -15,29 +15,34 @@ record is valid for one clock per executed command (beam or TX off) and carries 
 flag, the beam, the slot and generation latched at its preload, and its actual start sample.
 Because the switcher decides a switch two clocks after the beat and the chain registers both
 records, the execution record of a command reaches the engine exactly 3 clocks after the tap
-beat that contains its start. The engine runs the taps and the observation stream through a
-delay line of 6 clocks before any slot looks at them, so every record is acted on before its
-start sample reaches a slot, whatever the settling offset.
+beat that contains its start. The engine takes 5 clocks from the record to an armed slot, and
+it runs the taps and the observation stream through a delay line of 8 clocks before any slot
+looks at them, so every record is acted on before its start sample reaches a slot, whatever the
+settling offset.
 
 Requests and allocation
 ~~~~~~~~~~~~~~~~~~~~~~~
 
 An execution record with the capture flag set, arriving in clock E, is a request. It is
-decided in clock A = E+2. It is declined when any of these holds in clock A:
+decided in clock A = E+3. It is declined when any of these holds in clock A:
 
 * the command is TX off (beam 31),
-* the chain's ``CHAIN_ENABLE`` bit was low in clock A-1,
+* the chain's ``CHAIN_ENABLE`` bit is low in clock A,
 * the adaptation engine declines that chain and beam (``adapt_capture_decline``),
 * no slot is free.
 
-A slot is free in clock A when it is IDLE, or when it is rejected or released in clock A
-itself, so a command that ends a capture by starting inside its window can take the same slot
-on the same clock. Requests of several chains in one clock are served in chain order, and each
-takes the lowest free slot. A declined request is counted in ``CAP_DECLINE_COUNT`` and raises
-the ``declined`` strobe in clock A+1. An allocated slot is ARMED from clock A+1 and records the
-chain, beam, slot and generation of the command, its trigger sample, the chain's CAP_DELAY and
-the watchdog count. CAP_SETTLE and CAP_DELAY are taken as they stand in clock A-1 and
-``CAP_WATCHDOG`` as it stands in clock A.
+A slot is free in clock A when it is IDLE and no allocation of clock A-1 took it, when it is
+COMPLETE and released in clock A, or when a next command of its chain rejects it in clock A.
+The last case lets a command that ends a capture by starting inside its window take the same
+slot on the same clock. A slot rejected in clock A for any other reason is free from clock
+A+1. Requests of several chains in one clock are served in chain order, and each takes the
+lowest free slot. A declined request is counted in ``CAP_DECLINE_COUNT`` and raises the
+``declined`` strobe in clock A+1.
+
+An allocated slot is loaded in clock A+1 and is ARMED from clock A+2. It records the chain,
+beam, slot and generation of the command, its trigger sample, the chain's CAP_DELAY and the
+watchdog count. CAP_SETTLE and CAP_DELAY are taken as they stand in clock A-2 and
+``CAP_WATCHDOG`` as it stands in clock A+1.
 
 Trigger and windows
 ~~~~~~~~~~~~~~~~~~~
@@ -63,8 +68,8 @@ window must carry a valid observation beat tagged with the capture's chain. The 
 its first beat is the capture's port. Observation beats outside a window, and beats of other
 chains while no window of theirs is open, are ignored.
 
-The slot sees the beat of clock c in clock c+6. It becomes FILLING on the trigger beat and
-COMPLETE in clock c_t + CAP_DELAY + 8192/Lanes + 8, after the last word of both buffers has been
+The slot sees the beat of clock c in clock c+8. It becomes FILLING on the trigger beat and
+COMPLETE in clock c_t + CAP_DELAY + 8192/Lanes + 10, after the last word of both buffers has been
 written. In that clock it enters the completion queue and the ``complete`` strobe is high, one
 clock after the completion was decided. Two slots can fill at the same time. Their reference
 windows may overlap freely, but because they share one observation stream their observation
@@ -89,31 +94,31 @@ clock. Its buffers keep whatever had been written.
      - next command
      - a later execution record of the chain, arriving in clock E', has a start s' with
        ``s' - t`` below 8192, read as a signed 48-bit difference
-     - E' + 2
+     - E' + 3
    * - 2
      - reference missing
      - a clock p of the reference window has no valid tap beat of the chain, or the chain's
-       ``CHAIN_ENABLE`` bit is low in a clock p from A on
-     - p + 6 for a missing beat, p + 1 for the enable
+       ``CHAIN_ENABLE`` bit is low in a clock p from A+1 on
+     - p + 8 for a missing beat, p + 1 for the enable
    * - 3
      - observation missing
      - a clock p of the observation window has no valid observation beat, or one with another
        ``tid``
-     - p + 6
+     - p + 8
    * - 4
      - port change
      - a beat of the observation window after the first has another ``tuser[1:0]``
-     - p + 6
+     - p + 8
    * - 5
      - saturation
      - a beat of the observation window has ``tuser[2]`` set, or a component of any lane equal
        to 0x7FFF or 0x8000
-     - p + 6
+     - p + 8
    * - 6
      - watchdog
-     - the slot is still ARMED or FILLING W clocks after A, where W is ``CAP_WATCHDOG`` at
+     - the slot is still ARMED or FILLING W clocks after A+1, where W is ``CAP_WATCHDOG`` at
        allocation and W = 0 never expires
-     - A + W
+     - A + 1 + W
 
 So a next command starting on sample t + 8191 rejects the capture, and one starting on t + 8192
 does not. A command whose start precedes t (inside the settling time) rejects it too. When
@@ -245,8 +250,9 @@ Capture buffers
 Buffer b (0 reference, 1 observation) of slot s holds sample i at ``0x80000 + s*0x10000 +
 b*0x8000 + 4*i``, I in bits 15:0 and Q in bits 31:16. The buffers are read-only. A read is
 refused with an error when its slot is ARMED or FILLING in the clock the request arrives, or is
-allocated in that clock. A read of an IDLE slot returns whatever its buffers hold from earlier
-captures, and before the first capture after reset the content is undefined.
+being loaded in that clock (clock A+1 of its allocation). A read of an IDLE slot returns
+whatever its buffers hold from earlier captures, and before the first capture after reset the
+content is undefined.
 
 Window timing
 ~~~~~~~~~~~~~
@@ -254,9 +260,10 @@ Window timing
 A window request that arrives in clock Q is decoded in clock Q. A register access, and every
 refused access, is answered in clock Q+1. A buffer read uses the RAM in clock Q and is answered
 in clock Q+3. A register read returns the value of clock Q. A ``CAP_WATCHDOG`` write is used by
-allocations from clock Q+1, and a release or counter clear takes effect in clock Q+1 (the slot is
-free for a request decided in Q+1 and IDLE from Q+2). An event decided in clock d is in its
-counter from clock d+2, and a clear in clock Q+1 drops the events decided in clock Q.
+allocations decided from clock Q on, because a slot takes the count when it is loaded. A
+release or counter clear takes effect in clock Q+1 (the slot is free for a request decided in
+Q+1 and IDLE from Q+2). An event decided in clock d is in its counter from clock d+2, and a
+clear in clock Q+1 drops the events decided in clock Q.
 
 Collisions
 ~~~~~~~~~~
@@ -271,8 +278,13 @@ Collisions
        counted
    * - requests of several chains on one clock
      - served in chain order, lowest free slot first, the rest declined
-   * - buffer read and allocation of that slot on one clock
+   * - buffer read in the clock an allocation of that slot is decided
+     - the read is served, since the slot is loaded one clock later
+   * - buffer read in the clock that slot is loaded
      - the read is refused with an error
+   * - a rejection other than a next command and a request on one clock
+     - the rejected slot is free from the next clock, so the request takes another free slot or
+       is declined
    * - release and a request on one clock
      - the released slot is free for the request
    * - rejection and completion on one clock

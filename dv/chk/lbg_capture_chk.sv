@@ -16,6 +16,7 @@ module lbg_capture_chk
     input lbg_capture_state_e [CaptureSlots-1:0] slot_state,
     input logic               [CaptureSlots-1:0] slot_free,
     input logic               [CaptureSlots-1:0] alloc,
+    input logic               [CaptureSlots-1:0] alloc_q,
     input logic               [CaptureSlots-1:0] slot_read,
     input logic               [CaptureSlots-1:0] queued_q
 );
@@ -133,9 +134,14 @@ module lbg_capture_chk
     alloc_free_slot :
     assert property (@(posedge clk) disable iff (!rst_n || !active_q) alloc[s] |-> slot_free[s]);
 
+    // The slot is loaded one clock after the allocation, always from IDLE
+    alloc_loads_idle :
+    assert property (@(posedge clk) disable iff (!rst_n || !active_q)
+        alloc[s] |=> alloc_q[s] && slot_state[s] == CapIdle ##1 slot_state[s] == CapArmed);
+
     read_not_written :
     assert property (@(posedge clk) disable iff (!rst_n || !active_q)
-        slot_read[s] |-> !alloc[s] && (slot_state[s] == CapIdle || slot_state[s] == CapComplete));
+        slot_read[s] |-> !alloc_q[s] && (slot_state[s] == CapIdle || slot_state[s] == CapComplete));
 
     queued_complete :
     assert property (@(posedge clk) disable iff (!rst_n || !active_q)
@@ -165,6 +171,7 @@ bind lbg_capture lbg_capture_chk u_capture_chk (
     .slot_state               (slot_state),
     .slot_free                (slot_free),
     .alloc                    (alloc),
+    .alloc_q                  (alloc_q),
     .slot_read                (slot_read),
     .queued_q                 (queued_q)
 );

@@ -6,6 +6,7 @@ module lbg_capture_slot_chk
     input logic               rst_n,
     input lbg_capture_state_e state_q,
     input logic               trigger,
+    input logic               tap_valid,
     input logic               complete,
     input logic               ref_ram_write,
     input logic               ref_ram_read,
@@ -45,9 +46,10 @@ module lbg_capture_slot_chk
   assert property (@(posedge clk) disable iff (!rst_n || !active_q)
       !(ref_read_pending_q && ref_take) && !(obs_read_pending_q && obs_take));
 
+  // The early compare flop stays in step with the tap beat at the slot
   trigger_armed :
   assert property (@(posedge clk) disable iff (!rst_n || !active_q)
-      trigger |-> state_q == CapArmed);
+      trigger |-> state_q == CapArmed && tap_valid);
 
   complete_full :
   assert property (@(posedge clk) disable iff (!rst_n || !active_q)
@@ -64,6 +66,7 @@ bind lbg_capture_slot lbg_capture_slot_chk u_capture_slot_chk (
     .rst_n             (rst_n),
     .state_q           (state_q),
     .trigger           (trigger),
+    .tap_valid         (tap.valid),
     .complete          (complete),
     .ref_ram_write     (ref_ram_write),
     .ref_ram_read      (ref_ram_read),

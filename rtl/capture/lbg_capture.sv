@@ -77,13 +77,23 @@ module lbg_capture
     lbg_beat_t            data;
   } obs_body_t;
 
+  typedef struct packed {
+    logic                  capture;
+    lbg_beam_id_t          beam;
+    lbg_slot_id_t          slot;
+    lbg_gen_t              generation;
+    lbg_sample_num_t       trigger;
+    logic [DelayWidth-1:0] delay;
+  } request_t;
+
   // Stream delay line
   logic               [       NumChains-1:0]                     tap_valid_q        [StreamDelay];
   tap_body_t          [       NumChains-1:0]                     tap_body_q         [StreamDelay];
   logic                                                          obs_valid_q        [StreamDelay];
   obs_body_t                                                     obs_body_q         [StreamDelay];
   obs_body_t                                                     obs_in;
-  lbg_tap_t           [       NumChains-1:0]                     slot_tap;
+  lbg_capture_beat_t  [       NumChains-1:0]                     slot_tap;
+  lbg_capture_mark_t  [       NumChains-1:0]                     slot_tap_ahead;
   lbg_capture_obs_t                                              slot_obs;
   logic               [       NumChains-1:0]                     chain_enable_q;
 
@@ -97,12 +107,18 @@ module lbg_capture
   logic               [       NumChains-1:0][SampleLowWidth-1:0] trigger_low_s2_q;
   logic               [       NumChains-1:0]                     trigger_carry_s2_q;
   logic               [       NumChains-1:0][    DelayWidth-1:0] delay_s2_q;
+  lbg_sample_num_t    [       NumChains-1:0]                     trigger_s2;
+  logic               [       NumChains-1:0]                     exec_valid_s3_q;
+  request_t           [       NumChains-1:0]                     request_s3_q;
 
   // Allocation
   logic               [       NumChains-1:0]                     request;
   logic               [       NumChains-1:0]                     decline;
   logic               [    CaptureSlots-1:0]                     slot_free;
   logic               [    CaptureSlots-1:0]                     alloc;
+  lbg_chain_id_t      [    CaptureSlots-1:0]                     alloc_chain;
+  logic               [    CaptureSlots-1:0]                     alloc_q;
+  lbg_chain_id_t      [    CaptureSlots-1:0]                     alloc_chain_q;
   lbg_capture_rec_t   [    CaptureSlots-1:0]                     alloc_rec;
   lbg_sample_num_t    [    CaptureSlots-1:0]                     alloc_trigger;
   logic               [    CaptureSlots-1:0][    DelayWidth-1:0] alloc_delay;
@@ -114,6 +130,7 @@ module lbg_capture
   lbg_sample_num_t    [    CaptureSlots-1:0]                     slot_trigger;
   lbg_reject_reason_e [    CaptureSlots-1:0]                     slot_last_reason;
   logic               [    CaptureSlots-1:0]                     slot_reject;
+  logic               [    CaptureSlots-1:0]                     slot_next_reject;
   lbg_reject_reason_e [    CaptureSlots-1:0]                     slot_reject_reason;
   logic               [    CaptureSlots-1:0]                     slot_complete;
   logic               [    CaptureSlots-1:0][     WordWidth-1:0] slot_ref_word;
@@ -224,9 +241,10 @@ module lbg_capture
 
   always_comb begin
     for (int c = 0; c < NumChains; c++) begin
-      slot_tap[c].valid  = tap_valid_q[StreamDelay-1][c];
-      slot_tap[c].number = tap_body_q[StreamDelay-1][c].number;
-      slot_tap[c].data   = tap_body_q[StreamDelay-1][c].data;
+      slot_tap[c].valid = tap_valid_q[StreamDelay-1][c];
+      slot_tap[c].data = tap_body_q[StreamDelay-1][c].data;
+      slot_tap_ahead[c].valid = tap_valid_q[StreamDelay-2][c];
+      slot_tap_ahead[c].number = tap_body_q[StreamDelay-2][c].number;
     end
     slot_obs.valid = obs_valid_q[StreamDelay-1];
     slot_obs.chain = obs_body_q[StreamDelay-1].chain;
@@ -284,24 +302,61 @@ module lbg_capture
     end
   end
 
+  // Trigger, high half
+  always_comb begin
+    for (int c = 0; c < NumChains; c++) begin
+      trigger_s2[c] = {
+        exec_s2_q[c].start[SampleNumWidth-1:SampleLowWidth] +
+            SampleHighWidth'(trigger_carry_s2_q[c]),
+        trigger_low_s2_q[c]
+      };
+    end
+  end
+
+  // Execution records, stage 3, with the trigger complete. This is the clock the next-command
+  // compare of the slots reaches its flop, so a slot that a next command rejects is free here.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      exec_valid_s3_q <= '0;
+    end else begin
+      exec_valid_s3_q <= exec_valid_s2_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int c = 0; c < NumChains; c++) begin
+      if (exec_valid_s2_q[c]) begin
+        request_s3_q[c] <= '{
+            capture: exec_s2_q[c].capture,
+            beam: exec_s2_q[c].beam,
+            slot: exec_s2_q[c].slot,
+            generation: exec_s2_q[c].generation,
+            trigger: trigger_s2[c],
+            delay: delay_s2_q[c]
+        };
+      end
+    end
+  end
+
   // Requests. A TX-off command has no dwell to capture, so its flag is declined.
   always_comb begin
     for (int c = 0; c < NumChains; c++) begin
-      request[c] = exec_valid_s2_q[c] && exec_s2_q[c].capture && chain_enable_q[c] &&
-          (exec_s2_q[c].beam != BeamTxOff);
+      request[c] = exec_valid_s3_q[c] && request_s3_q[c].capture && regs_capture_chain_enable[c] &&
+          (request_s3_q[c].beam != BeamTxOff);
       for (int b = 0; b < NumBeams; b++) begin
-        if (exec_s2_q[c].beam == BeamIdWidth'(b) && adapt_capture_decline[c][b]) begin
+        if (request_s3_q[c].beam == BeamIdWidth'(b) && adapt_capture_decline[c][b]) begin
           request[c] = 1'b0;
         end
       end
     end
   end
 
-  // A slot that is rejected or released in this clock can be allocated in the same clock
+  // Only registered state frees a slot. A slot that its next command rejects or that is
+  // released in this clock can be allocated in the same clock.
   always_comb begin
     for (int s = 0; s < CaptureSlots; s++) begin
-      slot_free[s] = (slot_state[s] == CapIdle) || slot_reject[s] ||
-          ((slot_state[s] == CapComplete) && slot_release[s]);
+      slot_free[s] = !alloc_q[s] && ((slot_state[s] == CapIdle) || slot_next_reject[s] ||
+          ((slot_state[s] == CapComplete) && slot_release[s]));
     end
   end
 
@@ -311,10 +366,8 @@ module lbg_capture
     logic granted;
     free = slot_free;
     alloc = '0;
+    alloc_chain = '0;
     decline = '0;
-    alloc_rec = '0;
-    alloc_trigger = '0;
-    alloc_delay = '0;
     for (int c = 0; c < NumChains; c++) begin
       granted = 1'b0;
       for (int s = 0; s < CaptureSlots; s++) begin
@@ -322,19 +375,45 @@ module lbg_capture
           granted = 1'b1;
           free[s] = 1'b0;
           alloc[s] = 1'b1;
-          alloc_rec[s].chain = ChainIdWidth'(c);
-          alloc_rec[s].beam = exec_s2_q[c].beam;
-          alloc_rec[s].beam_slot = exec_s2_q[c].slot;
-          alloc_rec[s].generation = exec_s2_q[c].generation;
-          alloc_trigger[s] = {
-            exec_s2_q[c].start[SampleNumWidth-1:SampleLowWidth] +
-                SampleHighWidth'(trigger_carry_s2_q[c]),
-            trigger_low_s2_q[c]
-          };
-          alloc_delay[s] = delay_s2_q[c];
+          alloc_chain[s] = ChainIdWidth'(c);
         end
       end
-      decline[c] = exec_valid_s2_q[c] && exec_s2_q[c].capture && !granted;
+      decline[c] = exec_valid_s3_q[c] && request_s3_q[c].capture && !granted;
+    end
+  end
+
+  // Registered grant
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      alloc_q <= '0;
+      alloc_chain_q <= '0;
+    end else begin
+      alloc_q <= alloc;
+      for (int s = 0; s < CaptureSlots; s++) begin
+        if (alloc[s]) begin
+          alloc_chain_q[s] <= alloc_chain[s];
+        end
+      end
+    end
+  end
+
+  // The slot loads the granted request one clock after the grant. The stage-3 registers still
+  // hold it then, because records of one chain are at least 4 clocks apart.
+  always_comb begin
+    alloc_rec = '0;
+    alloc_trigger = '0;
+    alloc_delay = '0;
+    for (int s = 0; s < CaptureSlots; s++) begin
+      for (int c = 0; c < NumChains; c++) begin
+        if (alloc_chain_q[s] == ChainIdWidth'(c)) begin
+          alloc_rec[s].chain = ChainIdWidth'(c);
+          alloc_rec[s].beam = request_s3_q[c].beam;
+          alloc_rec[s].beam_slot = request_s3_q[c].slot;
+          alloc_rec[s].generation = request_s3_q[c].generation;
+          alloc_trigger[s] = request_s3_q[c].trigger;
+          alloc_delay[s] = request_s3_q[c].delay;
+        end
+      end
     end
   end
 
@@ -344,10 +423,11 @@ module lbg_capture
         .clk                        (clk),
         .rst_n                      (rst_n),
         .capture_slot_tap           (slot_tap),
+        .capture_slot_tap_ahead     (slot_tap_ahead),
         .capture_slot_obs           (slot_obs),
         .capture_slot_chain_enable  (chain_enable_q),
         .capture_slot_exec          (exec_s1),
-        .capture_slot_alloc         (alloc[s]),
+        .capture_slot_alloc         (alloc_q[s]),
         .capture_slot_alloc_rec     (alloc_rec[s]),
         .capture_slot_alloc_trigger (alloc_trigger[s]),
         .capture_slot_alloc_delay   (alloc_delay[s]),
@@ -363,6 +443,7 @@ module lbg_capture
         .slot_capture_trigger       (slot_trigger[s]),
         .slot_capture_last_reason   (slot_last_reason[s]),
         .slot_capture_reject        (slot_reject[s]),
+        .slot_capture_next_reject   (slot_next_reject[s]),
         .slot_capture_reject_reason (slot_reject_reason[s]),
         .slot_capture_complete      (slot_complete[s])
     );
@@ -420,10 +501,10 @@ module lbg_capture
   assign req_buffer = regs_capture_win_req.addr[BufBufferBit];
   assign req_buf_word = regs_capture_win_req.addr[BufBufferBit-1:SampleSelWidth+2];
 
-  // A buffer read needs its slot neither armed nor filling, nor allocated in this clock
+  // A buffer read needs its slot neither armed nor filling, nor loaded in this clock
   assign req_buf_ok = req_buf && req_aligned && !regs_capture_win_req.write &&
       ((slot_state[req_slot] == CapIdle) || (slot_state[req_slot] == CapComplete)) &&
-      !alloc[req_slot];
+      !alloc_q[req_slot];
 
   always_comb begin
     for (int s = 0; s < CaptureSlots; s++) begin

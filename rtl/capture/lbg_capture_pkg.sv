@@ -20,9 +20,9 @@ package lbg_capture_pkg;
   localparam logic [WatchdogWidth-1:0] WatchdogReset = 32'h0004_0000;
 
   // Clocks between a tap or observation beat at the ports and its use by the slots. An
-  // execution record reaches the ports 3 clocks after the tap beat of its start and takes 3
+  // execution record reaches the ports 3 clocks after the tap beat of its start and takes 5
   // clocks to arm a slot, so every trigger and every next command is seen in sample order.
-  localparam int unsigned StreamDelay = 6;
+  localparam int unsigned StreamDelay = 8;
 
   typedef enum logic [1:0] {
     CapIdle     = 2'd0,
@@ -58,6 +58,17 @@ package lbg_capture_pkg;
     logic [CaptureSlotWidth-1:0] slot;
     lbg_capture_rec_t            rec;
   } lbg_capture_head_t;
+
+  // Tap beat at the slots, and its position one stage earlier for the trigger compare
+  typedef struct packed {
+    logic      valid;
+    lbg_beat_t data;
+  } lbg_capture_beat_t;
+
+  typedef struct packed {
+    logic            valid;
+    lbg_sample_num_t number;
+  } lbg_capture_mark_t;
 
   // Observation beat after the input register, with its saturation flag
   typedef struct packed {

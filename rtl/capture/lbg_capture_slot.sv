@@ -4,7 +4,9 @@
 // tap beat of its chain per clock into the reference buffer, and from CAP_DELAY clocks after the
 // trigger one observation beat per clock into the observation buffer. Eight samples are
 // collected into a word before each RAM write. Any failed check, a next command of the chain
-// that starts inside the reference window or the watchdog releases the slot at once.
+// that starts inside the reference window or the watchdog releases the slot at once. The trigger
+// and next-command compares run a clock early into flops, so the reject, the slot's freedom for
+// the allocator and the collect-register enables all start from registered state.
 module lbg_capture_slot
   import lbg_pkg::*;
   import lbg_capture_pkg::*;
@@ -12,15 +14,16 @@ module lbg_capture_slot
     input logic clk,
     input logic rst_n,
 
-    // Streams after the capture delay line
-    input lbg_tap_t         [NumChains-1:0] capture_slot_tap,
-    input lbg_capture_obs_t                 capture_slot_obs,
-    input logic             [NumChains-1:0] capture_slot_chain_enable,
+    // Streams after the capture delay line, and the tap one stage earlier
+    input lbg_capture_beat_t [NumChains-1:0] capture_slot_tap,
+    input lbg_capture_mark_t [NumChains-1:0] capture_slot_tap_ahead,
+    input lbg_capture_obs_t                  capture_slot_obs,
+    input logic              [NumChains-1:0] capture_slot_chain_enable,
 
     // Execution records one clock after the ports
     input lbg_cmd_exec_t [NumChains-1:0] capture_slot_exec,
 
-    // Allocation and release
+    // Registered allocation and release
     input logic                                 capture_slot_alloc,
     input lbg_capture_rec_t                     capture_slot_alloc_rec,
     input lbg_sample_num_t                      capture_slot_alloc_trigger,
@@ -41,6 +44,7 @@ module lbg_capture_slot
     output lbg_sample_num_t    slot_capture_trigger,
     output lbg_reject_reason_e slot_capture_last_reason,
     output logic               slot_capture_reject,
+    output logic               slot_capture_next_reject,
     output lbg_reject_reason_e slot_capture_reject_reason,
     output logic               slot_capture_complete
 );
@@ -63,7 +67,7 @@ module lbg_capture_slot
   logic busy;
 
   // Selected streams
-  lbg_tap_t tap;
+  lbg_capture_beat_t tap;
   logic chain_enabled;
   logic exec_valid;
   lbg_sample_num_t exec_start;
@@ -76,9 +80,13 @@ module lbg_capture_slot
   logic [SampleHighWidth-1:0] next_start_high_s2_q;
   logic [SampleLowWidth:0] next_low_diff;
   logic [SampleHighWidth-1:0] next_high_diff;
+  logic next_hit_s3_q;
   logic next_command;
 
   // Reference window
+  lbg_capture_mark_t tap_ahead;
+  lbg_sample_num_t trigger_ahead;
+  logic trigger_hit_q;
   logic trigger;
   logic ref_active_q;
   logic [BeatCountWidth-1:0] ref_count_q;
@@ -165,11 +173,40 @@ module lbg_capture_slot
   assign next_high_diff = next_start_high_s2_q - trigger_q[SampleNumWidth-1:SampleLowWidth] -
       SampleHighWidth'(next_borrow_s2_q);
 
-  assign next_command = next_valid_s2_q && busy && (next_high_diff[SampleHighWidth-1] ||
-      ((next_high_diff == '0) && next_low_inside_s2_q));
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      next_hit_s3_q <= 1'b0;
+    end else begin
+      next_hit_s3_q <= next_valid_s2_q && busy && !capture_slot_alloc &&
+          (next_high_diff[SampleHighWidth-1] || ((next_high_diff == '0) && next_low_inside_s2_q));
+    end
+  end
+
+  assign next_command = next_hit_s3_q && busy;
+
+  // Trigger, compared one stage ahead of the slot. In the allocation clock the slot still
+  // holds its old chain and trigger, so the incoming ones are compared instead.
+  always_comb begin
+    tap_ahead = '0;
+    for (int c = 0; c < NumChains; c++) begin
+      if ((capture_slot_alloc ? capture_slot_alloc_rec.chain : rec_q.chain) == ChainIdWidth'(c))
+      begin
+        tap_ahead = capture_slot_tap_ahead[c];
+      end
+    end
+    trigger_ahead = capture_slot_alloc ? capture_slot_alloc_trigger : trigger_q;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      trigger_hit_q <= 1'b0;
+    end else begin
+      trigger_hit_q <= tap_ahead.valid && (tap_ahead.number == trigger_ahead);
+    end
+  end
 
   // Reference window
-  assign trigger = (state_q == CapArmed) && tap.valid && (tap.number == trigger_q);
+  assign trigger = (state_q == CapArmed) && trigger_hit_q;
   assign ref_take = trigger || (ref_active_q && tap.valid);
   assign ref_missing = ref_active_q && !tap.valid;
   assign ref_index = trigger ? '0 : ref_count_q;
@@ -388,6 +425,7 @@ module lbg_capture_slot
   assign slot_capture_trigger = trigger_q;
   assign slot_capture_last_reason = last_reason_q;
   assign slot_capture_reject = reject;
+  assign slot_capture_next_reject = next_command;
   assign slot_capture_reject_reason = reject_reason;
   assign slot_capture_complete = complete;
 

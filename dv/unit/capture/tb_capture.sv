@@ -8,9 +8,10 @@ module tb_capture;
   // Figures of the specification
   localparam int unsigned Window = 8192;
   localparam int unsigned WindowBeats = Window / Lanes;
-  localparam int unsigned StreamLag = 6;
+  localparam int unsigned StreamLag = 8;
   localparam int unsigned ExecLag = 3;
-  localparam int unsigned AllocLag = 2;
+  localparam int unsigned AllocLag = 3;
+  localparam int unsigned ArmLag = 2;
   localparam int unsigned CompleteLag = 2;
   localparam int unsigned Slots = 2;
   localparam logic [19:0] RegBase = 20'h00400;
@@ -488,20 +489,20 @@ module tb_capture;
     best   = Never;
     reason = 0;
 
-    // Watchdog value in force at the allocation
+    // Watchdog value in force in the clock after the allocation, which loads the slot
     begin
       longint dog;
       dog = 0;
-      foreach (watchdog_from[k]) if (watchdog_from[k] <= alloc_clock) dog = watchdog_value[k];
+      foreach (watchdog_from[k]) if (watchdog_from[k] <= alloc_clock + 1) dog = watchdog_value[k];
       if (dog != 0) begin
-        best   = alloc_clock + dog;
+        best   = alloc_clock + 1 + dog;
         reason = ReasonWatchdog;
       end
     end
 
-    // Chain disabled while the slot is busy
+    // Chain disabled after the allocation clock, which checks the enable itself
     foreach (enable_low_log[cap.chain][p]) begin
-      if (p >= alloc_clock) begin
+      if (p > alloc_clock) begin
         if (p + 1 < best || (p + 1 == best && ReasonRef < reason)) begin
           best   = p + 1;
           reason = ReasonRef;
@@ -529,7 +530,7 @@ module tb_capture;
     triggered = 1'b0;
     if (tap_log[cap.chain].exists(cap.trigger / Lanes)) begin
       trigger_port = tap_log[cap.chain][cap.trigger/Lanes].clock;
-      triggered = trigger_port + StreamLag >= alloc_clock + 1;
+      triggered = trigger_port + StreamLag >= alloc_clock + ArmLag;
     end
     if (triggered && trigger_port + StreamLag < best) begin
       cap.trigger_clock = trigger_port;
@@ -620,7 +621,7 @@ module tb_capture;
       got = -1;
       if (x.beam != 31 && !engine_decline[x.chain][x.beam % NumBeams] &&
           !enable_low_log[x.chain].exists(
-              alloc_clock - 1
+              alloc_clock
           )) begin
         for (int s = 0; s < Slots; s++) begin
           if (got < 0 && free_from[s] <= alloc_clock) got = s;
@@ -668,7 +669,7 @@ module tb_capture;
           counters[1+cap.outcome]++;
           expect_reject.push_back(cap.done + 1);
           last_reason[got] = cap.outcome;
-          free_from[got]   = cap.done;
+          free_from[got]   = (cap.outcome == ReasonNext) ? cap.done : cap.done + 1;
           state_end[got]   = 0;
         end
         captures.push_back(cap);
@@ -984,6 +985,69 @@ module tb_capture;
     check_test(1'b1);
   endtask
 
+  // A slot is loaded one clock after its allocation is decided. A buffer read of the decision
+  // clock is served and one of the loading clock is refused.
+  task automatic test_load_read();
+    start_test("load_read", 10, 2, 0);
+    for (int k = 0; k < 2; k++) begin
+      int seen;
+      longint target;
+      longint clock;
+      logic [31:0] rdata;
+      bit err;
+      seen = exec_log.size();
+      push_cmd(0, cmd(ahead(0, 30), 1'b1, 1 + k, 0));
+      while (exec_log.size() == seen) @(negedge clk);
+      target = exec_log[seen].clock + AllocLag + k;
+      while (cycle + 2 < target) @(negedge clk);
+      win_access(1'b0, buf_addr(0, 1'b0, 3), '0, rdata, err, clock);
+      expect_eq(clock, target, "read request clock");
+      expect_eq(err, k,
+                k == 0 ? "error of a read in the allocation clock" :
+                "error of a read in the loading clock");
+      run_for(WindowBeats + 600, 1'b0);
+    end
+    check_test(1'b1);
+  endtask
+
+  // Lane-0 number that a full-rate chain presents in a clock, from a beat already presented
+  function automatic longint number_at(int c, longint clock);
+    longint beat;
+    beat = next_number[c] / Lanes - 1;
+    return (beat + clock - tap_log[c][beat].clock) * Lanes;
+  endfunction
+
+  // A slot rejected for a missing observation beat is free one clock after the rejection, so a
+  // request decided on the rejecting clock is declined and one a clock later takes the slot.
+  // Chain 2 holds the other slot ARMED all along with its long settling time.
+  task automatic test_reject_reuse();
+    longint decide;
+    int seen;
+    start_test("reject_reuse", 4, 2, 0);
+    settle[2] = 16'd40000;
+    push_cmd(2, cmd(ahead(2, 20), 1'b1, 3, 1));
+    run_for(10, 1'b0);
+    push_cmd(0, cmd(ahead(0, 30), 1'b1, 1, 2, FaultObsInvalid, 400));
+    while (plans.size() < 1) @(negedge clk);
+    decide = plans[0].fault_clock + StreamLag;
+
+    // Start beats 6 clocks before the decision, since records follow them by 3 clocks
+    while (cycle + 1 < decide - 2 * ExecLag - 30) @(negedge clk);
+    seen = exec_log.size();
+    push_cmd(1, cmd(number_at(1, decide - 2 * ExecLag), 1'b1, 4, 0));
+    push_cmd(3, cmd(number_at(3, decide + 1 - 2 * ExecLag), 1'b1, 5, 0));
+    run_for(40, 1'b0);
+    expect_eq(exec_log.size(), seen + 2, "records of the two requests");
+    foreach (exec_log[e]) begin
+      if (e >= seen) begin
+        expect_eq(exec_log[e].clock + AllocLag, decide + (exec_log[e].chain == 3), $sformatf(
+                  "decision clock of the chain %0d request", exec_log[e].chain));
+      end
+    end
+    run_for(WindowBeats + 1000, 1'b0);
+    check_test(1'b1);
+  endtask
+
   // Two chains with overlapping reference windows and consecutive observation windows
   task automatic test_overlap();
     start_test("overlap", 0, 0, 0);
@@ -1019,7 +1083,9 @@ module tb_capture;
     test_clean(1000, 7);
     test_rejects();
     test_busy();
+    test_load_read();
     if (NumChains > 1) test_overlap();
+    if (NumChains > 3) test_reject_reuse();
 
     $display("%0d checks, %0d errors", checks, errors);
     if (errors != 0) $fatal(1, "tb_capture failed with %0d errors", errors);
