@@ -28,12 +28,11 @@ tests as known failures without failing the run.
      - not run
      - The synthesized netlist has not been simulated in Icarus. ``dv/chk/lbg_top_known_chk.sv``
        is written for that run.
-   * - capture allocation enable
+   * - switcher take and switch enables
      - weakness
-     - The same-clock slot allocation in ``lbg_capture`` is combinational and enables about 150
-       record flops per slot, which goes against the rule that high-fanout enables come from
-       flops. Registering it moves the allocation one clock, which the 6-clock tap delay line can
-       absorb.
+     - ``take_beam`` (about 65 flops) and ``switch_beat`` (about 80 flops) in
+       ``lbg_beam_switcher`` are decoded in the clock they are used, against the rule that
+       high-fanout enables come from flops. Synthesis shows no failing path there yet.
    * - reciprocal seed table
      - weakness
      - The 512-entry reciprocal-square-root seed table costs about 7,300 generic cells per

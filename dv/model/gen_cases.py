@@ -10,12 +10,19 @@ import numpy as np
 
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 
-from lbg_model import chain, hb, regmap, stimulus  # noqa: E402
+from lbg_model import capture, chain, hb, regmap, stimulus  # noqa: E402
 from lbg_model.beam import Command  # noqa: E402
 from lbg_model.casefile import Case, counter_checks  # noqa: E402
 from lbg_model.gmp import identity_lut  # noqa: E402
 from lbg_model.params import (BEAM_AFTER_BEAM, BEAM_AFTER_TX_OFF, BEAM_TX_OFF,  # noqa: E402
-                              BUILDS, LATE_SWITCH_BEATS, REPO_ROOT, TX_OFF_AFTER_BEAM)
+                              BUILDS, CAP_WATCHDOG_RESET, CAPTURE_COMPLETE_AFTER_WINDOW,
+                              CAPTURE_SAMPLES, DECIDE_AFTER_EXEC, EXEC_AFTER_TAP,
+                              OBS_DECIDE_DELAY, WATCHDOG_AFTER_DECIDE,
+                              CAPTURE_STATE_ARMED, CAPTURE_STATE_COMPLETE,
+                              CAPTURE_STATE_FILLING, CAPTURE_STATE_IDLE, LATE_SWITCH_BEATS,
+                              REJECT_NEXT_COMMAND, REJECT_OBSERVATION_MISSING,
+                              REJECT_PORT_CHANGE, REJECT_REFERENCE_MISSING, REJECT_SATURATION,
+                              REJECT_WATCHDOG, REPO_ROOT, TAP_LATENCY, TX_OFF_AFTER_BEAM)
 
 DEFAULT_ROOT = REPO_ROOT / "build" / "cases"
 
@@ -26,6 +33,14 @@ CFR_OCCUPIED_EDGE = 0.1934
 
 # Clocks to let the first preload finish before samples arrive
 PRELOAD_WAIT = 300
+
+# Capture cases: every capture interrupt enabled, the observation played this
+# many clocks after the tap, and the status fields the cases check
+CAPTURE_IRQS = ((1 << regmap.IRQ_CAP_DONE) | (1 << regmap.IRQ_CAP_REJECT)
+                | (1 << regmap.IRQ_CAP_DECLINE))
+PLAY_DELAY = 24
+SLOT_STATUS_MASK = 0x173
+RECORD_MASK_NO_PORT = 0xFF01F1F3
 
 
 def never_late_spacing(build):
@@ -527,9 +542,752 @@ class Generator:
         self.save(case, {"late_start": late_start, "bound": bound})
 
 
+    # Capture engine at the top level. The observation is played against the
+    # transmit input, so what each buffer must hold follows from the model's
+    # actuator input x, the trigger rule and the shift S = Lanes*(CAP_DELAY - P).
+    def tap_inputs(self, sample, margin=16):
+        """Input beats accepted by the time the tap has shown the given sample."""
+        return sample // 2 + TAP_LATENCY // self.build.input_interval + margin
+
+    def capture_begin(self, case, c, settle, delay):
+        case.wr(regmap.chain_reg(c, regmap.DPD_CTRL), 1, "bypass, the tap is ahead of the LUTs")
+        case.wr(regmap.chain_reg(c, regmap.CAP_SETTLE), settle)
+        case.wr(regmap.chain_reg(c, regmap.CAP_DELAY), delay)
+        case.wr(regmap.IRQ_ENABLE, CAPTURE_IRQS)
+        enable_and_commit(case, [c])
+
+    def capture_config(self, case, c, settle, delay, comment=None):
+        case.wr(regmap.chain_reg(c, regmap.CAP_SETTLE), settle, comment)
+        case.wr(regmap.chain_reg(c, regmap.CAP_DELAY), delay)
+        case.wr(regmap.COMMIT, 1 << c)
+
+    def window(self, c, beam, start, settle, delay):
+        return capture.Window(c, beam, start, settle, delay, PLAY_DELAY, self.build.lanes)
+
+    def capture_stream(self, case, c, name, commands, count, rng, faults=(), present=None,
+                       port=1, patch=None, fill=None):
+        """Model run, beam file, DAC expectation, observation play and tx feed."""
+        x_i, x_q = stimulus.random_samples(rng, count, 24000)
+        # bypass never reads the LUTs, so any set stands in for them
+        luts = {cmd.beam: identity_lut() for cmd in commands if cmd.beam < self.build.beams}
+        result = chain.run(x_i, x_q, self.config(commands=commands, luts=luts, dpd_bypass=True))
+        x = result.c2
+        obs_i, obs_q = capture.observation(*x)
+        if patch:
+            patch(obs_i, obs_q)
+        tap_beats = 2 * count // self.build.lanes
+        lines = capture.play_lines(obs_i, obs_q, self.build.lanes, tap_beats, present)
+        case.files[f"obs_{name}.hex"] = "".join(line + "\n" for line in lines)
+        case.beams(c, name, commands)
+        case.wait(PRELOAD_WAIT)
+        case.expect(c, name, chain.dac_beats(*result.y, self.build.lanes))
+        if fill is not None:
+            case.op(f"obsfill {fill[0]} {fill[1]}", "filler beats in clocks of no window")
+        fault_text = "".join(f" {kind} {beat}" for kind, beat in faults)
+        case.op(f"obsplay {c} {name} {PLAY_DELAY} {port}{fault_text}")
+        case.tx(c, name, x_i, x_q)
+        return x, (obs_i, obs_q), result
+
+    def slot_status(self, case, slot, state, code, queued, comment=None):
+        case.rd(regmap.cap_slot_status(slot), state | (code << 4) | (int(queued) << 8),
+                SLOT_STATUS_MASK, comment)
+
+    def slot_record(self, case, slot, win, port, check_port=True):
+        mask = 0xFFFFFFFF if check_port else RECORD_MASK_NO_PORT
+        case.rd(regmap.cap_slot_record(slot), win.record(port), mask, "chain, port, beam, slot")
+        case.rd(regmap.cap_slot_trigger_lo(slot), win.t & 0xFFFFFFFF, comment="trigger")
+        case.rd(regmap.cap_slot_trigger_hi(slot), win.t >> 32, 0xFFFF)
+
+    def capture_counts(self, case, complete, declined=0, rejected=None):
+        rejected = rejected or {}
+        case.rd(regmap.CAP_COMPLETE_COUNT, complete, comment="completed")
+        case.rd(regmap.CAP_DECLINE_COUNT, declined, comment="declined")
+        for code in range(1, 7):
+            case.rd(regmap.cap_reject_count(code), rejected.get(code, 0),
+                    comment=f"rejected with code {code}")
+
+    def irq_status(self, case, bits, clear=True):
+        expected = sum(1 << b for b in bits)
+        case.rd(regmap.IRQ_STATUS, expected, CAPTURE_IRQS, "capture interrupt bits")
+        case.wait(4)
+        case.op(f"irq {int(bool(bits))}")
+        if clear and bits:
+            case.wr(regmap.IRQ_STATUS, CAPTURE_IRQS, "clear")
+            case.rd(regmap.IRQ_STATUS, 0, CAPTURE_IRQS)
+            case.wait(4)
+            case.op("irq 0")
+
+    def spot_check(self, case, slot, reference, observation, rng, ends=64, sample=32):
+        picks = sorted(set(range(ends)) | set(range(CAPTURE_SAMPLES - ends, CAPTURE_SAMPLES))
+                       | set(int(v) for v in rng.integers(0, CAPTURE_SAMPLES, sample)))
+        for buffer, words in ((0, reference), (1, observation)):
+            for i in picks:
+                case.rd(regmap.cap_buffer(slot, buffer, i), int(words[i]))
+
+    def full_readback(self, case, slot, name, reference, observation):
+        for buffer, words in ((0, reference), (1, observation)):
+            label = f"{name}_{'ref' if buffer == 0 else 'obs'}"
+            case.hexfile(f"mem_{label}.hex", words, 8)
+            case.op(f"rdmem {regmap.cap_buffer(slot, buffer):05X} {label}",
+                    "every word of the buffer")
+
+    def capture_chain(self, default):
+        return default if self.build.chains > 1 else 0
+
+    # clean dwells at several settling offsets and loop delays, readout and release
+    def capture_dwell(self):
+        case = Case("capture_dwell", self.build,
+                    "three clean captures at different CAP_SETTLE and CAP_DELAY, readout, release")
+        rng = np.random.default_rng(1101)
+        c = self.capture_chain(2)
+        lanes = self.build.lanes
+        settings = [(0, PLAY_DELAY), (37, PLAY_DELAY + 3), (1000, PLAY_DELAY - 8)]
+        first = 301
+        wins = [self.window(c, 1, first, *settings[0])]
+        wins.append(self.window(c, 3, wins[0].t + CAPTURE_SAMPLES + 3000, *settings[1]))
+        wins.append(self.window(c, 5, wins[1].t + CAPTURE_SAMPLES + 8000 + 1, *settings[2]))
+        commands = [Command(w.start, w.beam, True) for w in wins]
+        count = (wins[2].t + CAPTURE_SAMPLES + 4000) // 2
+        spans = [w.beats for w in wins]
+        margin = 16
+
+        def present(j):
+            return any(lo - margin <= j <= hi + margin for lo, hi in spans)
+
+        filler_tid = c if self.build.name == "small" else 0
+        self.capture_begin(case, c, *settings[0])
+        case.rd(regmap.CAP_WATCHDOG, CAP_WATCHDOG_RESET, comment="watchdog reset value")
+        case.rd(regmap.CAP_QUEUE, 0)
+        case.rd(regmap.CAP_RELEASE, 0, comment="write-only reads zero")
+        case.op(f"wrerr {regmap.CAP_QUEUE:05X} 00000000", "read-only")
+        case.op(f"wrerr {regmap.CAP_COMPLETE_COUNT:05X} 00000000")
+        case.op(f"rderr {regmap.CAP_WATCHDOG + 2:05X}", "not aligned")
+        case.op(f"rderr {regmap.CAP_BASE + 0x60:05X}", "unlisted")
+        case.op(f"wrerr {regmap.cap_buffer(0, 0, 3):05X} 00000000", "buffers are read-only")
+        case.op(f"wrserr {regmap.CAP_WATCHDOG:05X} 00000123 3", "window write needs pstrb F")
+        case.rd(regmap.CAP_WATCHDOG, CAP_WATCHDOG_RESET, comment="unchanged")
+        x, obs, _ = self.capture_stream(case, c, "dwell", commands, count, rng, present=present,
+                                        port=2, fill=(filler_tid, 60))
+        words = [(w.reference(*x), w.observation(*obs)) for w in wins]
+
+        # first capture while it fills, later settings committed meanwhile
+        case.op(f"waitin {c} {self.tap_inputs(wins[0].t + 2000)}")
+        self.slot_status(case, 0, CAPTURE_STATE_FILLING, 0, False, "filling")
+        case.op(f"rderr {regmap.cap_buffer(0, 0, 5):05X}", "slot being written")
+        case.op(f"rderr {regmap.cap_buffer(0, 1, 8000):05X}")
+        case.rd(regmap.cap_slot_record(0), wins[0].record(2), comment="window open, port known")
+        case.wr(regmap.CAP_RELEASE, 3, "no effect on a filling or idle slot")
+        self.slot_status(case, 0, CAPTURE_STATE_FILLING, 0, False)
+        self.slot_status(case, 1, CAPTURE_STATE_IDLE, 0, False)
+        self.capture_config(case, c, *settings[1], "used by the next allocation only")
+        case.op(f"waitin {c} {self.tap_inputs(wins[0].last_tap_sample())}")
+        self.slot_status(case, 0, CAPTURE_STATE_COMPLETE, 0, True, "complete and queued")
+        self.slot_record(case, 0, wins[0], 2)
+        case.rd(regmap.CAP_QUEUE, 0x11, comment="slot 0 queued and at the head")
+        self.capture_counts(case, 1)
+        self.irq_status(case, [regmap.IRQ_CAP_DONE])
+        self.spot_check(case, 0, *words[0], rng, ends=8, sample=8)
+
+        # second capture into slot 1, settle rounded in the large build
+        case.op(f"waitin {c} {self.tap_inputs(wins[1].start + 200)}")
+        self.capture_config(case, c, *settings[2])
+        if wins[1].t - wins[1].start > 400:
+            self.slot_status(case, 1, CAPTURE_STATE_ARMED, 0, False, "armed")
+            case.rd(regmap.cap_slot_record(1), wins[1].record(0), comment="port 0 until open")
+        case.op(f"waitin {c} {self.tap_inputs(wins[1].t + 3000)}")
+        self.slot_status(case, 1, CAPTURE_STATE_FILLING, 0, False)
+        case.op(f"rderr {regmap.cap_buffer(1, 0, 0):05X}", "slot being written")
+        case.rd(regmap.cap_buffer(0, 1, 77), int(words[0][1][77]), comment="complete slot reads")
+        case.op(f"waitin {c} {self.tap_inputs(wins[1].last_tap_sample())}")
+        self.slot_status(case, 1, CAPTURE_STATE_COMPLETE, 0, True)
+        self.slot_record(case, 1, wins[1], 2)
+        case.rd(regmap.CAP_QUEUE, 0x13, comment="both queued, slot 0 at the head")
+        self.spot_check(case, 1, *words[1], rng)
+
+        # release slot 1, the third capture takes it
+        case.wr(regmap.CAP_RELEASE, 2, "firmware release")
+        self.slot_status(case, 1, CAPTURE_STATE_IDLE, 0, False, "released")
+        case.rd(regmap.CAP_QUEUE, 0x11)
+        case.op(f"waitin {c} {self.tap_inputs(wins[2].start + 400)}")
+        self.slot_status(case, 1, CAPTURE_STATE_ARMED, 0, False, "reused, settling")
+        case.rd(regmap.cap_slot_record(1), wins[2].record(0), comment="port 0 until open")
+        case.op(f"rderr {regmap.cap_buffer(1, 1, 100):05X}", "armed slot is not readable")
+        self.spot_check(case, 0, *words[0], rng, ends=4, sample=16)
+        case.op(f"waitin {c} {self.tap_inputs(wins[2].last_tap_sample())}")
+        case.op(f"drain {c}")
+        self.slot_status(case, 1, CAPTURE_STATE_COMPLETE, 0, True)
+        self.slot_record(case, 1, wins[2], 2)
+        case.rd(regmap.CAP_QUEUE, 0x13, comment="slot 0 is still the oldest")
+        self.capture_counts(case, 3)
+        self.irq_status(case, [regmap.IRQ_CAP_DONE])
+
+        # every word of the first capture, spot checks of the third
+        self.full_readback(case, 0, "first", *words[0])
+        self.spot_check(case, 1, *words[2], rng)
+        case.wr(regmap.CAP_RELEASE, 1)
+        case.rd(regmap.CAP_QUEUE, 0x32, comment="slot 1 left, at the head")
+        case.wr(regmap.CAP_RELEASE, 2)
+        case.rd(regmap.CAP_QUEUE, 0)
+        self.slot_status(case, 0, CAPTURE_STATE_IDLE, 0, False)
+        case.rd(regmap.cap_buffer(0, 0, 4095), int(words[0][0][4095]),
+                comment="an idle slot keeps its buffers")
+        case.wr(regmap.CAP_COUNTER_CLEAR, 1)
+        self.capture_counts(case, 0)
+        self.save(case, {"triggers": [w.t for w in wins], "shifts": [w.shift for w in wins],
+                         "lanes": lanes})
+
+    # a next command inside the window, on its last sample and just past it
+    def capture_reject_next(self):
+        case = Case("capture_reject_next", self.build,
+                    "beam switch inside the window rejects, one on t + 8192 does not")
+        rng = np.random.default_rng(1102)
+        c = self.capture_chain(3)
+        settle, delay = 20, PLAY_DELAY
+        a = self.window(c, 1, 1001, settle, delay)
+        b = self.window(c, 2, a.t + CAPTURE_SAMPLES - 1, settle, delay)
+        after_b = b.t + CAPTURE_SAMPLES
+        d = self.window(c, 4, after_b + 3000, 1000, delay)
+        e_start = d.start + 300
+        commands = [Command(a.start, a.beam, True), Command(b.start, b.beam, True),
+                    Command(after_b, 3), Command(d.start, d.beam, True), Command(e_start, 6)]
+        assert capture.ends_capture(a.t, b.start) and not capture.ends_capture(b.t, after_b)
+        assert capture.ends_capture(d.t, e_start)
+        count = (e_start + 3000) // 2
+        self.capture_begin(case, c, settle, delay)
+        x, obs, _ = self.capture_stream(case, c, "next", commands, count, rng)
+
+        case.op(f"waitin {c} {self.tap_inputs(b.t + 200)}")
+        self.slot_status(case, 0, CAPTURE_STATE_FILLING, REJECT_NEXT_COMMAND, False,
+                         "rejected and taken again by the rejecting command")
+        self.slot_status(case, 1, CAPTURE_STATE_IDLE, 0, False)
+        self.capture_counts(case, 0, rejected={REJECT_NEXT_COMMAND: 1})
+        self.irq_status(case, [regmap.IRQ_CAP_REJECT])
+        self.capture_config(case, c, d.settle, delay, "long settling for the last capture")
+        case.op(f"waitin {c} {self.tap_inputs(b.last_tap_sample())}")
+        self.slot_status(case, 0, CAPTURE_STATE_COMPLETE, REJECT_NEXT_COMMAND, True,
+                         "a start on t + 8192 does not reject")
+        self.slot_record(case, 0, b, 1)
+        self.capture_counts(case, 1, rejected={REJECT_NEXT_COMMAND: 1})
+        self.spot_check(case, 0, b.reference(*x), b.observation(*obs), rng, ends=16, sample=16)
+        case.wr(regmap.CAP_RELEASE, 1)
+        case.op(f"waitin {c} {self.tap_inputs(e_start + 100)}")
+        case.op(f"drain {c}")
+        self.slot_status(case, 0, CAPTURE_STATE_IDLE, REJECT_NEXT_COMMAND, False,
+                         "a start inside the settling time rejects")
+        self.slot_record(case, 0, d, 0, check_port=False)
+        self.capture_counts(case, 1, rejected={REJECT_NEXT_COMMAND: 2})
+        self.irq_status(case, [regmap.IRQ_CAP_DONE, regmap.IRQ_CAP_REJECT])
+        self.save(case, {"triggers": [a.t, b.t, d.t]})
+
+    # TX off inside the window (TDD-truncated), then a capture after TX resumes
+    def capture_reject_tx_off(self):
+        case = Case("capture_reject_tx_off", self.build,
+                    "TX off inside the window truncates the capture, the next dwell completes")
+        rng = np.random.default_rng(1103)
+        c = self.capture_chain(1)
+        settle, delay = 64, PLAY_DELAY + 2
+        a = self.window(c, 2, 401, settle, delay)
+        off = a.t + 4000
+        b = self.window(c, 7 if self.build.beams > 8 else 5,
+                        off + BEAM_AFTER_TX_OFF[self.build.name] + 500, settle, delay)
+        # the TX-off command carries the flag, so it rejects and is declined on one clock
+        commands = [Command(a.start, a.beam, True), Command(off, BEAM_TX_OFF, True),
+                    Command(b.start, b.beam, True)]
+        count = (b.t + CAPTURE_SAMPLES + 2000) // 2
+        self.capture_begin(case, c, settle, delay)
+        x, obs, _ = self.capture_stream(case, c, "tdd", commands, count, rng)
+        case.op(f"waitin {c} {self.tap_inputs(off + 100)}")
+        self.slot_status(case, 0, CAPTURE_STATE_IDLE, REJECT_NEXT_COMMAND, False, "truncated")
+        self.capture_counts(case, 0, declined=1, rejected={REJECT_NEXT_COMMAND: 1})
+        self.irq_status(case, [regmap.IRQ_CAP_REJECT, regmap.IRQ_CAP_DECLINE])
+        case.op(f"waitin {c} {self.tap_inputs(b.last_tap_sample())}")
+        case.op(f"drain {c}")
+        self.slot_status(case, 0, CAPTURE_STATE_COMPLETE, REJECT_NEXT_COMMAND, True,
+                         "the dwell after TX off")
+        self.slot_record(case, 0, b, 1)
+        self.spot_check(case, 0, b.reference(*x), b.observation(*obs), rng, ends=16, sample=16)
+        self.capture_counts(case, 1, declined=1, rejected={REJECT_NEXT_COMMAND: 1})
+        self.irq_status(case, [regmap.IRQ_CAP_DONE])
+        self.save(case, {"triggers": [a.t, b.t], "tx_off": off})
+
+    def reject_then_recover(self, name, description, seed, code, setup, during, c=0,
+                            faults=(), patch=None, extra_check=None):
+        """A capture rejected by a fault, then a clean capture into the freed slot."""
+        case = Case(name, self.build, description)
+        rng = np.random.default_rng(seed)
+        settle, delay = 16, PLAY_DELAY
+        a = self.window(c, 1, 501, settle, delay)
+        b = self.window(c, 3, a.t + CAPTURE_SAMPLES + 4000, settle, delay)
+        commands = [Command(a.start, a.beam, True), Command(b.start, b.beam, True)]
+        count = (b.t + CAPTURE_SAMPLES + 2000) // 2
+        self.capture_begin(case, c, settle, delay)
+        setup(case, a, b)
+        x, obs, _ = self.capture_stream(case, c, "fault", commands, count, rng,
+                                        faults=faults(a, b) if callable(faults) else faults,
+                                        patch=patch(a, b) if patch else None)
+        case.op(f"waitin {c} {self.tap_inputs(a.t + 1000)}")
+        during(case, a, b)
+        case.op(f"waitin {c} {self.tap_inputs(b.start - 200)}")
+        self.slot_status(case, 0, CAPTURE_STATE_IDLE, code, False, "rejected")
+        self.capture_counts(case, 0, rejected={code: 1})
+        self.irq_status(case, [regmap.IRQ_CAP_REJECT])
+        if extra_check:
+            extra_check(case, a, b)
+        case.op(f"waitin {c} {self.tap_inputs(b.last_tap_sample())}")
+        case.op(f"drain {c}")
+        self.slot_status(case, 0, CAPTURE_STATE_COMPLETE, code, True, "recovered")
+        self.slot_record(case, 0, b, 1)
+        self.spot_check(case, 0, b.reference(*x), b.observation(*obs), rng, ends=16, sample=16)
+        self.capture_counts(case, 1, rejected={code: 1})
+        self.irq_status(case, [regmap.IRQ_CAP_DONE])
+        self.save(case, {"triggers": [a.t, b.t], "code": code})
+
+    # a gap in the transmit input inside the reference window
+    def capture_reject_gap(self):
+        def during(case, a, b):
+            case.op(f"gap {a.chain} 100", "a bubble of a few clocks")
+            case.wait(6)
+            case.op(f"gap {a.chain} 0")
+        self.reject_then_recover("capture_reject_gap", "reference missing by a tx gap", 1104,
+                                 REJECT_REFERENCE_MISSING, lambda *_: None, during,
+                                 c=self.capture_chain(1))
+
+    # DAC held for a while inside the window, the chain resumes unharmed
+    def capture_dac_stall(self):
+        def during(case, a, b):
+            case.op(f"bp {a.chain} 100", "DAC stalled")
+            case.wait(2000)
+            case.rd(regmap.CAP_QUEUE, 0)
+            case.op(f"bp {a.chain} 0")
+        self.reject_then_recover("capture_dac_stall",
+                                 "stalled DAC rejects the capture without a hang", 1105,
+                                 REJECT_REFERENCE_MISSING, lambda *_: None, during)
+
+    # observation stream dead for longer than the window, then back
+    def capture_obs_stall(self):
+        def faults(a, b):
+            return [("stall", a.beats[0] + 100), ("resume", a.beats[1] + 2000)]
+        self.reject_then_recover("capture_obs_stall",
+                                 "stalled observation stream rejects the capture", 1106,
+                                 REJECT_OBSERVATION_MISSING, lambda *_: None,
+                                 lambda *_: None, faults=faults)
+
+    # watchdog shorter than the window, then W = 0 never expires
+    def capture_reject_watchdog(self):
+        def setup(case, a, b):
+            case.wr(regmap.CAP_WATCHDOG, 3000, "shorter than the window")
+
+        def check(case, a, b):
+            case.wr(regmap.CAP_WATCHDOG, 0, "never expires")
+            case.rd(regmap.CAP_WATCHDOG, 0)
+        self.reject_then_recover("capture_reject_watchdog", "watchdog expires inside the window",
+                                 1107, REJECT_WATCHDOG, setup, lambda *_: None,
+                                 extra_check=check)
+
+    def observation_fault(self, name, kind, code, seed, position, patch_kind=None):
+        """Fault beats just outside a clean capture, then one inside the next capture."""
+        case = Case(name, self.build, f"observation fault {kind} outside one window and inside "
+                    "the next")
+        rng = np.random.default_rng(seed)
+        c = self.capture_chain(0)
+        settle, delay = 8, PLAY_DELAY - 4
+        a = self.window(c, 1, 601, settle, delay)
+        b = self.window(c, 2, a.t + CAPTURE_SAMPLES + 3000, settle, delay)
+        w3 = self.window(c, 4, b.t + CAPTURE_SAMPLES + 3000, settle, delay)
+        first, last = b.beats
+        inside = {"first": first, "middle": (first + last) // 2, "last": last}[position]
+        faults = [(kind, a.beats[0] - 1), (kind, a.beats[1] + 1), (kind, inside)]
+        commands = [Command(w.start, w.beam, True) for w in (a, b, w3)]
+        count = (w3.t + CAPTURE_SAMPLES + 2000) // 2
+        patch = None
+        if patch_kind:
+            target = w3.t + w3.shift + 4321
+
+            def patch(obs_i, obs_q):
+                obs_i[target] = 0x7FFF
+        self.capture_begin(case, c, settle, delay)
+        x, obs, _ = self.capture_stream(case, c, "fault", commands, count, rng, faults=faults,
+                                        patch=patch, port=3)
+        case.op(f"waitin {c} {self.tap_inputs(b.start - 100)}")
+        self.slot_status(case, 0, CAPTURE_STATE_COMPLETE, 0, True, "faults outside are ignored")
+        self.slot_record(case, 0, a, 3)
+        self.spot_check(case, 0, a.reference(*x), a.observation(*obs), rng, ends=16, sample=16)
+        case.op(f"waitin {c} {self.tap_inputs(b.last_tap_sample())}")
+        self.slot_status(case, 1, CAPTURE_STATE_IDLE, code, False, "fault inside rejects")
+        self.slot_record(case, 1, b, 3, check_port=kind != "miss" or position != "first")
+        self.slot_status(case, 0, CAPTURE_STATE_COMPLETE, 0, True, "other slot untouched")
+        self.capture_counts(case, 1, rejected={code: 1})
+        self.irq_status(case, [regmap.IRQ_CAP_DONE, regmap.IRQ_CAP_REJECT])
+        case.op(f"waitin {c} {self.tap_inputs(w3.last_tap_sample())}")
+        case.op(f"drain {c}")
+        if patch_kind:
+            self.slot_status(case, 1, CAPTURE_STATE_IDLE, code, False, "0x7FFF in the data")
+            self.capture_counts(case, 1, rejected={code: 2})
+        else:
+            self.slot_status(case, 1, CAPTURE_STATE_COMPLETE, code, True)
+            self.slot_record(case, 1, w3, 3)
+            self.spot_check(case, 1, w3.reference(*x), w3.observation(*obs), rng, ends=8,
+                            sample=8)
+            self.capture_counts(case, 2, rejected={code: 1})
+        self.save(case, {"triggers": [a.t, b.t, w3.t], "fault": kind, "beat": inside})
+
+    def capture_reject_miss(self):
+        self.observation_fault("capture_reject_miss", "miss", REJECT_OBSERVATION_MISSING, 1108,
+                               "first")
+
+    def capture_reject_tid(self):
+        self.observation_fault("capture_reject_tid", "tid", REJECT_OBSERVATION_MISSING, 1109,
+                               "middle")
+
+    def capture_reject_port(self):
+        self.observation_fault("capture_reject_port", "port", REJECT_PORT_CHANGE, 1110, "last")
+
+    def capture_reject_ovr(self):
+        self.observation_fault("capture_reject_ovr", "ovr", REJECT_SATURATION, 1111, "middle")
+
+    def capture_reject_fs(self):
+        self.observation_fault("capture_reject_fs", "fs", REJECT_SATURATION, 1112, "last",
+                               patch_kind="max")
+
+    # both slots busy, a third request declined, TX off with the flag declined
+    def capture_decline(self):
+        case = Case("capture_decline", self.build,
+                    "both slots complete, a third request and a TX-off request declined")
+        rng = np.random.default_rng(1113)
+        c = self.capture_chain(1)
+        settle, delay = 0, PLAY_DELAY
+        a = self.window(c, 1, 201, settle, delay)
+        b = self.window(c, 2, a.t + CAPTURE_SAMPLES + 1000, settle, delay)
+        third = b.t + CAPTURE_SAMPLES + 1500
+        off = third + 3000
+        e = self.window(c, 6, off + BEAM_AFTER_TX_OFF[self.build.name] + 200, settle, delay)
+        commands = [Command(a.start, a.beam, True), Command(b.start, b.beam, True),
+                    Command(third, 3, True), Command(off, BEAM_TX_OFF, True),
+                    Command(e.start, e.beam, True)]
+        count = (e.t + CAPTURE_SAMPLES + 2000) // 2
+        self.capture_begin(case, c, settle, delay)
+        x, obs, _ = self.capture_stream(case, c, "decline", commands, count, rng)
+        case.op(f"waitin {c} {self.tap_inputs(third + 100)}")
+        self.capture_counts(case, 2, declined=1)
+        self.irq_status(case, [regmap.IRQ_CAP_DONE, regmap.IRQ_CAP_DECLINE])
+        self.slot_record(case, 0, a, 1)
+        self.slot_record(case, 1, b, 1)
+        case.rd(regmap.CAP_QUEUE, 0x13)
+        case.wr(regmap.CAP_RELEASE, 1, "slot 0 free again")
+        case.rd(regmap.CAP_QUEUE, 0x32)
+        case.op(f"waitin {c} {self.tap_inputs(off + 100)}")
+        self.capture_counts(case, 2, declined=2)
+        self.slot_status(case, 0, CAPTURE_STATE_IDLE, 0, False, "TX off never allocates")
+        self.irq_status(case, [regmap.IRQ_CAP_DECLINE])
+        case.op(f"waitin {c} {self.tap_inputs(e.last_tap_sample())}")
+        case.op(f"drain {c}")
+        self.slot_status(case, 0, CAPTURE_STATE_COMPLETE, 0, True)
+        self.slot_record(case, 0, e, 1)
+        case.rd(regmap.CAP_QUEUE, 0x33, comment="slot 1 still the oldest")
+        self.spot_check(case, 0, e.reference(*x), e.observation(*obs), rng, ends=8, sample=8)
+        self.spot_check(case, 1, b.reference(*x), b.observation(*obs), rng, ends=8, sample=8)
+        self.capture_counts(case, 3, declined=2)
+        self.irq_status(case, [regmap.IRQ_CAP_DONE])
+        self.save(case, {"triggers": [a.t, b.t, e.t]})
+
+    # watchdog one clock short of the completion, then long enough
+    def capture_watchdog_edge(self):
+        case = Case("capture_watchdog_edge", self.build,
+                    "watchdog expiring on the completion decision rejects, one more completes")
+        rng = np.random.default_rng(1114)
+        c = self.capture_chain(0)
+        lanes = self.build.lanes
+        settle, delay = 40, PLAY_DELAY + 1
+        a = self.window(c, 1, 701, settle, delay)
+        b = self.window(c, 2, a.t + CAPTURE_SAMPLES + 3001, settle, delay)
+        commands = [Command(a.start, a.beam, True), Command(b.start, b.beam, True)]
+        count = (b.t + CAPTURE_SAMPLES + 2000) // 2
+
+        # The watchdog is decided in c_s + 3 + 3 + 1 + W, c_s the tap clock of
+        # the start beat, and completion one clock before COMPLETE. With a
+        # continuous tap the trigger beat comes (t - s0)/Lanes clocks after c_s.
+        def last_rejecting(win):
+            s0 = lanes * (win.start // lanes)
+            complete = ((win.t - s0) // lanes + win.cap_delay + CAPTURE_SAMPLES // lanes
+                        + CAPTURE_COMPLETE_AFTER_WINDOW)
+            return complete - 1 - EXEC_AFTER_TAP - DECIDE_AFTER_EXEC - WATCHDOG_AFTER_DECIDE
+
+        self.capture_begin(case, c, settle, delay)
+        case.wr(regmap.CAP_WATCHDOG, last_rejecting(a), "expires on the completion decision")
+        x, obs, _ = self.capture_stream(case, c, "edge", commands, count, rng)
+        case.op(f"waitin {c} {self.tap_inputs(a.start + 200)}")
+        case.wr(regmap.CAP_WATCHDOG, last_rejecting(b) + 1, "one clock later")
+        case.op(f"waitin {c} {self.tap_inputs(a.last_tap_sample() + 100)}")
+        self.slot_status(case, 0, CAPTURE_STATE_IDLE, REJECT_WATCHDOG, False, "watchdog wins")
+        self.capture_counts(case, 0, rejected={REJECT_WATCHDOG: 1})
+        self.irq_status(case, [regmap.IRQ_CAP_REJECT])
+        case.op(f"waitin {c} {self.tap_inputs(b.last_tap_sample() + 100)}")
+        case.op(f"drain {c}")
+        self.slot_status(case, 0, CAPTURE_STATE_COMPLETE, REJECT_WATCHDOG, True,
+                         "completes one clock before the watchdog")
+        self.slot_record(case, 0, b, 1)
+        self.spot_check(case, 0, b.reference(*x), b.observation(*obs), rng, ends=8, sample=8)
+        self.capture_counts(case, 1, rejected={REJECT_WATCHDOG: 1})
+        self.irq_status(case, [regmap.IRQ_CAP_DONE])
+        self.save(case, {"triggers": [a.t, b.t],
+                         "watchdog": [last_rejecting(a), last_rejecting(b) + 1]})
+
+    # requests of three chains on one clock (large), a far loop delay (small)
+    def capture_chains(self):
+        if self.build.chains == 1:
+            self.capture_far_delay()
+            return
+        case = Case("capture_chains", self.build,
+                    "three chains request on one clock, chain order, the third declined")
+        rng = np.random.default_rng(1115)
+        chains = [0, 1, 2]
+        settle = 11
+        start = 999
+        # chain 1 observes from the clock after chain 0's last window beat on
+        delays = {0: PLAY_DELAY, 1: PLAY_DELAY + CAPTURE_SAMPLES // 2, 2: PLAY_DELAY}
+        wins = {c: self.window(c, 2 + c, start, settle, delays[c]) for c in chains}
+        # far enough for the spot checks and the release to come first
+        later = self.window(2, 9, wins[1].t + wins[1].shift + CAPTURE_SAMPLES + 10000, settle,
+                            PLAY_DELAY)
+        commands = {c: [Command(start, wins[c].beam, True)] for c in chains}
+        commands[2].append(Command(later.start, later.beam, True))
+        count = (later.t + CAPTURE_SAMPLES + 2000) // 2
+        margin = 0
+        spans = {0: [wins[0].beats], 1: [wins[1].beats], 2: [later.beats]}
+        for c in chains:
+            case.wr(regmap.chain_reg(c, regmap.DPD_CTRL), 1)
+            case.wr(regmap.chain_reg(c, regmap.CAP_SETTLE), settle)
+            case.wr(regmap.chain_reg(c, regmap.CAP_DELAY), delays[c])
+        case.wr(regmap.IRQ_ENABLE, CAPTURE_IRQS)
+        enable_and_commit(case, chains)
+        streams = {}
+        for c in chains:
+            x_i, x_q = stimulus.random_samples(rng, count, 24000)
+            luts = {cmd.beam: identity_lut() for cmd in commands[c]}
+            result = chain.run(x_i, x_q, self.config(commands=commands[c], luts=luts,
+                                                     dpd_bypass=True))
+            obs = capture.observation(*result.c2)
+            lines = capture.play_lines(
+                *obs, self.build.lanes, 2 * count // self.build.lanes,
+                lambda j, c=c: any(lo - margin <= j <= hi + margin for lo, hi in spans[c]))
+            case.files[f"obs_multi{c}.hex"] = "".join(line + "\n" for line in lines)
+            streams[c] = (x_i, x_q, result, obs)
+            case.beams(c, "multi", commands[c])
+        case.wait(PRELOAD_WAIT)
+        case.op("obsfill 3 50", "a chain with no window")
+        for c in chains:
+            case.expect(c, "multi", chain.dac_beats(*streams[c][2].y, self.build.lanes))
+            case.op(f"obsplay {c} multi{c} {PLAY_DELAY} {c + 1}")
+        for c in chains:
+            case.tx(c, "multi", streams[c][0], streams[c][1])
+        case.op(f"waitin 0 {self.tap_inputs(wins[0].t + 100)}")
+        self.slot_status(case, 0, CAPTURE_STATE_FILLING, 0, False, "chain 0 first")
+        self.slot_status(case, 1, CAPTURE_STATE_FILLING, 0, False, "reference windows overlap")
+        case.rd(regmap.cap_slot_record(0), wins[0].record(1), comment="chain 0 in slot 0")
+        case.rd(regmap.cap_slot_record(1), wins[1].record(0), 0xFF01F1F3, "chain 1 in slot 1")
+        self.capture_counts(case, 0, declined=1)
+        self.irq_status(case, [regmap.IRQ_CAP_DECLINE])
+        case.op(f"waitin 0 {self.tap_inputs(wins[1].last_tap_sample())}")
+        for slot, c in ((0, 0), (1, 1)):
+            self.slot_status(case, slot, CAPTURE_STATE_COMPLETE, 0, True)
+            self.slot_record(case, slot, wins[c], c + 1)
+            words = (wins[c].reference(*streams[c][2].c2), wins[c].observation(*streams[c][3]))
+            self.spot_check(case, slot, *words, rng, ends=16, sample=16)
+        case.wr(regmap.CAP_RELEASE, 3, "release both")
+        case.op(f"waitin 2 {self.tap_inputs(later.last_tap_sample())}")
+        for c in chains:
+            case.op(f"drain {c}")
+        self.slot_status(case, 0, CAPTURE_STATE_COMPLETE, 0, True, "chain 2 again")
+        self.slot_record(case, 0, later, 3)
+        words = (later.reference(*streams[2][2].c2), later.observation(*streams[2][3]))
+        self.spot_check(case, 0, *words, rng, ends=16, sample=16)
+        self.capture_counts(case, 3, declined=1)
+        self.save(case, {"triggers": [wins[c].t for c in chains] + [later.t]})
+
+    def capture_far_delay(self):
+        case = Case("capture_chains", self.build,
+                    "loop delay beyond the reference window, other chains right up to its edges")
+        rng = np.random.default_rng(1116)
+        c = 0
+        settle, delay = 3, PLAY_DELAY + CAPTURE_SAMPLES + 500
+        a = self.window(c, 6, 255, settle, delay)
+        commands = [Command(a.start, a.beam, True)]
+        count = (a.t + a.shift + CAPTURE_SAMPLES + 2000) // 2
+        low, high = a.beats
+        self.capture_begin(case, c, settle, delay)
+        x, obs, _ = self.capture_stream(case, c, "far", commands, count, rng,
+                                        present=lambda j: low <= j <= high, port=3,
+                                        fill=(1, 100))
+        case.op(f"waitin {c} {self.tap_inputs(a.t + CAPTURE_SAMPLES + 100)}")
+        self.slot_status(case, 0, CAPTURE_STATE_FILLING, 0, False, "reference full, waiting")
+        case.rd(regmap.cap_slot_record(0), a.record(0), comment="port 0 until the window opens")
+        case.op(f"waitin {c} {self.tap_inputs(a.last_tap_sample())}")
+        case.op(f"drain {c}")
+        self.slot_status(case, 0, CAPTURE_STATE_COMPLETE, 0, True)
+        self.slot_record(case, 0, a, 3)
+        self.spot_check(case, 0, a.reference(*x), a.observation(*obs), rng)
+        self.capture_counts(case, 1)
+        self.save(case, {"trigger": a.t, "shift": a.shift})
+
+    # an armed slot on a stopped tap, chain disable, then reset while filling
+    def capture_disable_reset(self):
+        case = Case("capture_disable_reset", self.build,
+                    "armed slot on a stopped tap, disable rejects it, reset while filling")
+        rng = np.random.default_rng(1117)
+        c = self.capture_chain(1)
+        first_count = 3000
+        waiting = self.window(c, 1, 1001, 20000, PLAY_DELAY)
+        self.capture_begin(case, c, waiting.settle, PLAY_DELAY)
+        case.wr(regmap.CAP_WATCHDOG, 0, "never expires")
+        x_i, x_q = stimulus.random_samples(rng, first_count, 24000)
+        commands = [Command(waiting.start, waiting.beam, True)]
+        result = chain.run(x_i, x_q, self.config(commands=commands, luts={1: identity_lut()},
+                                                 dpd_bypass=True))
+        case.beams(c, "stop", commands)
+        case.wait(PRELOAD_WAIT)
+        case.expect(c, "stop", chain.dac_beats(*result.y, self.build.lanes))
+        case.tx(c, "stop", x_i, x_q)
+        case.op(f"drain {c}")
+        case.wait(2000)
+        self.slot_status(case, 0, CAPTURE_STATE_ARMED, 0, False, "trigger not reached yet")
+        self.slot_record(case, 0, waiting, 0)
+        case.wr(regmap.CHAIN_ENABLE, 0, "disable")
+        case.wait(8)
+        self.slot_status(case, 0, CAPTURE_STATE_IDLE, REJECT_REFERENCE_MISSING, False,
+                         "rejected by the disable")
+        self.capture_counts(case, 0, rejected={REJECT_REFERENCE_MISSING: 1})
+        self.irq_status(case, [regmap.IRQ_CAP_REJECT])
+
+        # enabled again from zero history, a clean capture, reset in the next one
+        settle = 16
+        a = self.window(c, 2, 501, settle, PLAY_DELAY)
+        b = self.window(c, 3, a.t + CAPTURE_SAMPLES + 3000, settle, PLAY_DELAY)
+        case.wr(regmap.CAP_WATCHDOG, CAP_WATCHDOG_RESET)
+        case.wr(regmap.chain_reg(c, regmap.CAP_SETTLE), settle)
+        case.wr(regmap.COMMIT, 1 << c)
+        case.wr(regmap.CHAIN_ENABLE, 1 << c, "enable again")
+        commands = [Command(a.start, a.beam, True), Command(b.start, b.beam, True)]
+        count = (b.t + CAPTURE_SAMPLES + 2000) // 2
+        x, obs, _ = self.capture_stream(case, c, "again", commands, count, rng)
+        case.op(f"waitin {c} {self.tap_inputs(a.last_tap_sample())}")
+        self.slot_status(case, 0, CAPTURE_STATE_COMPLETE, REJECT_REFERENCE_MISSING, True)
+        self.slot_record(case, 0, a, 1)
+        self.spot_check(case, 0, a.reference(*x), a.observation(*obs), rng, ends=8, sample=8)
+        case.op(f"waitin {c} {self.tap_inputs(b.t + 3000)}")
+        self.slot_status(case, 1, CAPTURE_STATE_FILLING, 0, False)
+        case.op("reset 5")
+        case.wait(10)
+        for slot in range(2):
+            self.slot_status(case, slot, CAPTURE_STATE_IDLE, 0, False, "reset")
+            case.rd(regmap.cap_slot_record(slot), 0)
+            case.rd(regmap.cap_slot_trigger_lo(slot), 0)
+        case.rd(regmap.CAP_QUEUE, 0)
+        case.rd(regmap.CAP_WATCHDOG, CAP_WATCHDOG_RESET)
+        self.capture_counts(case, 0)
+        case.rd(regmap.IRQ_STATUS, 0)
+        self.save(case, {"triggers": [waiting.t, a.t, b.t]})
+
+    # a rejection one clock before a request frees the slot for it, and one on
+    # the clock of the request loses to the next-command rejection
+    def capture_same_clock(self):
+        case = Case("capture_same_clock", self.build,
+                    "saturation decided one clock before and on the clock of a request")
+        rng = np.random.default_rng(1118)
+        c = self.capture_chain(0)
+        lanes = self.build.lanes
+        settle, delay = 0, PLAY_DELAY
+        x1 = self.window(c, 1, 301, settle, delay)
+        y1 = self.window(c, 2, x1.t + 2000, settle, delay)
+        x2 = self.window(c, 3, y1.t + CAPTURE_SAMPLES + 3000, settle, delay)
+        y2 = self.window(c, 4, x2.t + 2000, settle, delay)
+        commands = [Command(w.start, w.beam, True) for w in (x1, y1, x2, y2)]
+        count = (y2.t + CAPTURE_SAMPLES + 2000) // 2
+        others = self.build.chains > 1
+        if others:
+            # chains 1 and 2 run in lockstep with chain 0 and request on the clock
+            # of a saturation of chain 0 and one clock after it
+            x3 = self.window(c, 7, y2.t + CAPTURE_SAMPLES + 8000, settle, delay)
+            z1 = self.window(1, 5, x3.t + 3000, settle, delay)
+            z2 = self.window(2, 6, z1.start + lanes, settle, delay)
+            commands.append(Command(x3.start, x3.beam, True))
+            count = (z2.t + CAPTURE_SAMPLES + 2000) // 2
+
+        # A request of a start in tap beat j is decided in clock c0 + j + 6, and
+        # an observation fault sent with tap beat f in c0 + f + P + 8.
+        def fault_beat(win, before):
+            decide = win.start // lanes + EXEC_AFTER_TAP + DECIDE_AFTER_EXEC
+            return decide - before - PLAY_DELAY - OBS_DECIDE_DELAY
+
+        faults = [("ovr", fault_beat(y1, 1)), ("ovr", fault_beat(y2, 0))]
+        assert x1.beats[0] <= faults[0][1] <= x1.beats[1]
+        assert x2.beats[0] <= faults[1][1] <= x2.beats[1]
+        if others:
+            faults.append(("ovr", fault_beat(z1, 0)))
+            assert x3.beats[0] <= faults[2][1] <= x3.beats[1]
+            for w in (z1, z2):
+                case.wr(regmap.chain_reg(w.chain, regmap.DPD_CTRL), 1)
+                case.wr(regmap.chain_reg(w.chain, regmap.CAP_DELAY), delay)
+            lockstep = {}
+            for w in (z1, z2):
+                z_i, z_q = stimulus.random_samples(rng, count, 24000)
+                run = chain.run(z_i, z_q, self.config(commands=[Command(w.start, w.beam, True)],
+                                                      luts={w.beam: identity_lut()},
+                                                      dpd_bypass=True))
+                lockstep[w.chain] = (z_i, z_q, run)
+        self.capture_begin(case, c, settle, delay)
+        if others:
+            case.wr(regmap.CHAIN_ENABLE, 0x7, "three chains")
+            case.wr(regmap.COMMIT, 0x7)
+            for w in (z1, z2):
+                case.beams(w.chain, "clock", [Command(w.start, w.beam, True)])
+        x, obs, _ = self.capture_stream(case, c, "clock", commands, count, rng, faults=faults)
+        if others:
+            for chain_index, (z_i, z_q, run) in lockstep.items():
+                case.expect(chain_index, "clock", chain.dac_beats(*run.y, lanes))
+                case.tx(chain_index, "clock", z_i, z_q)
+        case.op(f"waitin {c} {self.tap_inputs(y1.t + 100)}")
+        self.slot_status(case, 0, CAPTURE_STATE_FILLING, REJECT_SATURATION, False,
+                         "rejected a clock early, so the request takes slot 0")
+        self.slot_status(case, 1, CAPTURE_STATE_IDLE, 0, False)
+        self.capture_counts(case, 0, rejected={REJECT_SATURATION: 1})
+        case.op(f"waitin {c} {self.tap_inputs(y1.last_tap_sample())}")
+        self.slot_status(case, 0, CAPTURE_STATE_COMPLETE, REJECT_SATURATION, True)
+        self.slot_record(case, 0, y1, 1)
+        case.op(f"waitin {c} {self.tap_inputs(y2.t + 100)}")
+        self.slot_status(case, 1, CAPTURE_STATE_FILLING, REJECT_NEXT_COMMAND, False,
+                         "both on one clock, the next command wins and frees the slot")
+        self.capture_counts(case, 1, rejected={REJECT_SATURATION: 1, REJECT_NEXT_COMMAND: 1})
+        case.op(f"waitin {c} {self.tap_inputs(y2.last_tap_sample())}")
+        if not others:
+            case.op(f"drain {c}")
+        self.slot_status(case, 1, CAPTURE_STATE_COMPLETE, REJECT_NEXT_COMMAND, True)
+        self.slot_record(case, 1, y2, 1)
+        self.spot_check(case, 0, y1.reference(*x), y1.observation(*obs), rng, ends=8, sample=8)
+        self.spot_check(case, 1, y2.reference(*x), y2.observation(*obs), rng, ends=8, sample=8)
+        self.capture_counts(case, 2, rejected={REJECT_SATURATION: 1, REJECT_NEXT_COMMAND: 1})
+        self.irq_status(case, [regmap.IRQ_CAP_DONE, regmap.IRQ_CAP_REJECT])
+        if others:
+            case.wr(regmap.CAP_RELEASE, 1, "slot 0 for chain 0 again")
+            case.op(f"waitin {c} {self.tap_inputs(z2.start + 400)}")
+            case.rd(regmap.CAP_DECLINE_COUNT, 1, comment="chain 1 finds no free slot")
+            case.rd(regmap.cap_slot_record(0), z2.record(0), RECORD_MASK_NO_PORT,
+                    "chain 2 takes the slot one clock later")
+            self.slot_status(case, 1, CAPTURE_STATE_COMPLETE, REJECT_NEXT_COMMAND, True)
+            for chain_index in range(3):
+                case.op(f"drain {chain_index}")
+            self.capture_counts(case, 2, declined=1,
+                                rejected={REJECT_SATURATION: 2, REJECT_NEXT_COMMAND: 1,
+                                          REJECT_OBSERVATION_MISSING: 1})
+        self.save(case, {"triggers": [w.t for w in (x1, y1, x2, y2)],
+                         "faults": [f[1] for f in faults]})
+
 CASES = ["regs_reset", "hb_passthrough", "hb_tones", "cfr_ofdm", "cfr_stress", "dpd_bypass",
          "gmp_random", "gmp_random_heavy", "reset_traffic", "reenable", "commit_idle", "tx_off_edges",
-         "late_switch"]
+         "late_switch", "capture_dwell", "capture_reject_next", "capture_reject_tx_off",
+         "capture_reject_gap", "capture_dac_stall", "capture_obs_stall", "capture_reject_watchdog",
+         "capture_reject_miss", "capture_reject_tid", "capture_reject_port", "capture_reject_ovr",
+         "capture_reject_fs", "capture_decline", "capture_watchdog_edge", "capture_chains",
+         "capture_disable_reset", "capture_same_clock"]
 
 
 def main():

@@ -11,7 +11,7 @@ from scipy import signal
 
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 
-from lbg_model import beam, cfr, chain, fixed, gmp, hb, primitives, stimulus  # noqa: E402
+from lbg_model import beam, capture, cfr, chain, fixed, gmp, hb, primitives, stimulus  # noqa: E402
 from lbg_model.beam import Command  # noqa: E402
 from lbg_model.params import BEAM_TX_OFF  # noqa: E402
 
@@ -308,6 +308,33 @@ def chain_blanks_until_first_switch():
     # start 301 is lane 1 of beat 150
     assert int(beats[149]) == 0 and (int(beats[150]) & 0xFFFFFFFF) == 0
     assert (int(beats[150]) >> 32) == int(fixed.pack_iq(result.y[0][301], result.y[1][301]))
+
+
+
+@test
+def capture_trigger_and_windows():
+    # the capture section's example, and no rounding in the small build
+    assert capture.trigger(1001, 20, 2) == 1022
+    assert capture.trigger(1000, 20, 2) == 1020
+    assert capture.trigger(1001, 20, 1) == 1021
+    assert capture.trigger((1 << 48) - 1, 0, 2) == 0
+    assert capture.ends_capture(100, 100 + 8191)
+    assert not capture.ends_capture(100, 100 + 8192)
+    assert capture.ends_capture(100, 60)
+    assert capture.ends_capture(5, (1 << 48) - 3)
+    # a loop delay of 3 clocks beyond the play delay shows 3 beats later
+    win = capture.Window(0, 1, 301, 0, 27, 24, 2)
+    assert win.t == 302 and win.shift == 6 and win.beats == (151 + 3, 151 + 3 + 4095)
+    x_i = np.arange(20000) - 10000
+    x_q = 3 * np.arange(20000) % 30000 - 15000
+    ref = win.reference(x_i, x_q)
+    obs_i, obs_q = capture.observation(x_i, x_q)
+    obs = win.observation(obs_i, obs_q)
+    assert int(ref[0]) == int(fixed.pack_iq(x_i[302:303], x_q[302:303])[0])
+    assert int(obs[0]) == int(fixed.pack_iq(obs_i[308:309], obs_q[308:309])[0])
+    assert np.max(np.abs(obs_i)) < 0x7FFF and np.max(np.abs(obs_q)) < 0x7FFF
+    lines = capture.play_lines(obs_i, obs_q, 2, 4, present=lambda j: j != 2)
+    assert lines[2] == "-" and len(lines[0]) == 16
 
 
 def main():

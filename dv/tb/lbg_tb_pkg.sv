@@ -9,6 +9,9 @@ package lbg_tb_pkg;
   localparam int unsigned MaxReports = 8;
   localparam int unsigned EndSettleClocks = 200;
 
+  // Clocks from an accepted input beat to its first beat on the capture tap
+  localparam int unsigned TapLatency = 90;
+
   // 491.52 MHz clock in picoseconds
   localparam int unsigned ClockHalfPeriod = 1017;
   localparam int unsigned ClockQuarter = 508;
@@ -28,6 +31,21 @@ package lbg_tb_pkg;
     lbg_obs_user_t           user;
     logic [DacWidth-1:0]     data;
   } obs_beat_t;
+
+  typedef struct packed {
+    logic [63:0] clock;
+    obs_beat_t   beat;
+  } obs_timed_t;
+
+  typedef enum int unsigned {
+    FaultMissing,
+    FaultOtherTid,
+    FaultPortChange,
+    FaultOverRange,
+    FaultFullScale,
+    FaultStall,
+    FaultResume
+  } obs_fault_e;
 
   // Test status shared by every class
   class lbg_tb_log;
@@ -109,6 +127,34 @@ package lbg_tb_pkg;
             || (data & ~DataMask) != 0)
           lbg_tb_log::error($sformatf("%s: bad line %s", file_name, line));
         beats.push_back(beat);
+      end
+    end
+    $fclose(fd);
+    return 1'b1;
+  endfunction
+
+  // Played observation data, one tap beat a line; a line starting with '-'
+  // sends no beat for its tap beat
+  function automatic bit read_play(string file_name, ref item_t data[$], ref bit present[$]);
+    int fd;
+    string line;
+    item_t value;
+    data.delete();
+    present.delete();
+    fd = $fopen(file_name, "r");
+    if (fd == 0) begin
+      lbg_tb_log::error($sformatf("cannot open %s", file_name));
+      return 1'b0;
+    end
+    while ($fgets(
+        line, fd
+    ) > 0) begin
+      if (line.len() > 0 && line[0] == "-") begin
+        data.push_back('0);
+        present.push_back(1'b0);
+      end else if ($sscanf(line, "%h", value) == 1) begin
+        data.push_back(value);
+        present.push_back(1'b1);
       end
     end
     $fclose(fd);
@@ -201,6 +247,7 @@ package lbg_tb_pkg;
     bit holding;
     bit fired;
     longint unsigned sent;
+    longint unsigned sent_base;
 
     function new(tb_vif_t vif_handle, int unsigned chain_index, bit beam_stream);
       vif = vif_handle;
@@ -210,6 +257,7 @@ package lbg_tb_pkg;
       holding = 1'b0;
       fired = 1'b0;
       sent = 0;
+      sent_base = 0;
       current = '0;
     endfunction
 
@@ -229,6 +277,14 @@ package lbg_tb_pkg;
 
     function void load(ref item_t more[$]);
       foreach (more[i]) items.push_back(more[i]);
+    endfunction
+
+    function void mark();
+      sent_base = sent;
+    endfunction
+
+    function longint unsigned accepted();
+      return sent - sent_base;
     endfunction
 
     function void push(item_t item);
@@ -272,13 +328,104 @@ package lbg_tb_pkg;
     endtask
   endclass
 
-  // Observation stream, one file line per clock
+  // Observation beats of one chain played against that chain's transmit input
+  class lbg_obs_play;
+    int unsigned chain;
+    int unsigned delay;
+    logic [PortWidth-1:0] port;
+    item_t data[$];
+    bit present[$];
+    longint unsigned beat_index;
+    obs_fault_e fault_kind[$];
+    longint unsigned fault_beat[$];
+
+    function new(int unsigned chain_index);
+      chain = chain_index;
+      delay = 0;
+      port = '0;
+      beat_index = 0;
+    endfunction
+
+    function bit active();
+      return data.size() != 0;
+    endfunction
+
+    function longint unsigned send_clock(longint unsigned accept_clock, int unsigned tap_beat);
+      return accept_clock + longint'(TapLatency) + longint'(delay) + longint'(tap_beat);
+    endfunction
+
+    function void start(int unsigned play_delay, logic [PortWidth-1:0] play_port,
+                        ref item_t lines[$], ref bit lines_present[$]);
+      if (active())
+        lbg_tb_log::error(
+            $sformatf("obsplay %0d: %0d beats of the previous play still due", chain, data.size()));
+      delay = play_delay;
+      port = play_port;
+      data = lines;
+      present = lines_present;
+      beat_index = 0;
+      fault_kind.delete();
+      fault_beat.delete();
+    endfunction
+
+    function void stop();
+      data.delete();
+      present.delete();
+      fault_kind.delete();
+      fault_beat.delete();
+    endfunction
+
+    function void add_fault(obs_fault_e kind, longint unsigned beat);
+      fault_kind.push_back(kind);
+      fault_beat.push_back(beat);
+    endfunction
+
+    // The next tap beat's observation, with the faults that name it
+    function obs_beat_t next_beat();
+      obs_beat_t beat;
+      bit line_present;
+      line_present = present.pop_front();
+      beat.valid = line_present;
+      beat.tid = ChainIdWidth'(chain);
+      beat.user.over_range = 1'b0;
+      beat.user.port = port;
+      beat.data = data.pop_front() [DacWidth-1:0];
+      foreach (fault_kind[k]) begin
+        if (fault_kind[k] == FaultStall && beat_index >= fault_beat[k]) beat.valid = 1'b0;
+        if (fault_kind[k] == FaultResume && beat_index >= fault_beat[k]) beat.valid = line_present;
+        if (beat_index == fault_beat[k]) begin
+          case (fault_kind[k])
+            FaultMissing: beat.valid = 1'b0;
+            FaultOtherTid: beat.tid = ChainIdWidth'(chain ^ 1);
+            FaultPortChange: beat.user.port = port ^ PortWidth'(1);
+            FaultOverRange: beat.user.over_range = 1'b1;
+            FaultFullScale: beat.data[DacWidth-1-:SampleWidth] = {1'b1, {(SampleWidth - 1) {1'b0}}};
+            default: ;
+          endcase
+        end
+      end
+      beat_index++;
+      return beat;
+    endfunction
+  endclass
+
+  // Observation stream: file beats one per clock, played beats of every chain
+  // at their tap clocks, and filler beats in clocks that carry neither
   class lbg_obs_source;
-    tb_vif_t   vif;
+    tb_vif_t vif;
     obs_beat_t beats[$];
+    longint unsigned cycle;
+    obs_timed_t scheduled[$];
+    lbg_obs_play plays[NumChains];
+    logic [ChainIdWidth-1:0] fill_tid;
+    int unsigned fill_percent;
 
     function new(tb_vif_t vif_handle);
       vif = vif_handle;
+      cycle = 0;
+      fill_tid = 0;
+      fill_percent = 0;
+      for (int c = 0; c < NumChains; c++) plays[c] = new(c);
     endfunction
 
     function void drive(obs_beat_t beat);
@@ -290,18 +437,65 @@ package lbg_tb_pkg;
 
     function void flush();
       beats.delete();
+      scheduled.delete();
+      foreach (plays[c]) plays[c].stop();
+      fill_percent = 0;
       drive('0);
     endfunction
 
     function bit idle();
-      return beats.size() == 0;
+      return beats.size() == 0 && scheduled.size() == 0;
+    endfunction
+
+    function obs_beat_t filler();
+      obs_beat_t beat;
+      beat.valid = 1'b1;
+      beat.tid   = fill_tid;
+      beat.user  = $bits(lbg_obs_user_t)'($urandom());
+      beat.data  = DacWidth'({$urandom(), $urandom()});
+      return beat;
+    endfunction
+
+    // Plays of two chains may interleave, so beats are kept in clock order;
+    // two beats for one clock are a case error
+    function void schedule(obs_timed_t timed);
+      int position;
+      position = scheduled.size();
+      while (position > 0 && scheduled[position-1].clock > timed.clock) position--;
+      if (position > 0 && scheduled[position-1].clock == timed.clock)
+        lbg_tb_log::error($sformatf("two observation beats for clock %0d", timed.clock));
+      scheduled.insert(position, timed);
     endfunction
 
     task run();
+      obs_timed_t timed;
       forever begin
         @(negedge vif.clk);
-        if (beats.size() > 0 && vif.rst_n === 1'b1) drive(beats.pop_front());
+        cycle++;
+        while (scheduled.size() > 0 && scheduled[0].clock < 64'(cycle)) begin
+          lbg_tb_log::error($sformatf("observation beat for clock %0d missed", scheduled[0].clock));
+          void'(scheduled.pop_front());
+        end
+        if (vif.rst_n !== 1'b1) drive('0);
+        else if (scheduled.size() > 0 && scheduled[0].clock == 64'(cycle))
+          drive(scheduled.pop_front().beat);
+        else if (beats.size() > 0) drive(beats.pop_front());
+        else if (chance(fill_percent)) drive(filler());
         else drive('0);
+
+        // An input beat accepted in this clock reaches the tap TapLatency
+        // clocks later, and the small build's second tap beat one clock after
+        #(2 * SettleDelay);
+        for (int c = 0; c < NumChains; c++) begin
+          if (vif.rst_n === 1'b1 && vif.s_axis_tx_tvalid[c] === 1'b1
+              && vif.s_axis_tx_tready[c] === 1'b1) begin
+            for (int unsigned b = 0; b < OutBeatsPerInput && plays[c].active(); b++) begin
+              timed.clock = 64'(plays[c].send_clock(cycle, b));
+              timed.beat  = plays[c].next_beat();
+              if (timed.beat.valid) schedule(timed);
+            end
+          end
+        end
       end
     endtask
   endclass
@@ -686,6 +880,71 @@ package lbg_tb_pkg;
       end
     endtask
 
+    static function bit parse_fault(string name, output obs_fault_e kind);
+      kind = FaultMissing;
+      case (name)
+        "miss": kind = FaultMissing;
+        "tid": kind = FaultOtherTid;
+        "port": kind = FaultPortChange;
+        "ovr": kind = FaultOverRange;
+        "fs": kind = FaultFullScale;
+        "stall": kind = FaultStall;
+        "resume": kind = FaultResume;
+        default: return 1'b0;
+      endcase
+      return 1'b1;
+    endfunction
+
+    task wait_inputs(string where, int chain, int unsigned count);
+      int unsigned waited;
+      waited = 0;
+      while (tx[chain].accepted() < longint'(count)) begin
+        @(negedge vif.clk);
+        waited++;
+        if (waited > op_timeout)
+          timed_out($sformatf(
+                    "%s, chain %0d accepted %0d of %0d input beats",
+                    where,
+                    chain,
+                    tx[chain].accepted(),
+                    count
+                    ));
+      end
+    endtask
+
+    // Reads consecutive words from ADDR on and compares them with mem_NAME.hex
+    task read_memory(string where, logic [ApbAddrWidth-1:0] addr, string name);
+      item_t words[$];
+      logic [ApbDataWidth-1:0] rdata;
+      logic err;
+      bit stuck;
+      int unsigned wrong;
+      logic [ApbAddrWidth-1:0] word_addr;
+      if (!read_items($sformatf("%s/mem_%s.hex", case_dir, name), words)) return;
+      wrong = 0;
+      foreach (words[k]) begin
+        word_addr = addr + ApbAddrWidth'(4 * k);
+        apb.transfer(1'b0, word_addr, '0, '0, rdata, err, stuck);
+        if (stuck) timed_out($sformatf("%s, APB read at %h", where, word_addr));
+        if (err !== 1'b0 || rdata !== words[k][ApbDataWidth-1:0]) begin
+          if (wrong < MaxReports)
+            lbg_tb_log::error($sformatf(
+                              "%s: word %0d at %h read %h pslverr %b, expected %h",
+                              where,
+                              k,
+                              word_addr,
+                              rdata,
+                              err,
+                              words[k][ApbDataWidth-1:0]
+                              ));
+          wrong++;
+        end
+      end
+      if (wrong != 0)
+        lbg_tb_log::error($sformatf(
+                          "%s: %0d of %0d words of %s differ", where, wrong, words.size(), name));
+    endtask
+
     // Reset is asserted a quarter period after a rising edge, so it falls
     // between edges, and released the same way.
     task apply_reset(int unsigned clocks);
@@ -702,10 +961,12 @@ package lbg_tb_pkg;
     task run();
       string where;
       string op;
-      string args[5];
+      string args[11];
       logic [63:0] value[4];
       item_t items[$];
       item_t items_after[$];
+      bit present[$];
+      obs_fault_e fault;
       obs_beat_t obs_beats[$];
       int chain;
 
@@ -714,9 +975,22 @@ package lbg_tb_pkg;
         where = $sformatf("%s:%0d", script_name, line_numbers[i]);
         // The scan stops at the first missing field, so absent fields stay empty
         op = "";
-        for (int k = 0; k < 5; k++) args[k] = "";
+        for (int k = 0; k < 11; k++) args[k] = "";
         void'($sscanf(
-            lines[i], "%s %s %s %s %s %s", op, args[0], args[1], args[2], args[3], args[4]
+            lines[i],
+            "%s %s %s %s %s %s %s %s %s %s %s %s",
+            op,
+            args[0],
+            args[1],
+            args[2],
+            args[3],
+            args[4],
+            args[5],
+            args[6],
+            args[7],
+            args[8],
+            args[9],
+            args[10]
         ));
         if (op == "") continue;
         for (int k = 0; k < 4; k++) value[k] = '0;
@@ -767,9 +1041,35 @@ package lbg_tb_pkg;
                                        longint'(args[3].atoi()));
           end
           "tx": begin
-            if (valid_chain(chain, where) && read_items(data_file("tx", args[1], chain), items))
+            if (valid_chain(
+                    chain, where
+                ) && read_items(
+                    data_file("tx", args[1], chain), items
+                )) begin
+              tx[chain].mark();
               tx[chain].load(items);
+            end
           end
+          "waitin": if (valid_chain(chain, where)) wait_inputs(where, chain, args[1].atoi());
+          "obsplay": begin
+            if (valid_chain(
+                    chain, where
+                ) && read_play(
+                    $sformatf("%s/obs_%s.hex", case_dir, args[1]), items, present
+                )) begin
+              obs.plays[chain].start(args[2].atoi(), PortWidth'(args[3].atoi()), items, present);
+              for (int k = 4; k < 10 && args[k] != ""; k += 2) begin
+                if (parse_fault(args[k], fault))
+                  obs.plays[chain].add_fault(fault, longint'(args[k+1].atoi()));
+                else lbg_tb_log::error($sformatf("%s: unknown fault %s", where, args[k]));
+              end
+            end
+          end
+          "obsfill": begin
+            obs.fill_tid = ChainIdWidth'(args[0].atoi());
+            obs.fill_percent = args[1].atoi();
+          end
+          "rdmem": read_memory(where, value[0][ApbAddrWidth-1:0], args[1]);
           "beam": begin
             if (valid_chain(chain, where) && read_items(data_file("beam", args[1], chain), items))
               beam[chain].load(items);

@@ -83,3 +83,40 @@ LATE_SWITCH_BEATS = 67
 
 # DPD_SAT_COUNT counts only lanes that are neither blanked nor bypassed.
 DPD_SAT_COUNTS_BLANKED = False
+
+# Capture engine (capture section and chain timing)
+CAPTURE_SAMPLES = 8192
+CAPTURE_SLOTS = 2
+SAMPLE_MASK = (1 << 48) - 1
+
+# An input beat accepted in clock a shows its first beat on the capture tap in
+# clock a + 90, and the small build's second beat one clock later.
+TAP_LATENCY = 90
+
+# A slot is COMPLETE in clock c_t + CAP_DELAY + 8192/Lanes + 10.
+CAPTURE_COMPLETE_AFTER_WINDOW = 10
+
+CAP_WATCHDOG_RESET = 0x00040000
+
+# Rejection codes of CAP_SLOT_STATUS
+REJECT_NEXT_COMMAND = 1
+REJECT_REFERENCE_MISSING = 2
+REJECT_OBSERVATION_MISSING = 3
+REJECT_PORT_CHANGE = 4
+REJECT_SATURATION = 5
+REJECT_WATCHDOG = 6
+
+CAPTURE_STATE_IDLE = 0
+CAPTURE_STATE_ARMED = 1
+CAPTURE_STATE_FILLING = 2
+CAPTURE_STATE_COMPLETE = 3
+
+# The execution record reaches the engine 3 clocks after the tap beat of its
+# start (E), a request is decided in A = E + 3, and the watchdog of a slot
+# allocated in A is decided in A + 1 + W.
+EXEC_AFTER_TAP = 3
+DECIDE_AFTER_EXEC = 3
+WATCHDOG_AFTER_DECIDE = 1
+
+# A missing or faulty beat of a window in clock p is decided in p + 8.
+OBS_DECIDE_DELAY = 8

@@ -133,3 +133,46 @@ def slot_address(chain, slot, entry, branch):
 
 def pulse_address(chain, tap):
     return PULSE_WINDOW_BASE + chain * CHAIN_STRIDE + 4 * tap
+
+
+# Capture registers at 0x00400 and buffers at 0x80000
+CAP_BASE = 0x00400
+CAP_WATCHDOG = CAP_BASE + 0x000
+CAP_RELEASE = CAP_BASE + 0x004
+CAP_COUNTER_CLEAR = CAP_BASE + 0x008
+CAP_QUEUE = CAP_BASE + 0x00C
+CAP_COMPLETE_COUNT = CAP_BASE + 0x040
+CAP_DECLINE_COUNT = CAP_BASE + 0x044
+
+CAP_BUFFER_BASE = 0x80000
+CAP_BUFFER_SLOT_STRIDE = 0x10000
+CAP_BUFFER_STRIDE = 0x8000
+
+IRQ_CAP_DONE = 16
+IRQ_CAP_REJECT = 17
+IRQ_CAP_DECLINE = 18
+
+
+def cap_slot_status(slot):
+    return CAP_BASE + 0x010 + 0x10 * slot
+
+
+def cap_slot_record(slot):
+    return CAP_BASE + 0x014 + 0x10 * slot
+
+
+def cap_slot_trigger_lo(slot):
+    return CAP_BASE + 0x018 + 0x10 * slot
+
+
+def cap_slot_trigger_hi(slot):
+    return CAP_BASE + 0x01C + 0x10 * slot
+
+
+def cap_reject_count(code):
+    return CAP_DECLINE_COUNT + 4 * code
+
+
+def cap_buffer(slot, buffer, sample=0):
+    """Buffer 0 is the reference, 1 the observation."""
+    return CAP_BUFFER_BASE + slot * CAP_BUFFER_SLOT_STRIDE + buffer * CAP_BUFFER_STRIDE + 4 * sample
