@@ -122,7 +122,8 @@ clock. Its buffers keep whatever had been written.
 
 So a next command starting on sample t + 8191 rejects the capture, and one starting on t + 8192
 does not. A command whose start precedes t (inside the settling time) rejects it too. When
-several cases are decided on one clock the lowest code is recorded, and a rejection on the
+several cases are decided on one clock the lowest code is recorded and only its counter
+advances, and a rejection on the
 clock the capture would complete wins over the completion. The reference is not checked for
 full-scale codes, since only the observation comes from the ADC.
 
