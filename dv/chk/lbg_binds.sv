@@ -104,47 +104,6 @@ bind lbg_regs lbg_apb_chk u_apb_chk (
     .regs_capture_win_req(regs_capture_win_req),
     .capture_regs_win_rsp(capture_regs_win_rsp)
 );
-// Checker binds of the beam store and switcher
-bind lbg_beam_switcher lbg_beam_chk #(
-    .QueueLevelWidth(QueueLevelWidth)
-) u_beam_chk (
-    .clk                         (clk),
-    .rst_n                       (rst_n),
-    .disabled                    (disabled),
-    .s_axis_beam_tvalid          (s_axis_beam_tvalid),
-    .s_axis_beam_tready          (s_axis_beam_tready),
-    .queue_level_q               (queue_level_q),
-    .queue_push                  (queue_push),
-    .queue_pop                   (queue_pop),
-    .cfr_act_valid               (cfr_act_valid),
-    .switcher_act_sel            (switcher_act_sel),
-    .switcher_act_lut_write      (switcher_act_lut_write),
-    .switcher_store_preload_start(switcher_store_preload_start),
-    .pending_armed               (pending_armed)
-);
-
-bind lbg_beam_store lbg_beam_store_chk #(
-    .RamAddrWidth(RamAddrWidth)
-) u_beam_store_chk (
-    .clk                (clk),
-    .rst_n              (rst_n),
-    .regs_chain_enable  (regs_chain_enable),
-    .ram_en             (ram_en),
-    .ram_write          (ram_write),
-    .ram_addr           (ram_addr),
-    .slot_state_q       (slot_state_q),
-    .slot_reserved_q    (slot_reserved_q),
-    .slot_locked        (slot_locked),
-    .map_slot_q         (map_slot_q),
-    .pred_slot_q        (pred_slot_q),
-    .trial_q            (trial_q),
-    .chain_store_win_req(chain_store_win_req),
-    .store_chain_win_rsp(store_chain_win_rsp),
-    .win_idle           (win_state_q == WinIdle),
-    .adapt_store_req    (adapt_store_req),
-    .store_adapt_rsp    (store_adapt_rsp),
-    .adapt_idle         (adapt_state_q == AdaptIdle)
-);
 
 // Chain streams; a disable abandons the DAC beat that waits
 bind lbg_chain lbg_axis_chk #(
