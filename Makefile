@@ -80,11 +80,9 @@ BUILD ?= large
 SYN_TOP ?= lbg_top
 SYN_EXCLUDE ?=
 PNR_BUILD ?= small
-PNR_TOP ?= lbg_top
 NUM_CORES ?= 2
 
 SYN_WORK = $(abspath $(BUILD_DIR)/synth/$(BUILD)_$(SYN_TOP))
-PNR_WORK = $(abspath $(BUILD_DIR)/pnr/$(PNR_BUILD)_$(PNR_TOP))
 ORFS = env -u MAKEFLAGS -u MFLAGS TMPDIR=/tmp $(MAKE) --no-print-directory \
 	-f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk NUM_CORES=$(NUM_CORES)
 
@@ -103,15 +101,23 @@ synth: flow-check
 	  LBG_STA_STAGE=1_synth run RUN_SCRIPT=$(CURDIR)/syn/sta.tcl RUN_LOG_NAME_STEM=lbg_sta
 	@cat $(SYN_WORK)/reports/asap7/lbg/base/lbg_sta_summary.txt
 
-# Layout of the small build to a routed, extracted design, then both corners with the reset
-# tree timed. Runs outside CI and takes hours.
-pnr: flow-check
-	rm -rf $(PNR_WORK)
-	@mkdir -p $(PNR_WORK)
-	$(PYTHON) syn/prepare.py $(LIST_$(PNR_BUILD)) $(PNR_WORK) --exclude $(SYN_EXCLUDE)
-	$(ORFS) WORK_HOME=$(PNR_WORK) LBG_TOP=$(PNR_TOP) LBG_SOURCES=$(PNR_WORK)/sources.mk \
-	  LBG_RESET_TIMED=1 finish
-	$(ORFS) WORK_HOME=$(PNR_WORK) LBG_TOP=$(PNR_TOP) LBG_SOURCES=$(PNR_WORK)/sources.mk \
-	  LBG_RESET_TIMED=1 LBG_STA_STAGE=6_final LBG_STA_STRICT=1 \
+# Layout unit by unit on the small build, because the whole small build is past what the
+# flow routes in reasonable time. Each unit goes to a routed, extracted design and is timed
+# at both corners with the reset tree timed. Runs outside CI and takes hours.
+PNR_UNITS ?= lbg_regs lbg_gmp_branch lbg_cfr_cpg lbg_magnitude lbg_recip lbg_hb_interp \
+	lbg_cfr_detect lbg_beam_store lbg_beam_switcher
+
+pnr: $(addprefix pnr-,$(PNR_UNITS))
+
+pnr-%: flow-check
+	rm -rf $(BUILD_DIR)/pnr/$(PNR_BUILD)_$*
+	@mkdir -p $(BUILD_DIR)/pnr/$(PNR_BUILD)_$*
+	$(PYTHON) syn/prepare.py $(LIST_$(PNR_BUILD)) $(BUILD_DIR)/pnr/$(PNR_BUILD)_$* \
+	  --exclude $(SYN_EXCLUDE)
+	$(ORFS) $(call PNR_ARGS,$*) finish
+	$(ORFS) $(call PNR_ARGS,$*) LBG_STA_STAGE=6_final LBG_STA_STRICT=1 \
 	  run RUN_SCRIPT=$(CURDIR)/syn/sta.tcl RUN_LOG_NAME_STEM=lbg_sta
-	@cat $(PNR_WORK)/reports/asap7/lbg/base/lbg_sta_summary.txt
+	@cat $(BUILD_DIR)/pnr/$(PNR_BUILD)_$*/reports/asap7/lbg/base/lbg_sta_summary.txt
+
+PNR_ARGS = WORK_HOME=$(abspath $(BUILD_DIR)/pnr/$(PNR_BUILD)_$(1)) LBG_TOP=$(1) \
+	LBG_SOURCES=$(abspath $(BUILD_DIR)/pnr/$(PNR_BUILD)_$(1))/sources.mk LBG_RESET_TIMED=1

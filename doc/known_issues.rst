@@ -24,10 +24,22 @@ tests as known failures without failing the run.
      - The SymbiYosys proofs, the coverage target and the mutant table join once the adaptation
        engine runs at the top level. The switcher's invariants already exist as one-expression
        assertions in ``dv/chk/lbg_beam_formal.sv``, checked in simulation only.
-   * - netlist run from unknown state
+   * - layout
      - not run
-     - The synthesized netlist has not been simulated in Icarus. ``dv/chk/lbg_top_known_chk.sv``
-       is written for that run.
+     - Only ``lbg_regs`` and ``lbg_gmp_branch`` have been routed (``make pnr-<unit>``). The
+       other units of ``PNR_UNITS`` have not been laid out, and neither build has been laid out
+       whole, because both are far past the size the flow routes in reasonable time. The netlist
+       top-level test and the netlist run from unknown state, which would also confirm the
+       synthesis frontend's instance caching, have not been run.
+   * - CFR start tap fanout
+     - weakness
+     - In ``lbg_cfr_stage`` the CPG start tap is a negation of the detector's centre and drives 56
+       loads from a gate, against the rule that high-fanout signals come from flops. Before
+       placement its slew is 321.5 ps against the 320 ps limit, and setup still passes.
+   * - CPG area
+     - weakness
+     - A CPG of the large build synthesizes to about 17,100 cells, so the 64 CPGs hold 1.09 of the
+       2.74 million cells of the large build.
    * - switcher take and switch enables
      - weakness
      - ``take_beam`` (about 65 flops) and ``switch_beat`` (about 80 flops) in

@@ -1,0 +1,239 @@
+Synthesis and layout
+====================
+
+The block is synthesized and laid out with the stock OpenROAD flow scripts on the ASAP7 PDK.
+Yosys reads the SystemVerilog through its slang frontend, OpenSTA times the netlist, and
+OpenROAD places, builds the clock tree and routes. One design config (``syn/config.mk``) and
+one constraint file (``syn/constraint.sdc``) serve every run, whether its top is ``lbg_top``
+of either build or a single unit.
+
+Flow
+----
+
+``syn/prepare.py`` expands a build's file list (``rtl/lbg_large.f`` or ``rtl/lbg_small.f``)
+into the flow's source list and defines, and copies the sources into the run folder. The flow
+therefore works on a snapshot, and edits in the tree during a long run cannot reach it.
+Every run starts from an empty folder under ``build/``, and nothing it writes is committed.
+
+Synthesis keeps the hierarchy. The slang frontend is run with instance caching, so it emits
+one module per distinct body, and the four chains of the large build and the 16 CPGs of a
+chain are each mapped once. Modules under about 1,000 gate equivalents are flattened into
+their parent, which is the platform default.
+
+After synthesis, ``syn/sta.tcl`` loads the netlist into OpenSTA at both corners and writes
+``lbg_sta_summary.txt`` into the run's report folder (``reports/asap7/lbg/base``). It gives the
+cell and macro count, the worst and total negative slack, the number of failing endpoints,
+and the ten worst paths with their start, end, slack and logic depth (cell outputs between the
+launching flop and the endpoint). Full path reports of the same paths are written beside it.
+
+Constraints
+-----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Item
+     - Value
+     - Reason
+   * - ``clk``
+     - 2,034 ps (491.52 MHz)
+     - the block's only clock
+   * - input delay, every data input
+     - 407 ps (20 % of the period)
+     - budget for the driving logic outside the block
+   * - output delay, every output
+     - 407 ps (20 % of the period)
+     - budget for the receiving logic outside the block
+   * - false path from ``rst_n``
+     - always
+     - the port is asserted asynchronously and released through ``lbg_reset_sync``
+   * - false path to ``RESETN`` and ``SETN`` pins
+     - synthesis runs only
+     - the synchronized reset net is not buffered before placement
+
+The layout run sets ``LBG_RESET_TIMED``, which drops the second exception, so recovery and
+removal are checked on the buffered reset tree. Note that a unit run has no synchronizer. Its
+``rst_n`` port drives the reset pins directly, so reset stays untimed there.
+
+Synthesis and repair use the slow corner (``WC``, SS at 0.63 V and 100 C). Hold is checked at
+the fast corner (``BC``, FF at 0.77 V and 25 C).
+
+Memories
+--------
+
+The RAM wrappers map every array of 4,096 bits or more to a platform macro, and smaller arrays
+stay as flops.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Wrapper
+     - Macro
+     - Used for
+   * - ``lbg_ram_1rw``, width above 64
+     - ``fakeram7_256x256``
+     - slot store, capture buffers
+   * - ``lbg_ram_1rw``, width 33 to 64
+     - ``fakeram7_128x64``
+     - solver factor
+   * - ``lbg_ram_1rw``, width 32 or less
+     - ``fakeram7_256x32``
+     - narrow tables
+   * - ``lbg_ram_1r1w``, depth 64 or less
+     - ``fakeregfile_64x64``
+     - working LUTs, CFR pulse copies
+   * - ``lbg_ram_1r1w``, depth above 64
+     - ``fakeregfile_128x64``
+     - output FIFO
+
+The flow refuses any inferred memory above ``SYNTH_MEMORY_MAX_BITS``. We raise that limit to
+8,192 bits because the seed tables of ``lbg_recip`` are inferred as 512 by 15 constant ROMs,
+which map to logic, not to flops. The macro libraries have a single corner, so the macros
+show the same timing at both corners.
+
+Running
+-------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Command
+     - What it does
+     - Results in
+   * - ``make synth``
+     - synthesizes and times the large build
+     - ``build/synth/large_lbg_top``
+   * - ``make synth BUILD=small``
+     - the same for the small build
+     - ``build/synth/small_lbg_top``
+   * - ``make synth BUILD=small SYN_TOP=lbg_chain``
+     - one unit as the top
+     - ``build/synth/small_lbg_chain``
+   * - ``make pnr``
+     - layout of every unit in ``PNR_UNITS``, small build
+     - ``build/pnr/small_<unit>``
+   * - ``make pnr-lbg_regs``
+     - layout of one unit
+     - ``build/pnr/small_lbg_regs``
+
+``FLOW_HOME`` must point to the flow scripts. ``NUM_CORES`` (default 2) sets the threads that
+OpenROAD uses. ``make pnr`` fails when a unit has a negative setup or hold slack at either
+corner or a detailed-route violation. ``make synth`` fails only when synthesis or timing cannot
+run, and it reports a negative slack without failing, because figures before placement are
+estimates.
+
+The whole small build has about 430,000 cells before placement, which is far past what the
+flow routes in reasonable time. The layout therefore runs unit by unit (``PNR_UNITS``), each
+unit taking its sources from the small build's list. Parent modules whose own logic sits
+between their children (``lbg_chain``, ``lbg_cfr_stage``, ``lbg_gmp_actuator``) are not laid
+out on their own.
+
+Results
+-------
+
+The figures below were measured with the targets named in the first column. Before placement
+the clock is ideal and nets carry no wire load, so the synthesis slacks are optimistic. After
+routing the clock is propagated and the parasitics are extracted. The run times were taken on
+a shared 8-core machine under load.
+
+.. list-table:: Synthesis, slow corner setup and fast corner hold
+   :header-rows: 1
+
+   * - Target
+     - Top
+     - Cells
+     - Macros
+     - Area (um2)
+     - Setup slack (ps)
+     - Hold slack (ps)
+     - Synthesis time
+   * - ``make synth``
+     - ``lbg_top``, large
+     - 2,741,392
+     - 236
+     - 506,218
+     - +527.7
+     - +1.1
+     - 24 min
+   * - ``make synth BUILD=small``
+     - ``lbg_top``, small
+     - 427,247
+     - 53
+     - 117,177
+     - +592.2
+     - +1.1
+     - 29 min
+   * - ``make synth BUILD=small SYN_TOP=lbg_chain``
+     - ``lbg_chain``, small
+     - 398,729
+     - 37
+     - 68,903
+     - +582.0
+     - +1.1
+     - 13 min
+   * - ``make synth BUILD=small SYN_TOP=lbg_regs``
+     - ``lbg_regs``, small
+     - 3,704
+     - 0
+     - 523
+     - +1,202.6
+     - +32.9
+     - 16 s
+
+No endpoint fails at either corner in any of these runs. In the three runs that contain the
+datapath, each of the ten worst setup paths is a multiplier stage. In both builds they are
+the gain products of the GMP branches (``gain_s28`` to ``product_s29``, 30 to 31 cells deep),
+followed in the small build by the peak gain products of the CFR detector (``gain_q27`` to
+``amp_product_i_q28``, 28 cells deep). The worst hold paths run from a flop straight into a
+macro input pin. They are checked again once the clock tree is built, and the flow repairs
+hold there.
+
+Most of the cells are in the CFR. A CPG of the large build has about 17,000 cells, and the 64
+CPGs of the four chains take 1.09 million of the 2.74 million cells.
+
+.. list-table:: Layout, routed and extracted
+   :header-rows: 1
+
+   * - Target
+     - Unit
+     - Cells
+     - Setup slack (ps)
+     - Hold slack (ps)
+     - Route violations
+     - Status
+   * - ``make pnr-lbg_regs``
+     - ``lbg_regs``
+     - 3,941
+     - +1,177.4
+     - +28.9
+     - 0
+     - passed
+   * - ``make pnr-lbg_gmp_branch``
+     - ``lbg_gmp_branch``
+     - 10,526 and 2 macros
+     - +382.1
+     - +20.5
+     - 0
+     - passed
+
+The routed ``lbg_gmp_branch`` keeps +382.1 ps of setup slack on the multiplier stage that had
+about +590 ps in the synthesis of the small build, so placement and wiring took about a third
+of the synthesis margin on this path. Each of the two layouts took about 45 minutes, most of
+it in detailed routing. The other units of ``PNR_UNITS`` have not been laid out yet, and
+neither build has been laid out as a whole.
+
+Caveats
+-------
+
+- The slow and fast standard-cell libraries of the platform do not carry the same timing arcs
+  for some XOR, XNOR and half-adder cells, and OpenSTA warns about every such cell when it
+  links the fast corner. The slow corner, which sets every setup figure above, is not affected.
+- Before placement the flow reports slew and capacitance violations on the unbuffered reset
+  net and on the tap start that ``lbg_cfr_stage`` sends to its eight CPGs. The resizer buffers those nets after
+  placement.
+- Instance caching in the slang frontend is still marked experimental by its authors. The
+  check that it changes nothing is the top-level test on the synthesized netlist, which has
+  not been run yet.
+- A routed unit is timed with its ports at 20 % of the period. The true budget at a unit
+  boundary is set by its neighbours, so a unit result says nothing about paths that cross
+  units.

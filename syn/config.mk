@@ -1,0 +1,48 @@
+# OpenROAD-flow-scripts design config for Lubango-DPD on ASAP7
+#
+# The Makefile targets synth and pnr set LBG_TOP, LBG_SOURCES (written by syn/prepare.py from
+# a .f list) and WORK_HOME.
+
+LBG_SYN_DIR := $(dir $(lastword $(MAKEFILE_LIST)))
+LBG_TOP ?= lbg_top
+include $(LBG_SOURCES)
+
+export PLATFORM = asap7
+export DESIGN_NAME = $(LBG_TOP)
+export DESIGN_NICKNAME = lbg
+export SDC_FILE = $(abspath $(LBG_SYN_DIR)constraint.sdc)
+
+# Frontend and synthesis
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+export SYNTH_HIERARCHICAL = 1
+# Instance caching lets slang emit one module per distinct body, so the 16 CPGs of a chain
+# and the chains themselves are synthesized once instead of once per instance.
+export SYNTH_SLANG_ARGS = --disable-instance-caching=false
+export ADDER_MAP_FILE :=
+
+# The reciprocal seed tables (512 x 15 constant ROMs) are inferred as memories but map to
+# logic, so the memory limit is raised above them. Every RAM of 4096 bits or more is a macro
+# behind the wrapper.
+export SYNTH_MEMORY_MAX_BITS = 8192
+
+# Macros behind lbg_ram_1rw and lbg_ram_1r1w
+LBG_MACROS = fakeram7_256x256 fakeram7_128x64 fakeram7_256x32 fakeregfile_64x64 \
+	fakeregfile_128x64
+export ADDITIONAL_LEFS = $(foreach m,$(LBG_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
+export ADDITIONAL_LIBS = $(foreach m,$(LBG_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
+export GDS_ALLOW_EMPTY = fake.*
+
+# Slow corner for synthesis and repair, fast corner for hold. The macro libraries have a
+# single corner, so both corners use the same macro timing.
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# Floorplan and placement
+export CORE_UTILIZATION ?= 30
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 2
+export PLACE_DENSITY ?= 0.55
+export MACRO_PLACE_HALO = 2 2

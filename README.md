@@ -63,14 +63,18 @@ list.
 | CFR EVM, demodulated against the unclipped signal | 3% or less | 1.99% | 2.08% | `make test` (`metrics_large`, `metrics_small`) |
 | fixed-point actuator error against float64 GMP, -32 to -12 dBFS rms | -60 dB or less | -67.2 dB | -67.2 dB | `make test` (`metrics_model`); the top-level cases check the design against the fixed-point model bit for bit |
 
-| worst setup slack at 491.52 MHz, slow corner, before placement | 0 or more | +514.3 ps (2.73 M cells) | +592.2 ps (0.43 M cells) | `make synth`, `make synth BUILD=small` |
+| worst setup slack at 491.52 MHz, slow corner, before placement | 0 or more | +527.7 ps (2.74 M cells) | +592.2 ps (0.43 M cells) | `make synth`, `make synth BUILD=small` |
 | routed unit `lbg_regs`, setup and hold slack at both corners | 0 or more | not run | +1,177.4 ps, +28.9 ps | `make pnr-lbg_regs` |
+| routed unit `lbg_gmp_branch`, setup and hold slack at both corners | 0 or more | not run | +382.1 ps, +20.5 ps | `make pnr-lbg_gmp_branch` |
 
 The CFR figures come from the design's DAC output in simulation, on 15 OFDM symbols (large) and
 31 (small) of the team's own generated signals. The closed-loop NMSE and ACLR targets and the
 solver accuracy target need the adaptation engine and are not measured. Neither build has been
-laid out as a whole, and only `lbg_regs` has been routed so far; `doc/synthesis.rst` gives the
-flow, the constraints and every figure.
+laid out as a whole, because at 2.74 million cells (large) and 0.43 million (small) both are far
+past what the flow routes in reasonable time. `make pnr` therefore lays out the units listed in
+its `PNR_UNITS` variable one by one on the small build, and only `lbg_regs` and
+`lbg_gmp_branch` have been routed so far. `doc/synthesis.rst` gives the flow, the constraints
+and every figure.
 
 ## Running
 
