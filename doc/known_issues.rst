@@ -31,20 +31,10 @@ tests as known failures without failing the run.
        whole, because both are far past the size the flow routes in reasonable time. The netlist
        top-level test and the netlist run from unknown state, which would also confirm the
        synthesis frontend's instance caching, have not been run.
-   * - CFR start tap fanout
-     - weakness
-     - In ``lbg_cfr_stage`` the CPG start tap is a negation of the detector's centre and drives 56
-       loads from a gate, against the rule that high-fanout signals come from flops. Before
-       placement its slew is 321.5 ps against the 320 ps limit, and setup still passes.
    * - CPG area
      - weakness
      - A CPG of the large build synthesizes to about 17,100 cells, so the 64 CPGs hold 1.09 of the
        2.74 million cells of the large build.
-   * - switcher take and switch enables
-     - weakness
-     - ``take_beam`` (about 65 flops) and ``switch_beat`` (about 80 flops) in
-       ``lbg_beam_switcher`` are decoded in the clock they are used, against the rule that
-       high-fanout enables come from flops. Synthesis shows no failing path there yet.
    * - reciprocal seed table
      - weakness
      - The 512-entry reciprocal-square-root seed table costs about 7,300 generic cells per

@@ -14,7 +14,7 @@ bind lbg_beam_switcher lbg_beam_chk #(
     .switcher_act_sel            (switcher_act_sel),
     .switcher_act_lut_write      (switcher_act_lut_write),
     .switcher_store_preload_start(switcher_store_preload_start),
-    .pending_armed               (pending_armed)
+    .pending_armed               (pending_armed_q)
 );
 
 bind lbg_beam_store lbg_beam_store_chk #(

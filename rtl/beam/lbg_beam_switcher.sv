@@ -44,6 +44,7 @@ module lbg_beam_switcher
   localparam int unsigned QueuePtrWidth = $clog2(CmdQueueDepth);
   localparam int unsigned QueueLevelWidth = $clog2(CmdQueueDepth + 1);
   localparam logic [QueueLevelWidth-1:0] QueueFull = QueueLevelWidth'(CmdQueueDepth);
+  localparam logic [QueueLevelWidth-1:0] QueueOne = QueueLevelWidth'(1);
   localparam lbg_beam_id_t BeamLimit = BeamIdWidth'(NumBeams);
 
   // Sample number halves for the split add and compare
@@ -87,14 +88,20 @@ module lbg_beam_switcher
   logic [QueuePtrWidth-1:0] queue_write_ptr_q;
   logic [QueuePtrWidth-1:0] queue_read_ptr_q;
   logic [QueueLevelWidth-1:0] queue_level_q;
+  logic [QueueLevelWidth-1:0] queue_level_d;
   lbg_beam_cmd_t beam_cmd;
   logic unused_cmd_reserved;
   logic queue_push;
   logic queue_pop;
   queue_entry_t head;
-  logic head_valid;
-  logic head_tx_off;
-  logic head_beam;
+
+  // Head decode for the next clock
+  logic [QueuePtrWidth-1:0] queue_next_ptr;
+  logic head_bypass;
+  lbg_beam_id_t head_next_beam;
+  logic head_valid_q;
+  logic head_tx_off_q;
+  logic head_beam_q;
 
   // Take
   logic take_beam;
@@ -109,7 +116,7 @@ module lbg_beam_switcher
   lbg_sample_num_t pending_start_q;
   logic pending_half_q;
   logic [ArmWidth-1:0] arm_count_q;
-  logic pending_armed;
+  logic pending_armed_q;
 
   // Ping-pong state
   logic active_valid_q;
@@ -118,6 +125,7 @@ module lbg_beam_switcher
   lbg_beam_id_t active_beam_q;
   lbg_slot_id_t active_slot_q;
   logic [DrainWidth-1:0] drain_count_q;
+  logic drain_idle_q;
   logic blank_now;
 
   // Sample counter
@@ -133,9 +141,8 @@ module lbg_beam_switcher
   logic beat_valid_s2_q;
   lbg_sample_num_t beat_number_s2_q;
   logic [Lanes-1:0] beat_reached_s2_q;
-  logic beat_exact_s2_q;
+  logic beat_late_s2_q;
   logic switch_beat;
-  logic switch_late;
   lbg_beat_sel_t beat_sel;
   lbg_beat_sel_t beat_sel_s3_q;
   lbg_beat_sel_t beat_sel_s4_q;
@@ -170,9 +177,6 @@ module lbg_beam_switcher
   assign queue_push = s_axis_beam_tvalid && s_axis_beam_tready;
   assign queue_pop = take_beam || take_tx_off || drop_invalid;
   assign head = queue_q[queue_read_ptr_q];
-  assign head_valid = (queue_level_q != '0);
-  assign head_tx_off = (head.beam == BeamTxOff);
-  assign head_beam = (head.beam < BeamLimit);
 
   always_ff @(posedge clk) begin
     if (queue_push) begin
@@ -181,6 +185,15 @@ module lbg_beam_switcher
           beam: beam_cmd.beam,
           start: beam_cmd.start
       };
+    end
+  end
+
+  always_comb begin
+    queue_level_d = queue_level_q;
+    if (queue_push && !queue_pop) begin
+      queue_level_d = queue_level_q + 1'b1;
+    end else if (!queue_push && queue_pop) begin
+      queue_level_d = queue_level_q - 1'b1;
     end
   end
 
@@ -200,20 +213,45 @@ module lbg_beam_switcher
       if (queue_pop) begin
         queue_read_ptr_q <= queue_read_ptr_q + 1'b1;
       end
-      if (queue_push && !queue_pop) begin
-        queue_level_q <= queue_level_q + 1'b1;
-      end else if (!queue_push && queue_pop) begin
-        queue_level_q <= queue_level_q - 1'b1;
-      end
+      queue_level_q <= queue_level_d;
+    end
+  end
+
+  // Head decode, one clock ahead. The take, drop and pop enables reach about 65 flops, so we
+  // decode the head that the next clock will see and keep the result in flops. A push becomes
+  // that head when it lands in an empty queue or behind a last entry being popped.
+  assign queue_next_ptr = queue_read_ptr_q + 1'b1;
+  assign head_bypass = queue_push &&
+      ((queue_level_q == '0) || ((queue_level_q == QueueOne) && queue_pop));
+
+  always_comb begin
+    if (head_bypass) begin
+      head_next_beam = beam_cmd.beam;
+    end else if (queue_pop) begin
+      head_next_beam = queue_q[queue_next_ptr].beam;
+    end else begin
+      head_next_beam = head.beam;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_valid_q  <= 1'b0;
+      head_tx_off_q <= 1'b0;
+      head_beam_q   <= 1'b0;
+    end else if (disabled) begin
+      head_valid_q <= 1'b0;
+    end else begin
+      head_valid_q  <= (queue_level_d != '0);
+      head_tx_off_q <= (head_next_beam == BeamTxOff);
+      head_beam_q   <= (head_next_beam < BeamLimit);
     end
   end
 
   // Take the head into the pending register
-  assign drop_invalid = !disabled && head_valid && !head_beam && !head_tx_off;
-  assign take_tx_off = !disabled && head_valid && head_tx_off && !pending_valid_q;
-  assign take_beam = !disabled && head_valid && head_beam && !pending_valid_q &&
-      (drain_count_q == '0);
-  assign pending_armed = pending_valid_q && (arm_count_q == '0);
+  assign drop_invalid = !disabled && head_valid_q && !head_beam_q && !head_tx_off_q;
+  assign take_tx_off = !disabled && head_valid_q && head_tx_off_q && !pending_valid_q;
+  assign take_beam = !disabled && head_valid_q && head_beam_q && !pending_valid_q && drain_idle_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -224,9 +262,11 @@ module lbg_beam_switcher
       pending_start_q <= '0;
       pending_half_q <= 1'b0;
       arm_count_q <= '0;
+      pending_armed_q <= 1'b0;
     end else if (disabled) begin
       pending_valid_q <= 1'b0;
       arm_count_q <= '0;
+      pending_armed_q <= 1'b0;
     end else if (take_beam || take_tx_off) begin
       pending_valid_q <= 1'b1;
       pending_tx_off_q <= take_tx_off;
@@ -235,7 +275,10 @@ module lbg_beam_switcher
       pending_start_q <= head.start;
       pending_half_q <= !active_half_q;
       arm_count_q <= take_tx_off ? ArmTxOff : ArmBeam;
+      pending_armed_q <= 1'b0;
     end else begin
+      // Armed once the count is down, kept in a flop because it enables the switch
+      pending_armed_q <= pending_valid_q && !switch_beat && (arm_count_q[ArmWidth-1:1] == '0);
       if (switch_beat) begin
         pending_valid_q <= 1'b0;
       end
@@ -296,10 +339,13 @@ module lbg_beam_switcher
     end
   end
 
+  // Lane 0 reached past the start means the command is late and switches at lane 0 of this
+  // beat. The late bit selects the 48-bit start of the execution record, so it is a flop too.
   always_ff @(posedge clk) begin
     if (beat_valid_s1_q) begin
-      beat_number_s2_q <= beat_number_s1_q;
-      beat_exact_s2_q <= beat_low_equal_s1_q &&
+      logic beat_exact;
+      logic [Lanes-1:0] beat_reached;
+      beat_exact = beat_low_equal_s1_q &&
           (beat_number_s1_q[SampleNumWidth-1:SampleLowWidth] ==
            pending_start_q[SampleNumWidth-1:SampleLowWidth]);
       for (int l = 0; l < Lanes; l++) begin
@@ -307,16 +353,17 @@ module lbg_beam_switcher
         high_diff = beat_number_s1_q[SampleNumWidth-1:SampleLowWidth] -
             pending_start_q[SampleNumWidth-1:SampleLowWidth] -
             SampleHighWidth'(beat_borrow_s1_q[l]);
-        beat_reached_s2_q[l] <= !high_diff[SampleHighWidth-1];
+        beat_reached[l] = !high_diff[SampleHighWidth-1];
       end
+      beat_number_s2_q  <= beat_number_s1_q;
+      beat_reached_s2_q <= beat_reached;
+      beat_late_s2_q    <= beat_reached[0] && !beat_exact;
     end
   end
 
   // Switch decision. A beat switches when its last lane has reached the start, and every lane
-  // that has reached it takes the new set. Lane 0 reached past the start means the command is
-  // late and switches at lane 0 of this beat.
-  assign switch_beat = beat_valid_s2_q && pending_armed && beat_reached_s2_q[Lanes-1];
-  assign switch_late = beat_reached_s2_q[0] && !beat_exact_s2_q;
+  // that has reached it takes the new set.
+  assign switch_beat = beat_valid_s2_q && pending_armed_q && beat_reached_s2_q[Lanes-1];
   assign blank_now   = !active_valid_q || tx_off_q;
 
   always_comb begin
@@ -353,6 +400,7 @@ module lbg_beam_switcher
       active_beam_q <= BeamTxOff;
       active_slot_q <= '0;
       drain_count_q <= '0;
+      drain_idle_q <= 1'b1;
     end else if (disabled) begin
       // Beats decided before the disable are still read for a while, so the first take after
       // it waits as it would after a switch.
@@ -362,6 +410,7 @@ module lbg_beam_switcher
       active_beam_q <= BeamTxOff;
       active_slot_q <= '0;
       drain_count_q <= DrainClocks;
+      drain_idle_q <= 1'b0;
     end else if (switch_beat && !pending_tx_off_q) begin
       active_valid_q <= 1'b1;
       active_half_q <= pending_half_q;
@@ -369,10 +418,12 @@ module lbg_beam_switcher
       active_beam_q <= pending_beam_q;
       active_slot_q <= store_switcher_preload_slot;
       drain_count_q <= DrainClocks;
+      drain_idle_q <= 1'b0;
     end else begin
       if (switch_beat) begin
         tx_off_q <= 1'b1;
       end
+      drain_idle_q <= (drain_count_q[DrainWidth-1:1] == '0);
       if (drain_count_q != '0) begin
         drain_count_q <= drain_count_q - 1'b1;
       end
@@ -388,7 +439,7 @@ module lbg_beam_switcher
       exec_q <= '0;
     end else begin
       switched_q <= switch_beat && !disabled;
-      late_q <= switch_beat && switch_late && !disabled;
+      late_q <= switch_beat && beat_late_s2_q && !disabled;
       invalid_q <= drop_invalid;
       exec_q.valid <= switch_beat && !disabled;
       if (switch_beat) begin
@@ -396,7 +447,7 @@ module lbg_beam_switcher
         exec_q.beam <= pending_beam_q;
         exec_q.slot <= pending_tx_off_q ? '0 : store_switcher_preload_slot;
         exec_q.generation <= pending_tx_off_q ? '0 : store_switcher_preload_generation;
-        exec_q.start <= switch_late ? beat_number_s2_q : pending_start_q;
+        exec_q.start <= beat_late_s2_q ? beat_number_s2_q : pending_start_q;
       end
     end
   end

@@ -9,21 +9,22 @@ module lbg_cfr_detect
 #(
     localparam int unsigned WindowSamples = Lanes + 3,
     localparam int unsigned CentreWidth = 2,
+    localparam int unsigned TapWidth = 9,
     localparam int unsigned DropWidth = 2
 ) (
-    input  logic                        clk,
-    input  logic                        rst_n,
-    input  logic                        stage_detect_clear,
-    input  logic                        stage_detect_valid_q1,
-    input  lbg_iq_t [WindowSamples-1:0] stage_detect_window_q1,
-    input  logic                        stage_detect_enable_q1,
-    input  logic    [  SampleWidth-1:0] stage_detect_threshold_q1,
-    output logic                        detect_stage_valid_q29,
-    output logic                        detect_stage_enable_q29,
-    output logic                        detect_stage_peak_q29,
-    output lbg_iq_t                     detect_stage_amplitude_q29,
-    output logic    [  CentreWidth-1:0] detect_stage_centre_q29,
-    output logic    [    DropWidth-1:0] detect_stage_dropped_q29
+    input  logic                            clk,
+    input  logic                            rst_n,
+    input  logic                            stage_detect_clear,
+    input  logic                            stage_detect_valid_q1,
+    input  lbg_iq_t     [WindowSamples-1:0] stage_detect_window_q1,
+    input  logic                            stage_detect_enable_q1,
+    input  logic        [  SampleWidth-1:0] stage_detect_threshold_q1,
+    output logic                            detect_stage_valid_q29,
+    output logic                            detect_stage_enable_q29,
+    output logic                            detect_stage_peak_q29,
+    output lbg_iq_t                         detect_stage_amplitude_q29,
+    output logic signed [     TapWidth-1:0] detect_stage_start_q29,
+    output logic        [    DropWidth-1:0] detect_stage_dropped_q29
 );
 
   localparam int unsigned Points = 2 * Lanes;
@@ -488,7 +489,8 @@ module lbg_cfr_detect
     end
   end
 
-  // Rounded amplitude, which stays within 16 bits because the gain is below one
+  // Rounded amplitude, which stays within 16 bits because the gain is below one. The CPG start
+  // tap is the negated centre, formed here so that its broadcast to every CPG leaves a flop.
   logic signed [AmpProductWidth-AmpShift-1:0] amp_i;
   logic signed [AmpProductWidth-AmpShift-1:0] amp_q;
   logic                                       unused_amp_sign;
@@ -506,7 +508,7 @@ module lbg_cfr_detect
       detect_stage_amplitude_q29.q <= amp_q[SampleWidth-1:0];
       detect_stage_enable_q29 <= enable_q28;
       detect_stage_peak_q29 <= peak_q28;
-      detect_stage_centre_q29 <= centre_q28;
+      detect_stage_start_q29 <= -TapWidth'(centre_q28);
       detect_stage_dropped_q29 <= dropped_q28;
     end
   end

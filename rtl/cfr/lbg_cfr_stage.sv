@@ -41,7 +41,6 @@ module lbg_cfr_stage
   localparam int unsigned ContribOffset = AllocOffset + 6;
   localparam int unsigned SumOffset = ContribOffset + 3;
   localparam int unsigned StageLatency = SumOffset + 1;
-  localparam int unsigned CentreWidth = 2;
   localparam int unsigned TapWidth = 9;
   localparam int unsigned ContribWidth = SampleWidth + 2;
   localparam int unsigned PairWidth = ContribWidth + 1;
@@ -133,12 +132,12 @@ module lbg_cfr_stage
   end
 
   // Peak detector
-  logic                      detect_valid_q29;
-  logic                      detect_enable_q29;
-  logic                      detect_peak_q29;
-  lbg_iq_t                   detect_amplitude_q29;
-  logic    [CentreWidth-1:0] detect_centre_q29;
-  logic    [  DropWidth-1:0] detect_dropped_q29;
+  logic                        detect_valid_q29;
+  logic                        detect_enable_q29;
+  logic                        detect_peak_q29;
+  lbg_iq_t                     detect_amplitude_q29;
+  logic signed [ TapWidth-1:0] detect_start_q29;
+  logic        [DropWidth-1:0] detect_dropped_q29;
 
   lbg_cfr_detect u_detect (
       .clk                       (clk),
@@ -152,7 +151,7 @@ module lbg_cfr_stage
       .detect_stage_enable_q29   (detect_enable_q29),
       .detect_stage_peak_q29     (detect_peak_q29),
       .detect_stage_amplitude_q29(detect_amplitude_q29),
-      .detect_stage_centre_q29   (detect_centre_q29),
+      .detect_stage_start_q29    (detect_start_q29),
       .detect_stage_dropped_q29  (detect_dropped_q29)
   );
 
@@ -191,14 +190,11 @@ module lbg_cfr_stage
   assign stage_cfr_drop_count = drop_count_q30;
 
   // Cancellation-pulse generators
-  logic signed [TapWidth-1:0] start_tap;
   logic [Cpgs-1:0][Lanes-1:0][ContribWidth-1:0] contrib_i_q35;
   logic [Cpgs-1:0][Lanes-1:0][ContribWidth-1:0] contrib_q_q35;
   logic [Cpgs-1:0][PulseWordWidth-1:0] pulse_read_data;
   logic unused_pulse_read_data;
   logic unused_cpg_busy;
-
-  assign start_tap = -$signed(TapWidth'(detect_centre_q29));
 
   for (genvar i = 0; i < Cpgs; i++) begin : g_cpg
     lbg_cfr_cpg u_cpg (
@@ -209,7 +205,7 @@ module lbg_cfr_stage
         .stage_cpg_enable_q29    (detect_enable_q29),
         .stage_cpg_grant_q29     (grant[i]),
         .stage_cpg_amplitude_q29 (detect_amplitude_q29),
-        .stage_cpg_start_q29     (start_tap),
+        .stage_cpg_start_q29     (detect_start_q29),
         .cpg_stage_free_q29      (cpg_free[i]),
         .cpg_stage_busy_q29      (cpg_busy[i]),
         .cfr_cpg_pulse_write_en  (cfr_stage_pulse_write_en),
