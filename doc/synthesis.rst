@@ -229,9 +229,9 @@ Caveats
   for some XOR, XNOR and half-adder cells, and OpenSTA warns about every such cell when it
   links the fast corner. The slow corner, which sets every setup figure above, is not affected.
 - Before placement the flow reports slew and capacitance violations on the unbuffered reset
-  net and on the start tap that ``lbg_cfr_stage`` sends to its eight CPGs. The start tap now
-  comes from a flop in ``lbg_cfr_detect``, and the figures above were measured before that
-  change, so they have not been repeated on it. The resizer buffers both nets after placement.
+  net and on the start tap that ``lbg_cfr_stage`` sends to its eight CPGs. The start tap and
+  the take and switch enables of ``lbg_beam_switcher`` now come from flops. The figures above
+  were measured before that change and have not been repeated on it. The resizer buffers both nets after placement.
 - Instance caching in the slang frontend is still marked experimental by its authors. The
   check that it changes nothing is the top-level test on the synthesized netlist, which has
   not been run yet.
