@@ -1,10 +1,9 @@
 Design review
 =============
 
-The plan was reviewed before design work by reviewers who had no part in it. Each finding below
-is a failing case they worked through, with the change made to the plan and the test or run that
-covers it. A finding whose test does not exist yet says so, because the unit it concerns is not
-built yet.
+The plan of the block was reviewed before design work. Each finding below is a failing case
+worked through the plan, with the change made to the plan and the test or run that covers it. A
+finding whose test does not exist yet says so, because the unit it concerns is not built yet.
 
 .. list-table::
    :header-rows: 1

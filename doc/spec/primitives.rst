@@ -42,7 +42,7 @@ exactly ``MagLatency`` (20) advancing edges, counting the edge that samples it, 
 there until the next advancing edge. With ``advance`` held high, a sample presented in clock
 cycle t therefore gives its magnitude in cycle t + 20. The unit has no valid bit and its
 pipeline registers are not reset, so the user carries valid alongside and masks the first
-results after reset. Because the root is exact, a verifier compares ``out_mag`` with the
+results after reset. Because the root is exact, a testbench compares ``out_mag`` with the
 formula for every input, including the full-scale corner ``(-32768, -32768)`` that clamps to
 32767.
 

@@ -672,7 +672,7 @@ def compile_header(check, header, build_dir):
 
 
 def check_register_spec(check, params, tables):
-    """The bank's own tables against the package, as the bank's designer set them up."""
+    """The bank's own tables against the package."""
     registers = 0
     for _, rows, _ in tables:
         if not rows:
