@@ -29,10 +29,10 @@ which advances on every change of the beam's entry. Each slot is in one state:
      - Meaning
    * - FREE
      - 0
-     - a spare, which may also carry the reserved flag
+     - a spare
    * - TARGET
      - 1
-     - given to the LUT compiler for one job
+     - reserved for the LUT compiler of one iteration
    * - MAPPED
      - 2
      - the table points at it
@@ -42,8 +42,8 @@ which advances on every change of the beam's entry. Each slot is in one state:
 
 A beam is on trial while it has a HELD predecessor. A slot is locked while a preload reads it,
 in every state. After reset the table is the identity (beam b in slot b, generation 0), slots
-0 to ``NumBeams-1`` are MAPPED, the others FREE, and nothing is reserved, locked or on trial.
-Chain enable does not change the table or the states.
+0 to ``NumBeams-1`` are MAPPED, the others FREE, and nothing is locked or on trial. Chain
+enable does not change the table or the states.
 
 Preload and switch
 ~~~~~~~~~~~~~~~~~~
@@ -143,13 +143,14 @@ Status and events
    * - ``preload_busy``
      - a preload is running
    * - ``sample_num``
-     - equals ``switcher_chain_sample_num``
+     - lane-0 sample of the beat whose ``cfr_act_valid`` is high in the same clock
    * - ``switched``, ``late``, ``invalid_beam``
      - one-clock event strobes
 
 The switcher owns the chain's sample counter. It counts beats of ``cfr_act_valid`` from zero
-after the chain is enabled, and ``switcher_chain_sample_num`` shows the number of lane 0 of the
-beat whose valid is high in the same clock.
+after the chain is enabled, and ``sample_num`` shows the number of lane 0 of the beat whose
+valid is high in the same clock. The capture tap and the DAC record of the chain count the same
+beats at the actuator output and at ``m_axis_dac`` (see the capture section).
 
 Spacing and the first command
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -172,12 +173,15 @@ enabled at the earliest, and it switches 48 clocks after its take at the earlies
 Chain disable
 ~~~~~~~~~~~~~
 
-While ``regs_chain_enable`` is low or the chain clear is asserted, the queue is empty,
-``s_axis_beam_tready`` is low, no preload runs (one in progress is abandoned and its lock
-released), nothing is pending, the sample counter is zero, and the chain is in TX off with no
-active half and active half 0. Beats already in the compare pipeline are dropped. The slot write
-rule of the window follows ``regs_chain_enable`` alone, so every slot can be written while it is
-low.
+While ``regs_chain_enable`` is low the queue is empty, ``s_axis_beam_tready`` is low, no preload
+runs (one in progress is abandoned and its lock released), nothing is pending, the sample
+counter is zero, and the chain is in TX off with no active half and active half 0. Beats already
+in the compare pipeline are dropped. So every command queued before a disable, a pending switch
+and both preloaded halves are forgotten, and after the enable the first beam command preloads
+afresh into half 1 and switches on its own start, as the first command after reset does. The
+working LUTs keep their contents, but no half is read until a preload after the enable has
+filled it. The slot write rule of the window follows ``regs_chain_enable`` too, so every slot
+can be written while it is low.
 
 Adaptation port
 ~~~~~~~~~~~~~~~
@@ -194,14 +198,11 @@ beam ids of ``NumBeams`` or more, are forbidden.
      - Allowed when
      - Effect and answer
    * - Reserve
-     - some slot is FREE, unreserved and unlocked
-     - the lowest such slot is reserved, ``slot`` returns it
-   * - Target
-     - ``slot`` is reserved
-     - ``slot`` becomes TARGET and loses the reserved flag
+     - some slot is FREE and unlocked
+     - the lowest such slot becomes TARGET in the clock the op executes, ``slot`` returns it
    * - Free
-     - ``slot`` is reserved or TARGET
-     - ``slot`` becomes FREE, unreserved
+     - ``slot`` is TARGET
+     - ``slot`` becomes FREE
    * - Read
      - always
      - ``rdata`` is word ``entry`` of ``slot``
@@ -219,9 +220,12 @@ beam ids of ``NumBeams`` or more, are forbidden.
      - ``beam`` is on trial
      - ``map[beam]`` = predecessor, generation + 1, predecessor MAPPED, trial slot FREE
 
-The answer's ``slot`` is the reserved slot (Reserve), the beam's slot after the op (MapTrial,
-Accept, Rollback) or the request's slot (other ops). ``generation`` is the beam's generation
-after MapTrial, Accept and Rollback and zero otherwise.
+A reserved slot stays TARGET until MapTrial maps it (then MAPPED) or Free returns it (then
+FREE), so no REMAP or window write can take it in between. The encoding 7 of
+``lbg_store_op_e`` is no op and is always forbidden. The answer's ``slot`` is the reserved slot
+(Reserve), the beam's slot after the op (MapTrial, Accept, Rollback) or the request's slot
+(other ops). ``generation`` is the beam's generation after MapTrial, Accept and Rollback and
+zero otherwise.
 
 A request that arrives in clock A is examined in clock A+1. A table op executes in the first
 clock from A+1 on in which the window does not execute a REMAP or FORCE write, and it is
@@ -255,7 +259,7 @@ to read-only registers are refused.
    * - ``0x080 + 4*slot``
      - ``SLOT_STATE``
      - RO
-     - 1:0 state, 2 locked, 3 reserved
+     - 1:0 state, 2 locked
    * - ``0x100``
      - ``REMAP``
      - WO
@@ -270,7 +274,7 @@ to read-only registers are refused.
      - 4:0 predecessor slot, 8 on trial, 9 busy in the adaptation engine
 
 A REMAP is accepted only for an idle beam (not on trial and ``adapt_store_beam_busy`` low) to a
-slot that is FREE, unreserved and unlocked. The beam's old slot becomes FREE, the new one
+slot that is FREE and unlocked, so a TARGET slot is refused. The beam's old slot becomes FREE, the new one
 MAPPED, and the generation advances. A FORCE is accepted only for a beam on trial while
 ``adapt_store_job_idle`` is high, and it has the effect of Accept or Rollback. Any other REMAP
 or FORCE, including one with a beam or slot id out of range, is refused with an error and
@@ -279,8 +283,8 @@ changes nothing.
 The slot window is at ``0x40000 + c*0x10000``. Address bits 15:11 give the slot, 10:5 the entry
 and 4:2 the branch, so an access reads or writes one complex base value. Slots of
 ``NumSlots`` or more answer with an error. A read always succeeds. While the chain is enabled a
-write is accepted only to a slot that is FREE, unreserved and unlocked, and it is refused with
-an error otherwise. While the chain is disabled every slot is writable. A write reads the word,
+write is accepted only to a slot that is FREE and unlocked, and it is refused with an error
+otherwise (a TARGET slot included). While the chain is disabled every slot is writable. A write reads the word,
 replaces the branch and writes the word back, and the rule is checked in the clock of the RAM
 write.
 
@@ -310,7 +314,10 @@ Collisions
      - the window op executes first, and the adaptation op executes in the next clock against
        the new state
    * - window slot write and a Reserve of that slot on the same clock
-     - the write is checked against the state before the clock and is accepted
+     - the write is checked against the state before the clock and is accepted, and the
+       compiler overwrites the slot later
+   * - REMAP to a slot and a Reserve on the same clock
+     - the REMAP executes first, so the Reserve takes the next FREE slot or fails
    * - window and adaptation RAM accesses
      - the window wins, and the adaptation access waits until the window's read-modify-write
        is over
@@ -337,11 +344,7 @@ and ``store_switcher_*`` ports, names matching.
    * - ``regs_chain_enable``
      - logic
      - in
-     - this chain's ``CHAIN_ENABLE`` bit
-   * - ``chain_switcher_clear``
-     - logic
-     - in
-     - chain clear, same effect as a low enable
+     - this chain's ``CHAIN_ENABLE`` bit, registered in the chain
    * - ``s_axis_beam_tvalid``, ``s_axis_beam_tready``
      - logic
      - in, out
@@ -354,10 +357,6 @@ and ``store_switcher_*`` ports, names matching.
      - logic
      - in
      - beat valid at the actuator input
-   * - ``switcher_chain_sample_num``
-     - ``lbg_sample_num_t``
-     - out
-     - lane-0 sample of the beat valid in the same clock
    * - ``switcher_act_sel``
      - ``lbg_beat_sel_t``
      - out
@@ -377,7 +376,7 @@ and ``store_switcher_*`` ports, names matching.
    * - ``switcher_store_preload_abort``
      - logic
      - out
-     - chain disabled or cleared
+     - chain disabled
    * - ``store_switcher_preload_valid``
      - logic
      - in

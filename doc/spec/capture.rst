@@ -3,22 +3,54 @@ Capture engine
 
 The capture engine (``lbg_capture``) records what a chain sent and what the observation
 receiver saw, so the adaptation engine and firmware can compare the two. It owns two capture
-slots. Each slot holds a reference buffer and an observation buffer of 8,192 samples, stored in
-single-port RAMs of 1,024 words of 256 bits (eight samples a word, sample 8w+j in bits
-``32j+31:32j`` of word w). A slot records one dwell of one chain. Clock numbers below follow the
-switcher section, so "clock c" is the clock period that ends with the c-th rising edge, and a
-value on an engine port in clock c is the value the engine samples at the end of c.
+slots, and a slot records one dwell of one chain. Each slot holds a transmit buffer and an
+observation buffer of 8,192 samples in single-port RAMs of 256-bit words. The transmit buffer
+keeps the actuator input x and the actuator output u of every sample (before blanking), 64 bits
+a sample in 2,048 words, with sample 4w+j in bits ``64j+63:64j`` of word w, x in the low and u
+in the high 32 bits. The observation buffer keeps the coupler samples o in 1,024 words, sample
+8w+j in bits ``32j+31:32j`` of word w. We keep u because the main-lobe model scales only the PA
+distortion, which is measured against what the PAs were driven with. Clock numbers below follow
+the switcher section, so "clock c" is the clock period that ends with the c-th rising edge, and
+a value on an engine port in clock c is the value the engine samples at the end of c.
 
-The engine sees each chain through two records, both registered once in the chain. The tap
-carries every valid beat at the actuator input with the sample number of lane 0. The execution
-record is valid for one clock per executed command (beam or TX off) and carries the capture
-flag, the beam, the slot and generation latched at its preload, and its actual start sample.
-Because the switcher decides a switch two clocks after the beat and the chain registers both
-records, the execution record of a command reaches the engine exactly 3 clocks after the tap
-beat that contains its start. The engine takes 5 clocks from the record to an armed slot, and
-it runs the taps and the observation stream through a delay line of 8 clocks before any slot
-looks at them, so every record is acted on before its start sample reaches a slot, whatever the
-settling offset.
+Records from the chains
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The engine sees each chain through three records, each registered once in the chain.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Record
+     - Content
+     - Timing
+   * - tap (``lbg_tap_t``)
+     - every beat at the actuator output: its lane-0 sample number, x of every lane as it
+       entered the actuator and u of every lane as the actuator produced it
+     - a beat at the actuator input in clock c is on the tap in clock c+37
+   * - DAC record (``lbg_dac_tap_t``)
+     - every handshake on ``m_axis_dac`` (``tvalid`` and ``tready`` high) with the lane-0
+       sample number of the beat taken
+     - a handshake in clock h is on the record in clock h+1
+   * - execution record (``lbg_cmd_exec_t``)
+     - one clock per executed command (beam or TX off): capture flag, beam, the slot and
+       generation latched at its preload, and its actual start sample
+     - the switch beat at the actuator input in clock c gives a record in clock c+4
+
+The switch beat is the beat that contains the command's start (or, for a late command, the beat
+it switches in), so the execution record reaches the engine exactly 33 clocks before the tap
+presents the beat of its start. The engine takes 5 clocks from a record to an armed slot, so
+every record is acted on before its start sample reaches a slot, whatever the settling offset.
+
+Inside the engine the tap runs through 2 registers, and the DAC record and the observation
+stream (which comes straight from the ``s_axis_obs`` port) through 2 and 3 registers. A slot
+therefore sees the tap beat of clock p in clock p+2, and the handshake and the observation beat
+of top-level clock p both in clock p+3.
+
+The tap and the DAC record count samples as the switcher does: both number the beats that
+leave the actuator and ``m_axis_dac`` from 0 after the chain is enabled, so every beat has the
+same lane-0 number on all three records. In a completed capture no sample is blanked (a TX-off
+command inside the window rejects it), so u equals what the DAC received.
 
 Requests and allocation
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -58,22 +90,37 @@ trigger one sample later, so the trigger is always lane 0 of a beat and the sett
 never shorter than CAP_SETTLE. For example a command starting at sample 1001 with CAP_SETTLE =
 20 triggers at sample 1022.
 
-Let c_t be the clock in which the tap presents the beat whose lane-0 number equals t. The
-reference window is the tap beats of clocks c_t to c_t + 8192/Lanes - 1, and reference sample i
-(0 to 8191) is sample t+i of the chain. Every clock of the window must carry a valid tap beat of
-the chain. The observation window opens CAP_DELAY clocks later. It is the observation beats of
-clocks c_t + CAP_DELAY to c_t + CAP_DELAY + 8192/Lanes - 1, and observation sample i is lane
-``i mod Lanes`` of the beat in clock ``c_t + CAP_DELAY + floor(i / Lanes)``. Every clock of that
-window must carry a valid observation beat tagged with the capture's chain. The coupler port of
-its first beat is the capture's port. Observation beats outside a window, and beats of other
-chains while no window of theirs is open, are ignored.
+A capture has three windows of 8192/Lanes clocks each:
 
-The slot sees the beat of clock c in clock c+8. It becomes FILLING on the trigger beat and
-COMPLETE in clock c_t + CAP_DELAY + 8192/Lanes + 10, after the last word of both buffers has been
-written. In that clock it enters the completion queue and the ``complete`` strobe is high, one
-clock after the completion was decided. Two slots can fill at the same time. Their reference
-windows may overlap freely, but because they share one observation stream their observation
-windows can overlap only when both belong to the same chain.
+* The reference window starts in clock c_t, the clock in which the tap presents the beat whose
+  lane-0 number is t. It is the tap beats of clocks c_t to c_t + 8192/Lanes - 1, and every clock
+  of it must carry a valid tap beat of the chain. Reference sample i (0 to 8191) is sample t+i
+  of the chain, with its x and u.
+* The DAC window starts in clock h_t, the top-level clock in which the beat whose lane-0 number
+  is t is accepted on the chain's ``m_axis_dac``. It covers clocks h_t to h_t + 8192/Lanes - 1,
+  and ``m_axis_dac`` of the chain must complete a handshake in every one of them, so the beat
+  holding sample t+8191 is accepted in the last one.
+* The observation window opens CAP_DELAY clocks after the DAC window. It is the observation
+  beats of clocks h_t + CAP_DELAY to h_t + CAP_DELAY + 8192/Lanes - 1, and observation sample i
+  is lane ``i mod Lanes`` of the beat in clock ``h_t + CAP_DELAY + floor(i / Lanes)``. Every
+  clock of it must carry a valid observation beat tagged with the capture's chain. The coupler
+  port of its first beat is the capture's port.
+
+CAP_DELAY is therefore the loop delay from the DAC port through the plant to the observation
+port, and the occupancy of the output FIFO does not enter it. For example, with CAP_DELAY = 100
+a 40-clock DAC stall before the trigger leaves 40 more beats in the FIFO, the trigger beat is
+accepted 40 clocks later than it would have been, and the observation window opens 40 clocks
+later too. Observation beats outside a window, and beats of other chains while no window of
+theirs is open, are ignored.
+
+The chain's output FIFO and output register delay every beat by at least 4 clocks after the
+tap, so h_t is at least c_t + 4. The slot becomes FILLING on the trigger tap beat (in clock
+c_t + 2), waits for the handshake of sample t, and becomes COMPLETE in clock h_t + CAP_DELAY +
+8192/Lanes + 5, after the last word of both buffers has been written. In that clock it enters
+the completion queue and the ``complete`` strobe is high, one clock after the completion was
+decided. Two slots can fill at the same time. Their reference and DAC windows may overlap
+freely, but because they share one observation stream their observation windows can overlap
+only when both belong to the same chain.
 
 Rejection
 ~~~~~~~~~
@@ -99,52 +146,63 @@ clock. Its buffers keep whatever had been written.
      - reference missing
      - a clock p of the reference window has no valid tap beat of the chain, or the chain's
        ``CHAIN_ENABLE`` bit is low in a clock p from A+1 on
-     - p + 8 for a missing beat, p + 1 for the enable
+     - p + 2 for a missing beat, p + 1 for the enable
    * - 3
      - observation missing
      - a clock p of the observation window has no valid observation beat, or one with another
        ``tid``
-     - p + 8
+     - p + 3
    * - 4
      - port change
      - a beat of the observation window after the first has another ``tuser[1:0]``
-     - p + 8
+     - p + 3
    * - 5
      - saturation
      - a beat of the observation window has ``tuser[2]`` set, or a component of any lane equal
        to 0x7FFF or 0x8000
-     - p + 8
+     - p + 3
    * - 6
      - watchdog
      - the slot is still ARMED or FILLING W clocks after A+1, where W is ``CAP_WATCHDOG`` at
        allocation and W = 0 never expires
      - A + 1 + W
+   * - 7
+     - DAC miss
+     - a clock p of the DAC window has no handshake on the chain's ``m_axis_dac``
+     - p + 3
 
 So a next command starting on sample t + 8191 rejects the capture, and one starting on t + 8192
 does not. A command whose start precedes t (inside the settling time) rejects it too. When
 several cases are decided on one clock the lowest code is recorded and only its counter
-advances, and a rejection on the
-clock the capture would complete wins over the completion. The reference is not checked for
-full-scale codes, since only the observation comes from the ADC.
+advances, and a rejection on the clock the capture would complete wins over the completion. The
+reference is not checked for full-scale codes, since only the observation comes from the ADC.
+
+A DAC miss is rejected because it moves the loop delay: after a stall of d clocks inside the
+DAC window the remaining beats leave d clocks later than the observation window expects. A
+stall before h_t, or after the DAC window, only moves h_t or nothing and rejects nothing. A DAC
+window ends no later than the observation window, so a DAC miss is always decided before the
+capture could complete.
 
 A trigger is never missed while the execution records keep to their timing. If the trigger
-sample has passed the slot anyway (a record over 3 clocks late), the slot waits until the next
-command or the watchdog rejects it. A stalled DAC stops the chain's tap and a stalled or
-reassigned observation stream breaks the observation window, so neither can hold a slot.
+sample has passed the slot anyway, the slot waits until the next command or the watchdog
+rejects it, and the same holds for a slot whose handshake of sample t never comes. A long DAC
+stall runs the chain out of credits and stops its tap, and a stalled or reassigned observation
+stream breaks the observation window, so neither can hold a slot.
 
 Processing windows
 ~~~~~~~~~~~~~~~~~~
 
 The alignment searches integer lags k = 0 to 63 beyond the coarse delay. At most N = 8,064
-samples of a capture are processed, starting 8 samples into the reference buffer. Processed
-sample i (0 to N-1) at lag k pairs reference sample 8+i with observation sample 8+i+k. The
-actuator branch delays reach back to reference sample 8+i-7, and the Farrow filter and
-equalizer may reach at most 7 observation samples either side of 8+i+k. The windows of a
+samples of a capture are processed, starting 8 samples into the transmit buffer. Processed
+sample i (0 to N-1) at lag k pairs x and u of reference sample 8+i with observation sample
+8+i+k. The actuator branch delays reach x back to reference sample 8+i-7, and the Farrow filter
+and equalizer may reach at most 7 observation samples either side of 8+i+k. The windows of a
 capture are therefore
 
 .. code-block:: text
 
-   reference    [8 + i - 7,  8 + i]             within [1, N + 7]   = [1, 8071]
+   x            [8 + i - 7,  8 + i]             within [1, N + 7]   = [1, 8071]
+   u            [8 + i,      8 + i]             within [8, N + 7]   = [8, 8071]
    observation  [8 + i + k - 7,  8 + i + k + 7]  within [1, N + 77]  = [1, 8141]
 
 which leaves 50 observation samples unused at the end of the buffer. CAP_DELAY should place the
@@ -163,10 +221,15 @@ releases a slot with ``adapt_capture_release``. Firmware releases a slot by writ
 of ``CAP_RELEASE``. A release of a slot that is not COMPLETE has no effect, and a released slot
 also leaves the queue.
 
-The adaptation engine does not exist yet, so the top level ties ``adapt_capture_head_ready``,
-``adapt_capture_release`` and ``adapt_capture_decline`` to zero. Every completed capture then
-stays in its slot for firmware until it is released through ``CAP_RELEASE``, and the head shows
-the oldest one.
+While ``adapt_capture_busy[s]`` is high the adaptation engine is measuring slot s. A firmware
+release of that slot has no effect then: the slot stays COMPLETE, keeps its place in the queue
+if it had one, and ``CAP_SLOT_STATUS`` shows state 3 with the busy bit set. A release by
+``adapt_capture_release`` works whatever the busy input. The busy bit shows the input of the
+clock of the register read.
+
+With all of these inputs at zero, every completed capture stays in its slot for firmware until
+it is released through ``CAP_RELEASE``, and the head shows the oldest one. The sections of the
+adaptation engine say how it drives them.
 
 Capture registers
 ~~~~~~~~~~~~~~~~~
@@ -208,7 +271,7 @@ Write-only registers read as zero.
      - RO
      - ``0``
      - 1:0 state (0 IDLE, 1 ARMED, 2 FILLING, 3 COMPLETE), 6:4 code of the last rejection of
-       the slot (0 none since reset), 8 queued
+       the slot (0 none since reset), 8 queued, 9 busy
    * - ``0x014 + 0x10*s``
      - ``CAP_SLOT_RECORD``
      - RO
@@ -238,22 +301,46 @@ Write-only registers read as zero.
      - ``CAP_REJECT_COUNT``
      - RO
      - ``0``
-     - captures rejected with code r (1 to 6, offsets 0x048 to 0x05C)
+     - captures rejected with code r (1 to 7, offsets 0x048 to 0x060)
 
-The record and trigger of a slot describe its latest allocation and keep their values after it
-is released or rejected. The port reads 0 until the observation window opens. Counters are 32
-bits and stay at ``0xFFFFFFFF`` once there. They count every event, so two slots completing on
-one clock add 2, while the strobes toward the register bank are one bit each.
+The busy bit of ``CAP_SLOT_STATUS`` is ``adapt_capture_busy[s]``. The record and trigger of a
+slot describe its latest allocation and keep their values after it is released or rejected.
+The port reads 0 until the observation window opens. Counters are 32 bits and stay at
+``0xFFFFFFFF`` once there. They count every event, so two slots completing on one clock add 2,
+while the strobes toward the register bank are one bit each.
 
 Capture buffers
 ~~~~~~~~~~~~~~~
 
-Buffer b (0 reference, 1 observation) of slot s holds sample i at ``0x80000 + s*0x10000 +
-b*0x8000 + 4*i``, I in bits 15:0 and Q in bits 31:16. The buffers are read-only. A read is
-refused with an error when its slot is ARMED or FILLING in the clock the request arrives, or is
-being loaded in that clock (clock A+1 of its allocation). A read of an IDLE slot returns
-whatever its buffers hold from earlier captures, and before the first capture after reset the
-content is undefined.
+The register window shows every sample of a slot as three words, x, u and o, each a complex
+sample. Buffer b (0 x, 1 u, 2 observation) of slot s holds sample i at ``0x80000 + s*0x20000 +
+b*0x8000 + 4*i``, I in bits 15:0 and Q in bits 31:16. So the capture buffers span
+``0x80000``-``0xBFFFF``, and the quarter of each slot's range at b = 3 answers with an error.
+For example x of sample 5 of slot 1 is at ``0xA0014``, its u at ``0xA8014`` and its
+observation at ``0xB0014``. The buffers are read-only. A read is refused with an error when its
+slot is ARMED or FILLING in the clock the request arrives, or is being loaded in that clock
+(clock A+1 of its allocation). A read of an IDLE slot returns whatever its buffers hold from
+earlier captures, and before the first capture after reset the content is undefined.
+
+Read port of the adaptation engine
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The adaptation engine reads whole 256-bit words on ``adapt_capture_rd_req``. A request names
+the slot, the buffer (``CapBufTx`` or ``CapBufObs``) and the word: 0 to 2,047 of the transmit
+buffer, with four samples a word laid out as above, or 0 to 1,023 of the observation buffer,
+whose address bit 10 is ignored. A request is taken in a clock Q in which its valid and
+``capture_adapt_rd_ready`` are both high, and ``capture_adapt_rd_rsp`` is valid with the word
+in clock Q+3 exactly, one response per taken request and in order. A request may be taken on
+every clock, so the engine can stream a buffer at one word per clock.
+
+``capture_adapt_rd_ready`` is low in exactly the clocks in which a register-window buffer read
+is served (it uses a RAM in that clock), and high otherwise. So when a firmware read and an
+engine read meet on one clock the window wins, and the engine request waits at least one clock.
+It does not depend on the request.
+
+Only a COMPLETE slot is read. A taken request for a slot that is not COMPLETE in clock Q reads no
+RAM and is answered in clock Q+3 with valid high and all data bits zero. The engine marks the
+slots it measures busy, which keeps firmware from releasing them under it.
 
 Window timing
 ~~~~~~~~~~~~~
@@ -263,8 +350,9 @@ refused access, is answered in clock Q+1. A buffer read uses the RAM in clock Q 
 in clock Q+3. A register read returns the value of clock Q. A ``CAP_WATCHDOG`` write is used by
 allocations decided from clock Q on, because a slot takes the count when it is loaded. A
 release or counter clear takes effect in clock Q+1 (the slot is free for a request decided in
-Q+1 and IDLE from Q+2). An event decided in clock d is in its counter from clock d+2, and a
-clear in clock Q+1 drops the events decided in clock Q.
+Q+1 and IDLE from Q+2). A firmware release is checked against ``adapt_capture_busy`` in clock
+Q+1. An event decided in clock d is in its counter from clock d+2, and a clear in clock Q+1
+drops the events decided in clock Q.
 
 Collisions
 ~~~~~~~~~~
@@ -294,6 +382,14 @@ Collisions
      - the lower slot enters the queue first
    * - counter clear and an increment on one clock
      - the clear wins and the increment is lost
+   * - register-window buffer read and an engine read request on one clock
+     - the window read is served, and the engine request is not taken in that clock
+   * - firmware release of a slot while ``adapt_capture_busy`` is high for it
+     - no effect, the slot stays COMPLETE and busy
+   * - engine release and firmware release of one slot on one clock
+     - the slot is released once
+   * - engine read of a slot that is not COMPLETE
+     - taken, answered with zero data, no RAM read
 
 Ports
 ~~~~~
@@ -312,7 +408,11 @@ Ports
    * - ``chain_capture_tap``
      - ``lbg_tap_t [NumChains]``
      - in
-     - actuator input of each chain
+     - actuator output of each chain with x, u and the sample number
+   * - ``chain_capture_dac``
+     - ``lbg_dac_tap_t [NumChains]``
+     - in
+     - ``m_axis_dac`` handshakes of each chain
    * - ``chain_capture_exec``
      - ``lbg_cmd_exec_t [NumChains]``
      - in
@@ -349,9 +449,26 @@ Ports
      - logic [CaptureSlots]
      - in
      - releases a COMPLETE slot
+   * - ``adapt_capture_busy``
+     - logic [CaptureSlots]
+     - in
+     - the engine is measuring that slot
    * - ``adapt_capture_decline``
      - logic [NumChains][NumBeams]
      - in
      - requests of that chain and beam are declined
+   * - ``adapt_capture_rd_req``
+     - ``lbg_cap_rd_req_t``
+     - in
+     - buffer read request: valid, slot, buffer, word
+   * - ``capture_adapt_rd_ready``
+     - logic
+     - out
+     - takes the read request
+   * - ``capture_adapt_rd_rsp``
+     - ``lbg_cap_rd_rsp_t``
+     - out
+     - read word, 3 clocks after the taken request
 
-``lbg_capture_head_t`` and the state and reason codes are defined in ``lbg_capture_pkg``.
+``lbg_capture_head_t``, the read-port types and the state and reason codes are defined in
+``lbg_capture_pkg``, and ``lbg_tap_t`` and ``lbg_dac_tap_t`` in ``lbg_pkg``.

@@ -19,9 +19,11 @@ This table collects the cases seen at the ports and registers of the whole block
      - the set wins and the bit stays set
    * - write to a CFR pulse tap while either CFR stage of the chain is enabled
      - refused with ``pslverr``, nothing written
-   * - slot write while the chain is enabled to a slot that is not FREE, is reserved or is
-       locked by a preload
+   * - slot write while the chain is enabled to a slot that is not FREE (a spare reserved as
+       TARGET included) or is locked by a preload
      - refused with ``pslverr``, nothing written
+   * - ``REMAP`` to a spare that the adaptation engine has reserved
+     - refused with ``pslverr``, because the spare is TARGET from its reservation on
    * - beam switch on the same clock as a remap or commit of that beam's mapping
      - the switch uses the half already preloaded, and the new mapping is used at the beam's
        next preload
@@ -30,8 +32,18 @@ This table collects the cases seen at the ports and registers of the whole block
    * - back-to-back beam commands closer than the preload time
      - the next preload starts once its half is free, and a start sample that has passed by
        then switches late with ``LATE``
-   * - chain disabled with commands queued or a preload running
-     - the queue is emptied, the preload is abandoned and its lock released, and the chain
-       returns to TX off with no active half
+   * - chain disabled with commands queued, a preload running or a preload done
+     - the queue is emptied, the pending switch and both preloaded halves are forgotten, a
+       running preload is abandoned and its lock released, ``s_axis_beam_tready`` stays low
+       until the enable, and the chain returns to TX off with no active half
+   * - ``m_axis_dac`` stall before a capture's trigger beat is accepted
+     - the observation window follows the later handshake of the trigger beat, and the capture
+       completes
+   * - ``m_axis_dac`` stall inside a capture's DAC window
+     - the capture is rejected with code 7 (DAC miss)
+   * - ``CAP_RELEASE`` of a capture slot that the adaptation engine is measuring
+     - no effect, the slot stays COMPLETE
+   * - capture buffer read through APB and a read of the adaptation engine on one clock
+     - the APB read is served first, and the engine's request waits
    * - two APB accesses
      - APB has one access in flight, so accesses complete in order

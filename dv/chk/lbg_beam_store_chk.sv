@@ -11,7 +11,8 @@ module lbg_beam_store_chk
     input logic                              ram_write,
     input logic           [RamAddrWidth-1:0] ram_addr,
     input logic           [             1:0] slot_state_q       [NumSlots],
-    input logic           [    NumSlots-1:0] slot_reserved_q,
+    input logic                              window_write,
+    input logic                              adapt_write,
     input logic           [    NumSlots-1:0] slot_locked,
     input lbg_slot_id_t                      map_slot_q         [NumBeams],
     input lbg_slot_id_t                      pred_slot_q        [NumBeams],
@@ -27,12 +28,13 @@ module lbg_beam_store_chk
   // Slot window write, answered at most this many clocks after its request
   localparam int unsigned WindowBound = 134;
   localparam logic [1:0] StateFree = 2'd0;
+  localparam logic [1:0] StateTarget = 2'd1;
   localparam logic [1:0] StateMapped = 2'd2;
   localparam logic [1:0] StateHeld = 2'd3;
 
   logic [RamAddrWidth-LutIndexWidth-1:0] write_slot;
   logic bad_write;
-  logic bad_reserved;
+  logic bad_writer;
   logic bad_map;
   logic bad_pred;
 
@@ -40,7 +42,7 @@ module lbg_beam_store_chk
 
   always_comb begin
     bad_write = 1'b0;
-    bad_reserved = 1'b0;
+    bad_writer = 1'b0;
     bad_map = 1'b0;
     bad_pred = 1'b0;
     for (int s = 0; s < NumSlots; s++) begin
@@ -50,8 +52,13 @@ module lbg_beam_store_chk
             ((slot_state_q[s] == StateMapped) || (slot_state_q[s] == StateHeld))) begin
           bad_write = 1'b1;
         end
+
+        // A reserved spare is the compiler's alone, so the window writes only FREE slots
+        if (window_write && regs_chain_enable && (slot_state_q[s] != StateFree)) begin
+          bad_writer = 1'b1;
+        end
+        if (adapt_write && (slot_state_q[s] != StateTarget)) bad_writer = 1'b1;
       end
-      if (slot_reserved_q[s] && (slot_state_q[s] != StateFree)) bad_reserved = 1'b1;
     end
     for (int b = 0; b < NumBeams; b++) begin
       for (int s = 0; s < NumSlots; s++) begin
@@ -67,8 +74,8 @@ module lbg_beam_store_chk
   // One-expression forms, read by SymbiYosys as well
   f_slot_write_legal :
   assert property (@(posedge clk) !rst_n || !bad_write);
-  f_reserved_is_free :
-  assert property (@(posedge clk) !rst_n || !bad_reserved);
+  f_slot_writer_legal :
+  assert property (@(posedge clk) !rst_n || !bad_writer);
   f_map_is_mapped :
   assert property (@(posedge clk) !rst_n || !bad_map);
   f_predecessor_held :

@@ -1,4 +1,5 @@
 // Capture engine: window bus, execution record timing, allocation, completion queue, readout
+// and the adaptation read port
 module lbg_capture_chk
   import lbg_pkg::*;
   import lbg_capture_pkg::*;
@@ -18,11 +19,15 @@ module lbg_capture_chk
     input logic               [CaptureSlots-1:0] alloc,
     input logic               [CaptureSlots-1:0] alloc_q,
     input logic               [CaptureSlots-1:0] slot_read,
-    input logic               [CaptureSlots-1:0] queued_q
+    input logic               [CaptureSlots-1:0] queued_q,
+    input lbg_cap_rd_req_t                       adapt_capture_rd_req,
+    input logic                                  capture_adapt_rd_ready,
+    input lbg_cap_rd_rsp_t                       capture_adapt_rd_rsp
 );
 
-  // Record at most this many clocks after the tap beat of its start, and this far apart
-  localparam int unsigned ExecLag = 3;
+  // A record comes at least this many clocks before the tap beat of its start, because a slot
+  // armed by it compares the tap from then on, and records come this far apart
+  localparam int unsigned ExecLead = 3;
   localparam int unsigned ExecSpacing = 4;
   localparam int unsigned CountWidth = $clog2(MaxClocks + 1);
 
@@ -66,28 +71,28 @@ module lbg_capture_chk
   assert property (@(posedge clk) disable iff (!rst_n || !active_q)
       clocks_q != CountWidth'(MaxClocks));
 
-  // Execution records against the tap history of their chain
+  // Execution records against the tap history of their chain. The record's start is kept for
+  // ExecLead clocks and must not have been presented by the tap before then.
   for (genvar c = 0; c < NumChains; c++) begin : g_chain
 
-    logic            [                ExecLag:0] tap_valid_q;
-    lbg_sample_num_t                             tap_number_q [ExecLag+1];
+    logic            [             ExecLead-1:0] exec_valid_q;
+    lbg_sample_num_t                             exec_start_q [ExecLead];
     logic                                        seen_q;
     lbg_sample_num_t                             seen_next_q;
     logic            [$clog2(ExecSpacing+1)-1:0] since_exec_q;
-    lbg_sample_num_t                             next_sample;
-    logic                                        seen;
     lbg_sample_num_t                             lead;
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        tap_valid_q <= '0;
+        exec_valid_q <= '0;
         seen_q <= 1'b0;
         since_exec_q <= '1;
       end else begin
-        tap_valid_q <= {tap_valid_q[ExecLag-1:0], chain_capture_tap[c].valid};
+        exec_valid_q <= {exec_valid_q[ExecLead-2:0], chain_capture_exec[c].valid};
         if (!regs_capture_chain_enable[c]) begin
+          exec_valid_q <= '0;
           seen_q <= 1'b0;
-        end else if (tap_valid_q[ExecLag]) begin
+        end else if (chain_capture_tap[c].valid) begin
           seen_q <= 1'b1;
         end
         if (chain_capture_exec[c].valid) begin
@@ -99,26 +104,25 @@ module lbg_capture_chk
     end
 
     always_ff @(posedge clk) begin
-      tap_number_q[0] <= chain_capture_tap[c].number;
-      for (int k = 1; k <= ExecLag; k++) begin
-        tap_number_q[k] <= tap_number_q[k-1];
+      exec_start_q[0] <= chain_capture_exec[c].start;
+      for (int k = 1; k < ExecLead; k++) begin
+        exec_start_q[k] <= exec_start_q[k-1];
       end
-      if (tap_valid_q[ExecLag]) begin
-        seen_next_q <= tap_number_q[ExecLag] + SampleNumWidth'(Lanes);
+      if (chain_capture_tap[c].valid) begin
+        seen_next_q <= chain_capture_tap[c].number + SampleNumWidth'(Lanes);
       end
     end
 
-    // Start minus the first sample not presented up to ExecLag + 1 clocks ago
-    assign seen = seen_q || tap_valid_q[ExecLag];
-    assign next_sample = tap_valid_q[ExecLag] ?
-        tap_number_q[ExecLag] + SampleNumWidth'(Lanes) : seen_next_q;
-    assign lead = chain_capture_exec[c].start - next_sample;
+    // Start minus the first sample that the tap had not presented before this clock
+    assign lead = exec_start_q[ExecLead-1] - seen_next_q;
 
     exec_before_start :
     assert property (@(posedge clk) disable iff (!rst_n || !active_q)
-        chain_capture_exec[c].valid && seen |-> !lead[SampleNumWidth-1])
+        exec_valid_q[ExecLead-1] && seen_q |-> !lead[SampleNumWidth-1])
     else
-      $error("lbg_capture: record of chain %0d came over %0d clocks after its start", c, ExecLag);
+      $error(
+          "lbg_capture: record of chain %0d came under %0d clocks before its start", c, ExecLead
+      );
 
     exec_spacing :
     assert property (@(posedge clk) disable iff (!rst_n || !active_q)
@@ -157,6 +161,28 @@ module lbg_capture_chk
   assert property (@(posedge clk) disable iff (!rst_n || !active_q)
       (queued_q != '0) |-> capture_adapt_head.valid);
 
+  // Read port: the window wins a clock, and every taken request is answered after
+  // CapReadLatency clocks exactly
+  logic [CapReadLatency-1:0] rd_taken_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_taken_q <= '0;
+    end else begin
+      rd_taken_q <= {
+        rd_taken_q[CapReadLatency-2:0], adapt_capture_rd_req.valid && capture_adapt_rd_ready
+      };
+    end
+  end
+
+  read_ready_window :
+  assert property (@(posedge clk) disable iff (!rst_n || !active_q)
+      capture_adapt_rd_ready == (slot_read == '0));
+
+  read_answer_timed :
+  assert property (@(posedge clk) disable iff (!rst_n || !active_q)
+      capture_adapt_rd_rsp.valid == rd_taken_q[CapReadLatency-1]);
+
 endmodule
 
 bind lbg_capture lbg_capture_chk u_capture_chk (
@@ -173,5 +199,8 @@ bind lbg_capture lbg_capture_chk u_capture_chk (
     .alloc                    (alloc),
     .alloc_q                  (alloc_q),
     .slot_read                (slot_read),
-    .queued_q                 (queued_q)
+    .queued_q                 (queued_q),
+    .adapt_capture_rd_req     (adapt_capture_rd_req),
+    .capture_adapt_rd_ready   (capture_adapt_rd_ready),
+    .capture_adapt_rd_rsp     (capture_adapt_rd_rsp)
 );

@@ -8,16 +8,20 @@ module lbg_capture_slot_chk
     input logic               trigger,
     input logic               tap_valid,
     input logic               complete,
-    input logic               ref_ram_write,
-    input logic               ref_ram_read,
-    input logic               ref_read_pending_q,
+    input logic               tx_ram_write,
+    input logic               tx_ram_read,
+    input logic               tx_read_pending_q,
     input logic               ref_take,
     input logic               obs_ram_write,
     input logic               obs_ram_read,
     input logic               obs_read_pending_q,
     input logic               obs_take,
     input logic               ref_done_q,
-    input logic               obs_done_q
+    input logic               obs_done_q,
+    input logic               dac_trigger,
+    input logic               dac_wait_q,
+    input logic               dac_active_q,
+    input logic               busy
 );
 
   logic active_q;
@@ -32,19 +36,19 @@ module lbg_capture_slot_chk
 
   write_only_filling :
   assert property (@(posedge clk) disable iff (!rst_n || !active_q)
-      (ref_ram_write || obs_ram_write) |-> state_q == CapFilling);
+      (tx_ram_write || obs_ram_write) |-> state_q == CapFilling);
 
   port_not_shared :
   assert property (@(posedge clk) disable iff (!rst_n || !active_q)
-      !(ref_ram_write && ref_ram_read) && !(obs_ram_write && obs_ram_read));
+      !(tx_ram_write && tx_ram_read) && !(obs_ram_write && obs_ram_read));
 
   read_while_idle :
   assert property (@(posedge clk) disable iff (!rst_n || !active_q)
-      (ref_ram_read || obs_ram_read) |-> state_q == CapIdle || state_q == CapComplete);
+      (tx_ram_read || obs_ram_read) |-> state_q == CapIdle || state_q == CapComplete);
 
   collect_not_shared :
   assert property (@(posedge clk) disable iff (!rst_n || !active_q)
-      !(ref_read_pending_q && ref_take) && !(obs_read_pending_q && obs_take));
+      !(tx_read_pending_q && ref_take) && !(obs_read_pending_q && obs_take));
 
   // The early compare flop stays in step with the tap beat at the slot
   trigger_armed :
@@ -54,6 +58,19 @@ module lbg_capture_slot_chk
   complete_full :
   assert property (@(posedge clk) disable iff (!rst_n || !active_q)
       complete |-> ref_done_q && obs_done_q);
+
+  // The DAC window opens while the slot fills, and it is over before the observation is
+  dac_trigger_filling :
+  assert property (@(posedge clk) disable iff (!rst_n || !active_q)
+      dac_trigger |-> state_q == CapFilling);
+
+  obs_after_dac :
+  assert property (@(posedge clk) disable iff (!rst_n || !active_q)
+      obs_take && busy |-> !dac_wait_q || dac_trigger);
+
+  dac_done_first :
+  assert property (@(posedge clk) disable iff (!rst_n || !active_q)
+      state_q == CapFilling && ref_done_q && obs_done_q |-> !dac_wait_q && !dac_active_q);
 
   complete_held :
   assert property (@(posedge clk) disable iff (!rst_n || !active_q)
@@ -68,14 +85,18 @@ bind lbg_capture_slot lbg_capture_slot_chk u_capture_slot_chk (
     .trigger           (trigger),
     .tap_valid         (tap.valid),
     .complete          (complete),
-    .ref_ram_write     (ref_ram_write),
-    .ref_ram_read      (ref_ram_read),
-    .ref_read_pending_q(ref_read_pending_q),
+    .tx_ram_write      (tx_ram_write),
+    .tx_ram_read       (tx_ram_read),
+    .tx_read_pending_q (tx_read_pending_q),
     .ref_take          (ref_take),
     .obs_ram_write     (obs_ram_write),
     .obs_ram_read      (obs_ram_read),
     .obs_read_pending_q(obs_read_pending_q),
     .obs_take          (obs_take),
     .ref_done_q        (ref_done_q),
-    .obs_done_q        (obs_done_q)
+    .obs_done_q        (obs_done_q),
+    .dac_trigger       (dac_trigger),
+    .dac_wait_q        (dac_wait_q),
+    .dac_active_q      (dac_active_q),
+    .busy              (busy)
 );

@@ -61,7 +61,6 @@ module lbg_beam_store
   // Register fields
   localparam int unsigned MapGenLsb = 8;
   localparam int unsigned StateLockedBit = 2;
-  localparam int unsigned StateReservedBit = 3;
   localparam int unsigned TrialFlagBit = 8;
   localparam int unsigned TrialBusyBit = 9;
   localparam int unsigned RemapSlotLsb = 8;
@@ -103,8 +102,6 @@ module lbg_beam_store
   lbg_slot_id_t pred_slot_d[NumBeams];
   slot_state_e slot_state_q[NumSlots];
   slot_state_e slot_state_d[NumSlots];
-  logic [NumSlots-1:0] slot_reserved_q;
-  logic [NumSlots-1:0] slot_reserved_d;
   logic [NumSlots-1:0] slot_locked;
 
   // Preload read burst
@@ -176,13 +173,6 @@ module lbg_beam_store
     end
   endfunction
 
-  function automatic logic reserved_of(input lbg_slot_id_t slot);
-    reserved_of = 1'b0;
-    for (int s = 0; s < NumSlots; s++) begin
-      if (slot == SlotIdWidth'(s)) reserved_of = slot_reserved_q[s];
-    end
-  endfunction
-
   function automatic logic locked_of(input lbg_slot_id_t slot);
     locked_of = 1'b0;
     for (int s = 0; s < NumSlots; s++) begin
@@ -191,8 +181,7 @@ module lbg_beam_store
   endfunction
 
   function automatic logic spare_of(input lbg_slot_id_t slot);
-    spare_of = (slot < SlotLimit) && (state_of(slot) == SlotFree) && !reserved_of(slot) &&
-        !locked_of(slot);
+    spare_of = (slot < SlotLimit) && (state_of(slot) == SlotFree) && !locked_of(slot);
   endfunction
 
   // A window REMAP or FORCE write executes this clock
@@ -296,7 +285,6 @@ module lbg_beam_store
             win_reg_ok = !win_req_q.write;
             win_reg_rdata[1:0] = slot_state_q[s];
             win_reg_rdata[StateLockedBit] = slot_locked[s];
-            win_reg_rdata[StateReservedBit] = slot_reserved_q[s];
           end
         end
       end else if (win_offset[OffsetWidth-1:OffsetGroupLsb] == GroupTrial) begin
@@ -406,7 +394,7 @@ module lbg_beam_store
     reserve_found = 1'b0;
     reserve_slot  = '0;
     for (int s = NumSlots - 1; s >= 0; s--) begin
-      if ((slot_state_q[s] == SlotFree) && !slot_reserved_q[s] && !slot_locked[s]) begin
+      if ((slot_state_q[s] == SlotFree) && !slot_locked[s]) begin
         reserve_found = 1'b1;
         reserve_slot  = SlotIdWidth'(s);
       end
@@ -446,12 +434,8 @@ module lbg_beam_store
         adapt_op_ok = reserve_found;
         adapt_rsp_slot = reserve_slot;
       end
-      StoreOpTarget: begin
-        adapt_op_ok = adapt_slot_ok && reserved_of(adapt_req_q.slot);
-      end
       StoreOpFree: begin
-        adapt_op_ok = adapt_slot_ok &&
-            (reserved_of(adapt_req_q.slot) || (state_of(adapt_req_q.slot) == SlotTarget));
+        adapt_op_ok = adapt_slot_ok && (state_of(adapt_req_q.slot) == SlotTarget);
       end
       StoreOpMapTrial: begin
         adapt_op_ok = adapt_beam_ok && adapt_slot_ok && !on_trial &&
@@ -571,7 +555,6 @@ module lbg_beam_store
       slot_state_d[s] = slot_state_q[s];
     end
     trial_d = trial_q;
-    slot_reserved_d = slot_reserved_q;
 
     if (win_state_op_now() && win_reg_ok) begin
       for (int b = 0; b < NumBeams; b++) begin
@@ -603,23 +586,12 @@ module lbg_beam_store
       unique case (adapt_req_q.op)
         StoreOpReserve: begin
           for (int s = 0; s < NumSlots; s++) begin
-            if (reserve_slot == SlotIdWidth'(s)) slot_reserved_d[s] = 1'b1;
-          end
-        end
-        StoreOpTarget: begin
-          for (int s = 0; s < NumSlots; s++) begin
-            if (adapt_req_q.slot == SlotIdWidth'(s)) begin
-              slot_reserved_d[s] = 1'b0;
-              slot_state_d[s] = SlotTarget;
-            end
+            if (reserve_slot == SlotIdWidth'(s)) slot_state_d[s] = SlotTarget;
           end
         end
         StoreOpFree: begin
           for (int s = 0; s < NumSlots; s++) begin
-            if (adapt_req_q.slot == SlotIdWidth'(s)) begin
-              slot_reserved_d[s] = 1'b0;
-              slot_state_d[s] = SlotFree;
-            end
+            if (adapt_req_q.slot == SlotIdWidth'(s)) slot_state_d[s] = SlotFree;
           end
         end
         StoreOpMapTrial: begin
@@ -677,7 +649,6 @@ module lbg_beam_store
         slot_state_q[s] <= (s < NumBeams) ? SlotMapped : SlotFree;
       end
       trial_q <= '0;
-      slot_reserved_q <= '0;
     end else begin
       for (int b = 0; b < NumBeams; b++) begin
         map_slot_q[b]  <= map_slot_d[b];
@@ -688,7 +659,6 @@ module lbg_beam_store
         slot_state_q[s] <= slot_state_d[s];
       end
       trial_q <= trial_d;
-      slot_reserved_q <= slot_reserved_d;
     end
   end
 

@@ -11,7 +11,6 @@ module lbg_beam_switcher
     input logic clk,
     input logic rst_n,
     input logic regs_chain_enable,
-    input logic chain_switcher_clear,
 
     // Beam commands
     input  logic                             s_axis_beam_tvalid,
@@ -19,10 +18,9 @@ module lbg_beam_switcher
     input  logic [$bits(lbg_beam_cmd_t)-1:0] s_axis_beam_tdata,
 
     // Actuator
-    input  logic            cfr_act_valid,
-    output lbg_sample_num_t switcher_chain_sample_num,
-    output lbg_beat_sel_t   switcher_act_sel,
-    output lbg_lut_write_t  switcher_act_lut_write,
+    input  logic           cfr_act_valid,
+    output lbg_beat_sel_t  switcher_act_sel,
+    output lbg_lut_write_t switcher_act_lut_write,
 
     // Store preload
     output logic           switcher_store_preload_start,
@@ -168,7 +166,7 @@ module lbg_beam_switcher
   logic invalid_q;
   lbg_cmd_exec_t exec_q;
 
-  assign disabled = !regs_chain_enable || chain_switcher_clear;
+  assign disabled = !regs_chain_enable;
 
   // Queue
   assign beam_cmd = lbg_beam_cmd_t'(s_axis_beam_tdata);
@@ -305,8 +303,6 @@ module lbg_beam_switcher
       end
     end
   end
-
-  assign switcher_chain_sample_num = {sample_high_q, sample_low_q};
 
   // Compare stage 1, low halves of every lane
   always_ff @(posedge clk or negedge rst_n) begin

@@ -1,10 +1,11 @@
 // Capture engine shared by the chains
 //
 // A command executed with the capture flag gets the lowest free of the two capture slots, which
-// then records its chain's tap from the trigger sample and the observation stream from the coarse
-// loop delay on. Taps and observation run through a short delay line first, so an execution
-// record is always seen before its start sample reaches a slot. Completed captures wait in a
-// queue for the adaptation engine and stay readable until the engine or firmware releases them.
+// then records x and u of its chain's tap from the trigger sample on, and the observation stream
+// from the coarse loop delay after the DAC took the trigger beat. The observation waits in a
+// short delay line until the DAC record of the same clock has been compared. Completed captures
+// wait in a queue for the adaptation engine, which reads them through its own port, and stay
+// readable until the engine or firmware releases them.
 module lbg_capture
   import lbg_pkg::*;
   import lbg_capture_pkg::*;
@@ -14,6 +15,7 @@ module lbg_capture
 
     // Chains
     input lbg_tap_t      [NumChains-1:0]       chain_capture_tap,
+    input lbg_dac_tap_t  [NumChains-1:0]       chain_capture_dac,
     input lbg_cmd_exec_t [NumChains-1:0]       chain_capture_exec,
     input logic          [NumChains-1:0]       regs_capture_chain_enable,
     input logic          [NumChains-1:0][15:0] regs_capture_settle,
@@ -34,7 +36,11 @@ module lbg_capture
     output lbg_capture_head_t                                  capture_adapt_head,
     input  logic                                               adapt_capture_head_ready,
     input  logic              [CaptureSlots-1:0]               adapt_capture_release,
-    input  logic              [   NumChains-1:0][NumBeams-1:0] adapt_capture_decline
+    input  logic              [CaptureSlots-1:0]               adapt_capture_busy,
+    input  logic              [   NumChains-1:0][NumBeams-1:0] adapt_capture_decline,
+    input  lbg_cap_rd_req_t                                    adapt_capture_rd_req,
+    output logic                                               capture_adapt_rd_ready,
+    output lbg_cap_rd_rsp_t                                    capture_adapt_rd_rsp
 );
 
   localparam int unsigned SampleLowWidth = SampleNumWidth / 2;
@@ -47,7 +53,9 @@ module lbg_capture
   localparam logic [CounterWidth-1:0] CounterMax = '1;
   localparam int unsigned NumCounters = NumRejectReasons + 2;
   localparam int unsigned CountAddWidth = $clog2(NumChains + 1);
-  localparam int unsigned SampleSelWidth = $clog2(WordSamples);
+  localparam int unsigned ObsSampleSelWidth = $clog2(WordSamples);
+  localparam int unsigned TxSampleSelWidth = $clog2(TxWordSamples);
+  localparam int unsigned BufSelWidth = 2;
 
   // Register offsets from 0x00400, in words
   localparam int unsigned RegWordWidth = 8;
@@ -59,15 +67,20 @@ module lbg_capture
   localparam int unsigned SlotRegs = 4;
   localparam logic [RegWordWidth-1:0] RegCounterBase = 8'h10;
 
-  // Address decode
+  // Address decode. Buffer b of a slot is 0 x, 1 u or 2 observation, and 3 is a hole.
   localparam logic [9:0] RegBlock = 10'h001;
-  localparam logic [2:0] BufBlock = 3'b100;
-  localparam int unsigned BufSlotBit = 16;
-  localparam int unsigned BufBufferBit = 15;
+  localparam logic [1:0] BufBlock = 2'b10;
+  localparam int unsigned BufSlotBit = 17;
+  localparam int unsigned BufSelLsb = 15;
+  localparam int unsigned SampleLsb = 2;
+  localparam int unsigned TxWordLsb = SampleLsb + TxSampleSelWidth;
+  localparam int unsigned ObsWordLsb = SampleLsb + ObsSampleSelWidth;
+  localparam logic [BufSelWidth-1:0] BufU = 2'd1;
+  localparam logic [BufSelWidth-1:0] BufObs = 2'd2;
 
   typedef struct packed {
-    lbg_sample_num_t number;
-    lbg_beat_t       data;
+    lbg_beat_t u;
+    lbg_beat_t x;
   } tap_body_t;
 
   typedef struct packed {
@@ -86,99 +99,123 @@ module lbg_capture
     logic [DelayWidth-1:0] delay;
   } request_t;
 
-  // Stream delay line
-  logic               [       NumChains-1:0]                     tap_valid_q        [StreamDelay];
-  tap_body_t          [       NumChains-1:0]                     tap_body_q         [StreamDelay];
-  logic                                                          obs_valid_q        [StreamDelay];
-  obs_body_t                                                     obs_body_q         [StreamDelay];
-  obs_body_t                                                     obs_in;
-  lbg_capture_beat_t  [       NumChains-1:0]                     slot_tap;
-  lbg_capture_mark_t  [       NumChains-1:0]                     slot_tap_ahead;
-  lbg_capture_obs_t                                              slot_obs;
-  logic               [       NumChains-1:0]                     chain_enable_q;
+  // Input registers
+  logic               [        NumChains-1:0]                     tap_valid_q        [TapDelay];
+  tap_body_t          [        NumChains-1:0]                     tap_body_q         [TapDelay];
+  lbg_sample_num_t    [        NumChains-1:0]                     tap_number_q;
+  logic               [        NumChains-1:0]                     dac_valid_q        [DacDelay];
+  lbg_sample_num_t    [        NumChains-1:0]                     dac_number_q;
+  logic                                                           obs_valid_q        [ObsDelay];
+  obs_body_t                                                      obs_body_q         [ObsDelay];
+  obs_body_t                                                      obs_in;
+  lbg_capture_beat_t  [        NumChains-1:0]                     slot_tap;
+  lbg_capture_mark_t  [        NumChains-1:0]                     slot_tap_ahead;
+  logic               [        NumChains-1:0]                     slot_dac_valid;
+  lbg_capture_mark_t  [        NumChains-1:0]                     slot_dac_ahead;
+  lbg_capture_obs_t                                               slot_obs;
+  logic               [        NumChains-1:0]                     chain_enable_q;
 
   // Execution records
-  logic               [       NumChains-1:0]                     exec_valid_s1_q;
-  lbg_cmd_exec_t      [       NumChains-1:0]                     exec_s1_q;
-  lbg_cmd_exec_t      [       NumChains-1:0]                     exec_s1;
-  logic               [       NumChains-1:0][  SampleLowWidth:0] trigger_low_sum;
-  logic               [       NumChains-1:0]                     exec_valid_s2_q;
-  lbg_cmd_exec_t      [       NumChains-1:0]                     exec_s2_q;
-  logic               [       NumChains-1:0][SampleLowWidth-1:0] trigger_low_s2_q;
-  logic               [       NumChains-1:0]                     trigger_carry_s2_q;
-  logic               [       NumChains-1:0][    DelayWidth-1:0] delay_s2_q;
-  lbg_sample_num_t    [       NumChains-1:0]                     trigger_s2;
-  logic               [       NumChains-1:0]                     exec_valid_s3_q;
-  request_t           [       NumChains-1:0]                     request_s3_q;
+  logic               [        NumChains-1:0]                     exec_valid_s1_q;
+  lbg_cmd_exec_t      [        NumChains-1:0]                     exec_s1_q;
+  lbg_cmd_exec_t      [        NumChains-1:0]                     exec_s1;
+  logic               [        NumChains-1:0][  SampleLowWidth:0] trigger_low_sum;
+  logic               [        NumChains-1:0]                     exec_valid_s2_q;
+  lbg_cmd_exec_t      [        NumChains-1:0]                     exec_s2_q;
+  logic               [        NumChains-1:0][SampleLowWidth-1:0] trigger_low_s2_q;
+  logic               [        NumChains-1:0]                     trigger_carry_s2_q;
+  logic               [        NumChains-1:0][    DelayWidth-1:0] delay_s2_q;
+  lbg_sample_num_t    [        NumChains-1:0]                     trigger_s2;
+  logic               [        NumChains-1:0]                     exec_valid_s3_q;
+  request_t           [        NumChains-1:0]                     request_s3_q;
 
   // Allocation
-  logic               [       NumChains-1:0]                     request;
-  logic               [       NumChains-1:0]                     decline;
-  logic               [    CaptureSlots-1:0]                     slot_free;
-  logic               [    CaptureSlots-1:0]                     alloc;
-  lbg_chain_id_t      [    CaptureSlots-1:0]                     alloc_chain;
-  logic               [    CaptureSlots-1:0]                     alloc_q;
-  lbg_chain_id_t      [    CaptureSlots-1:0]                     alloc_chain_q;
-  lbg_capture_rec_t   [    CaptureSlots-1:0]                     alloc_rec;
-  lbg_sample_num_t    [    CaptureSlots-1:0]                     alloc_trigger;
-  logic               [    CaptureSlots-1:0][    DelayWidth-1:0] alloc_delay;
-  logic               [   WatchdogWidth-1:0]                     watchdog_q;
+  logic               [        NumChains-1:0]                     request;
+  logic               [        NumChains-1:0]                     decline;
+  logic               [     CaptureSlots-1:0]                     slot_free;
+  logic               [     CaptureSlots-1:0]                     alloc;
+  lbg_chain_id_t      [     CaptureSlots-1:0]                     alloc_chain;
+  logic               [     CaptureSlots-1:0]                     alloc_q;
+  lbg_chain_id_t      [     CaptureSlots-1:0]                     alloc_chain_q;
+  lbg_capture_rec_t   [     CaptureSlots-1:0]                     alloc_rec;
+  lbg_sample_num_t    [     CaptureSlots-1:0]                     alloc_trigger;
+  logic               [     CaptureSlots-1:0][    DelayWidth-1:0] alloc_delay;
+  logic               [    WatchdogWidth-1:0]                     watchdog_q;
 
   // Slots
-  lbg_capture_state_e [    CaptureSlots-1:0]                     slot_state;
-  lbg_capture_rec_t   [    CaptureSlots-1:0]                     slot_rec;
-  lbg_sample_num_t    [    CaptureSlots-1:0]                     slot_trigger;
-  lbg_reject_reason_e [    CaptureSlots-1:0]                     slot_last_reason;
-  logic               [    CaptureSlots-1:0]                     slot_reject;
-  logic               [    CaptureSlots-1:0]                     slot_next_reject;
-  lbg_reject_reason_e [    CaptureSlots-1:0]                     slot_reject_reason;
-  logic               [    CaptureSlots-1:0]                     slot_complete;
-  logic               [    CaptureSlots-1:0][     WordWidth-1:0] slot_ref_word;
-  logic               [    CaptureSlots-1:0][     WordWidth-1:0] slot_obs_word;
-  logic               [    CaptureSlots-1:0]                     slot_read;
-  logic               [    CaptureSlots-1:0]                     slot_release;
+  lbg_capture_state_e [     CaptureSlots-1:0]                     slot_state;
+  lbg_capture_rec_t   [     CaptureSlots-1:0]                     slot_rec;
+  lbg_sample_num_t    [     CaptureSlots-1:0]                     slot_trigger;
+  lbg_reject_reason_e [     CaptureSlots-1:0]                     slot_last_reason;
+  logic               [     CaptureSlots-1:0]                     slot_reject;
+  logic               [     CaptureSlots-1:0]                     slot_next_reject;
+  lbg_reject_reason_e [     CaptureSlots-1:0]                     slot_reject_reason;
+  logic               [     CaptureSlots-1:0]                     slot_complete;
+  logic               [     CaptureSlots-1:0][     WordWidth-1:0] slot_tx_word;
+  logic               [     CaptureSlots-1:0][     WordWidth-1:0] slot_obs_word;
+  logic               [     CaptureSlots-1:0]                     slot_read;
+  logic               [     CaptureSlots-1:0]                     slot_ram_read;
+  lbg_cap_buf_e                                                   slot_read_buffer;
+  logic               [ CapReadAddrWidth-1:0]                     slot_read_word;
+  logic               [     CaptureSlots-1:0]                     slot_release;
 
   // Completion queue
-  logic               [    CaptureSlots-1:0]                     queued_q;
-  logic                                                          older_q;
-  logic                                                          head_slot;
-  logic                                                          head_pop;
-  logic               [    CaptureSlots-1:0]                     queued_next;
+  logic               [     CaptureSlots-1:0]                     queued_q;
+  logic                                                           older_q;
+  logic                                                           head_slot;
+  logic                                                           head_pop;
+  logic               [     CaptureSlots-1:0]                     queued_next;
 
   // Window
-  logic                                                          req_reg;
-  logic                                                          req_buf;
-  logic                                                          req_aligned;
-  logic               [    RegWordWidth-1:0]                     req_word;
-  logic                                                          req_slot;
-  logic                                                          req_buffer;
-  logic               [ BufferAddrWidth-1:0]                     req_buf_word;
-  logic                                                          req_buf_ok;
-  logic                                                          reg_known;
-  logic                                                          reg_writable;
-  logic               [    ApbDataWidth-1:0]                     reg_rdata;
-  logic               [    CaptureSlots-1:0]                     release_q;
-  logic                                                          counter_clear_q;
-  logic                                                          buf_read_s1_q;
-  logic                                                          buf_read_s2_q;
-  logic                                                          buf_slot_s1_q;
-  logic                                                          buf_slot_s2_q;
-  logic                                                          buf_buffer_s1_q;
-  logic                                                          buf_buffer_s2_q;
-  logic               [  SampleSelWidth-1:0]                     buf_sample_s1_q;
-  logic               [  SampleSelWidth-1:0]                     buf_sample_s2_q;
-  logic               [       WordWidth-1:0]                     buf_word;
-  lbg_win_rsp_t                                                  rsp_q;
+  logic                                                           req_reg;
+  logic                                                           req_buf;
+  logic                                                           req_aligned;
+  logic               [     RegWordWidth-1:0]                     req_word;
+  logic                                                           req_slot;
+  logic               [      BufSelWidth-1:0]                     req_buf_sel;
+  lbg_cap_buf_e                                                   req_buffer;
+  logic               [ CapReadAddrWidth-1:0]                     req_buf_word;
+  logic                                                           req_buf_ok;
+  logic                                                           reg_known;
+  logic                                                           reg_writable;
+  logic               [     ApbDataWidth-1:0]                     reg_rdata;
+  logic               [     CaptureSlots-1:0]                     release_q;
+  logic                                                           counter_clear_q;
+  logic                                                           buf_read_s1_q;
+  logic                                                           buf_read_s2_q;
+  logic                                                           buf_slot_s1_q;
+  logic                                                           buf_slot_s2_q;
+  logic               [      BufSelWidth-1:0]                     buf_sel_s1_q;
+  logic               [      BufSelWidth-1:0]                     buf_sel_s2_q;
+  logic               [ObsSampleSelWidth-1:0]                     buf_sample_s1_q;
+  logic               [ObsSampleSelWidth-1:0]                     buf_sample_s2_q;
+  logic               [        WordWidth-1:0]                     buf_word;
+  logic               [     ApbDataWidth-1:0]                     buf_rdata;
+  lbg_win_rsp_t                                                   rsp_q;
+
+  // Read port of the adaptation engine
+  logic                                                           engine_take;
+  logic               [     CaptureSlots-1:0]                     engine_read;
+  logic                                                           engine_s1_q;
+  logic                                                           engine_s2_q;
+  logic                                                           engine_data_s1_q;
+  logic                                                           engine_data_s2_q;
+  logic                                                           engine_slot_s1_q;
+  logic                                                           engine_slot_s2_q;
+  lbg_cap_buf_e                                                   engine_buffer_s1_q;
+  lbg_cap_buf_e                                                   engine_buffer_s2_q;
+  logic                                                           engine_rsp_valid_q;
+  logic               [        WordWidth-1:0]                     engine_rsp_data_q;
 
   // Events and counters
-  logic               [   CountAddWidth-1:0]                     complete_add;
-  logic               [   CountAddWidth-1:0]                     decline_add;
-  logic               [NumRejectReasons-1:0][ CountAddWidth-1:0] reject_add;
-  logic               [     NumCounters-1:0][ CountAddWidth-1:0] counter_add;
-  logic               [     NumCounters-1:0][ CountAddWidth-1:0] counter_add_q;
-  logic               [     NumCounters-1:0][    CounterWidth:0] counter_sum;
-  logic               [     NumCounters-1:0][  CounterWidth-1:0] counter_q;
-  lbg_capture_event_t                                            event_q;
+  logic               [    CountAddWidth-1:0]                     complete_add;
+  logic               [    CountAddWidth-1:0]                     decline_add;
+  logic               [ NumRejectReasons-1:0][ CountAddWidth-1:0] reject_add;
+  logic               [      NumCounters-1:0][ CountAddWidth-1:0] counter_add;
+  logic               [      NumCounters-1:0][ CountAddWidth-1:0] counter_add_q;
+  logic               [      NumCounters-1:0][    CounterWidth:0] counter_sum;
+  logic               [      NumCounters-1:0][  CounterWidth-1:0] counter_q;
+  lbg_capture_event_t                                             event_q;
 
   // Observation input flags
   always_comb begin
@@ -194,21 +231,33 @@ module lbg_capture
     end
   end
 
-  // Stream delay line
+  // Input registers. The tap keeps its number only at the first register, where the trigger is
+  // compared, and the DAC record is only a number and a valid.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (int k = 0; k < StreamDelay; k++) begin
+      for (int k = 0; k < TapDelay; k++) begin
         tap_valid_q[k] <= '0;
+      end
+      for (int k = 0; k < DacDelay; k++) begin
+        dac_valid_q[k] <= '0;
+      end
+      for (int k = 0; k < ObsDelay; k++) begin
         obs_valid_q[k] <= 1'b0;
       end
       chain_enable_q <= '0;
     end else begin
       for (int c = 0; c < NumChains; c++) begin
         tap_valid_q[0][c] <= chain_capture_tap[c].valid;
+        dac_valid_q[0][c] <= chain_capture_dac[c].valid;
       end
       obs_valid_q[0] <= s_axis_obs_tvalid;
-      for (int k = 1; k < StreamDelay; k++) begin
+      for (int k = 1; k < TapDelay; k++) begin
         tap_valid_q[k] <= tap_valid_q[k-1];
+      end
+      for (int k = 1; k < DacDelay; k++) begin
+        dac_valid_q[k] <= dac_valid_q[k-1];
+      end
+      for (int k = 1; k < ObsDelay; k++) begin
         obs_valid_q[k] <= obs_valid_q[k-1];
       end
       chain_enable_q <= regs_capture_chain_enable;
@@ -218,21 +267,22 @@ module lbg_capture
   always_ff @(posedge clk) begin
     for (int c = 0; c < NumChains; c++) begin
       if (chain_capture_tap[c].valid) begin
-        tap_body_q[0][c] <= '{
-            number: chain_capture_tap[c].number,
-            data: chain_capture_tap[c].data
-        };
+        tap_number_q[c]  <= chain_capture_tap[c].number;
+        tap_body_q[0][c] <= '{u: chain_capture_tap[c].u, x: chain_capture_tap[c].x};
       end
-      for (int k = 1; k < StreamDelay; k++) begin
+      for (int k = 1; k < TapDelay; k++) begin
         if (tap_valid_q[k-1][c]) begin
           tap_body_q[k][c] <= tap_body_q[k-1][c];
         end
+      end
+      if (chain_capture_dac[c].valid) begin
+        dac_number_q[c] <= chain_capture_dac[c].number;
       end
     end
     if (s_axis_obs_tvalid) begin
       obs_body_q[0] <= obs_in;
     end
-    for (int k = 1; k < StreamDelay; k++) begin
+    for (int k = 1; k < ObsDelay; k++) begin
       if (obs_valid_q[k-1]) begin
         obs_body_q[k] <= obs_body_q[k-1];
       end
@@ -241,16 +291,20 @@ module lbg_capture
 
   always_comb begin
     for (int c = 0; c < NumChains; c++) begin
-      slot_tap[c].valid = tap_valid_q[StreamDelay-1][c];
-      slot_tap[c].data = tap_body_q[StreamDelay-1][c].data;
-      slot_tap_ahead[c].valid = tap_valid_q[StreamDelay-2][c];
-      slot_tap_ahead[c].number = tap_body_q[StreamDelay-2][c].number;
+      slot_tap[c].valid = tap_valid_q[TapDelay-1][c];
+      slot_tap[c].u = tap_body_q[TapDelay-1][c].u;
+      slot_tap[c].x = tap_body_q[TapDelay-1][c].x;
+      slot_tap_ahead[c].valid = tap_valid_q[TapDelay-2][c];
+      slot_tap_ahead[c].number = tap_number_q[c];
+      slot_dac_valid[c] = dac_valid_q[DacDelay-1][c];
+      slot_dac_ahead[c].valid = dac_valid_q[DacDelay-2][c];
+      slot_dac_ahead[c].number = dac_number_q[c];
     end
-    slot_obs.valid = obs_valid_q[StreamDelay-1];
-    slot_obs.chain = obs_body_q[StreamDelay-1].chain;
-    slot_obs.port = obs_body_q[StreamDelay-1].port;
-    slot_obs.saturated = obs_body_q[StreamDelay-1].saturated;
-    slot_obs.data = obs_body_q[StreamDelay-1].data;
+    slot_obs.valid = obs_valid_q[ObsDelay-1];
+    slot_obs.chain = obs_body_q[ObsDelay-1].chain;
+    slot_obs.port = obs_body_q[ObsDelay-1].port;
+    slot_obs.saturated = obs_body_q[ObsDelay-1].saturated;
+    slot_obs.data = obs_body_q[ObsDelay-1].data;
   end
 
   // Execution records, stage 1
@@ -424,6 +478,8 @@ module lbg_capture
         .rst_n                      (rst_n),
         .capture_slot_tap           (slot_tap),
         .capture_slot_tap_ahead     (slot_tap_ahead),
+        .capture_slot_dac_valid     (slot_dac_valid),
+        .capture_slot_dac_ahead     (slot_dac_ahead),
         .capture_slot_obs           (slot_obs),
         .capture_slot_chain_enable  (chain_enable_q),
         .capture_slot_exec          (exec_s1),
@@ -433,10 +489,10 @@ module lbg_capture
         .capture_slot_alloc_delay   (alloc_delay[s]),
         .capture_slot_alloc_watchdog(watchdog_q),
         .capture_slot_release       (slot_release[s]),
-        .capture_slot_read          (slot_read[s]),
-        .capture_slot_read_buffer   (req_buffer),
-        .capture_slot_read_word     (req_buf_word),
-        .slot_capture_ref_word      (slot_ref_word[s]),
+        .capture_slot_read          (slot_ram_read[s]),
+        .capture_slot_read_buffer   (slot_read_buffer),
+        .capture_slot_read_word     (slot_read_word),
+        .slot_capture_tx_word       (slot_tx_word[s]),
         .slot_capture_obs_word      (slot_obs_word[s]),
         .slot_capture_state         (slot_state[s]),
         .slot_capture_rec           (slot_rec[s]),
@@ -449,7 +505,8 @@ module lbg_capture
     );
   end
 
-  assign slot_release = release_q | adapt_capture_release;
+  // A firmware release of a slot the engine is measuring is dropped
+  assign slot_release = (release_q & ~adapt_capture_busy) | adapt_capture_release;
 
   // Completion queue, two entries in completion order, lower slot first on a tie
   assign head_slot = (queued_q[0] && queued_q[1]) ? older_q : queued_q[1];
@@ -494,21 +551,49 @@ module lbg_capture
 
   // Window decode
   assign req_reg = regs_capture_win_req.addr[ApbAddrWidth-1:10] == RegBlock;
-  assign req_buf = regs_capture_win_req.addr[ApbAddrWidth-1:17] == BufBlock;
+  assign req_buf = regs_capture_win_req.addr[ApbAddrWidth-1:BufSlotBit+1] == BufBlock;
   assign req_aligned = regs_capture_win_req.addr[1:0] == 2'b00;
   assign req_word = regs_capture_win_req.addr[RegWordWidth+1:2];
   assign req_slot = regs_capture_win_req.addr[BufSlotBit];
-  assign req_buffer = regs_capture_win_req.addr[BufBufferBit];
-  assign req_buf_word = regs_capture_win_req.addr[BufBufferBit-1:SampleSelWidth+2];
+  assign req_buf_sel = regs_capture_win_req.addr[BufSelLsb+:BufSelWidth];
+  assign req_buffer = (req_buf_sel == BufObs) ? CapBufObs : CapBufTx;
+  assign req_buf_word = (req_buf_sel == BufObs) ?
+      CapReadAddrWidth'(regs_capture_win_req.addr[BufSelLsb-1:ObsWordLsb]) :
+      regs_capture_win_req.addr[BufSelLsb-1:TxWordLsb];
 
   // A buffer read needs its slot neither armed nor filling, nor loaded in this clock
   assign req_buf_ok = req_buf && req_aligned && !regs_capture_win_req.write &&
+      (req_buf_sel != 2'd3) &&
       ((slot_state[req_slot] == CapIdle) || (slot_state[req_slot] == CapComplete)) &&
       !alloc_q[req_slot];
 
   always_comb begin
     for (int s = 0; s < CaptureSlots; s++) begin
       slot_read[s] = regs_capture_win_req.valid && req_buf_ok && (req_slot == CaptureSlotWidth'(s));
+    end
+  end
+
+  // Engine reads, taken on any clock without a window read. A slot that is not COMPLETE is not
+  // read, and its answer is zero.
+  assign capture_adapt_rd_ready = (slot_read == '0);
+  assign engine_take = adapt_capture_rd_req.valid && capture_adapt_rd_ready;
+
+  always_comb begin
+    for (int s = 0; s < CaptureSlots; s++) begin
+      engine_read[s] = engine_take && (adapt_capture_rd_req.slot == CaptureSlotWidth'(s)) &&
+          (slot_state[s] == CapComplete);
+    end
+  end
+
+  // RAM requests of the two readers, which never meet on one clock
+  always_comb begin
+    slot_ram_read = slot_read | engine_read;
+    if (slot_read != '0) begin
+      slot_read_buffer = req_buffer;
+      slot_read_word   = req_buf_word;
+    end else begin
+      slot_read_buffer = adapt_capture_rd_req.buffer;
+      slot_read_word   = adapt_capture_rd_req.addr;
     end
   end
 
@@ -533,6 +618,7 @@ module lbg_capture
           reg_rdata[1:0] = slot_state[s];
           reg_rdata[6:4] = slot_last_reason[s];
           reg_rdata[8]   = queued_q[s];
+          reg_rdata[9]   = adapt_capture_busy[s];
         end else if (req_word == RegSlotBase + RegWordWidth'(s * SlotRegs + 1)) begin
           reg_rdata[1:0]   = slot_rec[s].chain;
           reg_rdata[3:2]   = slot_rec[s].port;
@@ -579,7 +665,7 @@ module lbg_capture
     end
   end
 
-  // Buffer read pipeline: RAM in clock A, collect register in A+1, lane select in A+2
+  // Window read pipeline: RAM in clock Q, collect register in Q+1, sample select in Q+2
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       buf_read_s1_q <= 1'b0;
@@ -593,17 +679,28 @@ module lbg_capture
   always_ff @(posedge clk) begin
     if (slot_read != '0) begin
       buf_slot_s1_q   <= req_slot;
-      buf_buffer_s1_q <= req_buffer;
-      buf_sample_s1_q <= regs_capture_win_req.addr[SampleSelWidth+1:2];
+      buf_sel_s1_q    <= req_buf_sel;
+      buf_sample_s1_q <= regs_capture_win_req.addr[SampleLsb+:ObsSampleSelWidth];
     end
     if (buf_read_s1_q) begin
       buf_slot_s2_q   <= buf_slot_s1_q;
-      buf_buffer_s2_q <= buf_buffer_s1_q;
+      buf_sel_s2_q    <= buf_sel_s1_q;
       buf_sample_s2_q <= buf_sample_s1_q;
     end
   end
 
-  assign buf_word = buf_buffer_s2_q ? slot_obs_word[buf_slot_s2_q] : slot_ref_word[buf_slot_s2_q];
+  // x and u sit side by side in the transmit word, four samples a word
+  always_comb begin
+    logic [TxSampleSelWidth-1:0] tx_sample;
+    tx_sample = buf_sample_s2_q[TxSampleSelWidth-1:0];
+    if (buf_sel_s2_q == BufObs) begin
+      buf_word  = slot_obs_word[buf_slot_s2_q];
+      buf_rdata = buf_word[buf_sample_s2_q*IqWidth+:IqWidth];
+    end else begin
+      buf_word  = slot_tx_word[buf_slot_s2_q];
+      buf_rdata = buf_word[(2*tx_sample+((buf_sel_s2_q==BufU)?1 : 0))*IqWidth+:IqWidth];
+    end
+  end
 
   // Window answer
   always_ff @(posedge clk or negedge rst_n) begin
@@ -613,7 +710,7 @@ module lbg_capture
       rsp_q <= '0;
       if (buf_read_s2_q) begin
         rsp_q.valid <= 1'b1;
-        rsp_q.rdata <= buf_word[buf_sample_s2_q*IqWidth+:IqWidth];
+        rsp_q.rdata <= buf_rdata;
       end else if (regs_capture_win_req.valid && !(slot_read != '0)) begin
         rsp_q.valid <= 1'b1;
         if (req_reg && req_aligned && reg_known &&
@@ -627,6 +724,48 @@ module lbg_capture
   end
 
   assign capture_regs_win_rsp = rsp_q;
+
+  // Engine read pipeline, the same three clocks
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      engine_s1_q <= 1'b0;
+      engine_s2_q <= 1'b0;
+      engine_rsp_valid_q <= 1'b0;
+    end else begin
+      engine_s1_q <= engine_take;
+      engine_s2_q <= engine_s1_q;
+      engine_rsp_valid_q <= engine_s2_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (engine_take) begin
+      engine_data_s1_q   <= engine_read != '0;
+      engine_slot_s1_q   <= adapt_capture_rd_req.slot;
+      engine_buffer_s1_q <= adapt_capture_rd_req.buffer;
+    end
+    if (engine_s1_q) begin
+      engine_data_s2_q   <= engine_data_s1_q;
+      engine_slot_s2_q   <= engine_slot_s1_q;
+      engine_buffer_s2_q <= engine_buffer_s1_q;
+    end
+    if (engine_s2_q) begin
+      if (!engine_data_s2_q) begin
+        engine_rsp_data_q <= '0;
+      end else if (engine_buffer_s2_q == CapBufObs) begin
+        engine_rsp_data_q <= slot_obs_word[engine_slot_s2_q];
+      end else begin
+        engine_rsp_data_q <= slot_tx_word[engine_slot_s2_q];
+      end
+    end
+  end
+
+  assign capture_adapt_rd_rsp = '{valid: engine_rsp_valid_q, data: engine_rsp_data_q};
+
+  // The read port's latency is set by the pipeline above: RAM, collect register, response
+  if (CapReadLatency != 3) begin : g_read_latency
+    $error("lbg_capture: the read pipeline gives 3 clocks, not CapReadLatency");
+  end
 
   // Events of this clock
   always_comb begin

@@ -1,12 +1,12 @@
-// One capture slot: a reference and an observation buffer and the checks of their windows
+// One capture slot: a transmit and an observation buffer and the checks of their windows
 //
-// An allocated slot waits for the tap beat whose lane-0 number is its trigger, then takes one
-// tap beat of its chain per clock into the reference buffer, and from CAP_DELAY clocks after the
-// trigger one observation beat per clock into the observation buffer. Eight samples are
-// collected into a word before each RAM write. Any failed check, a next command of the chain
-// that starts inside the reference window or the watchdog releases the slot at once. The trigger
-// and next-command compares run a clock early into flops, so the reject, the slot's freedom for
-// the allocator and the collect-register enables all start from registered state.
+// An allocated slot waits for the tap beat whose lane-0 number is its trigger and then takes x
+// and u of one tap beat of its chain per clock into the transmit buffer. The observation window
+// is timed from the DAC handshake of the same beat: from CAP_DELAY clocks after it, one
+// observation beat per clock goes into the observation buffer, and the DAC must take a beat on
+// every clock of its own window. Words are collected in a register before each RAM write. The
+// trigger compares run a clock early into flops, so the reject, the slot's freedom for the
+// allocator and the collect-register enables all start from registered state.
 module lbg_capture_slot
   import lbg_pkg::*;
   import lbg_capture_pkg::*;
@@ -14,9 +14,11 @@ module lbg_capture_slot
     input logic clk,
     input logic rst_n,
 
-    // Streams after the capture delay line, and the tap one stage earlier
+    // Streams after the capture input registers, and the tap and DAC records one stage earlier
     input lbg_capture_beat_t [NumChains-1:0] capture_slot_tap,
     input lbg_capture_mark_t [NumChains-1:0] capture_slot_tap_ahead,
+    input logic              [NumChains-1:0] capture_slot_dac_valid,
+    input lbg_capture_mark_t [NumChains-1:0] capture_slot_dac_ahead,
     input lbg_capture_obs_t                  capture_slot_obs,
     input logic              [NumChains-1:0] capture_slot_chain_enable,
 
@@ -32,11 +34,11 @@ module lbg_capture_slot
     input logic                                 capture_slot_release,
 
     // Buffer read, word in the collect register two clocks later
-    input  logic                       capture_slot_read,
-    input  logic                       capture_slot_read_buffer,
-    input  logic [BufferAddrWidth-1:0] capture_slot_read_word,
-    output logic [      WordWidth-1:0] slot_capture_ref_word,
-    output logic [      WordWidth-1:0] slot_capture_obs_word,
+    input  logic                                capture_slot_read,
+    input  lbg_cap_buf_e                        capture_slot_read_buffer,
+    input  logic         [CapReadAddrWidth-1:0] capture_slot_read_word,
+    output logic         [       WordWidth-1:0] slot_capture_tx_word,
+    output logic         [       WordWidth-1:0] slot_capture_obs_word,
 
     // State and events of this clock
     output lbg_capture_state_e slot_capture_state,
@@ -49,13 +51,18 @@ module lbg_capture_slot
     output logic               slot_capture_complete
 );
 
-  localparam int unsigned BeatWidth = Lanes * IqWidth;
+  localparam int unsigned TxBeatWidth = Lanes * TxSampleWidth;
+  localparam int unsigned ObsBeatWidth = Lanes * IqWidth;
+  localparam int unsigned TxAddrWidth = $clog2(TxBufferWords);
+  localparam int unsigned ObsAddrWidth = $clog2(ObsBufferWords);
   localparam int unsigned SampleLowWidth = SampleNumWidth / 2;
   localparam int unsigned SampleHighWidth = SampleNumWidth - SampleLowWidth;
   localparam logic [SampleLowWidth-1:0] WindowSamples = SampleLowWidth'(CaptureSamples);
   localparam logic [BeatCountWidth-1:0] LastBeat = BeatCountWidth'(WindowBeats - 1);
-  localparam logic [WordPosWidth-1:0] LastPos = WordPosWidth'(BeatsPerWord - 1);
-  localparam logic [BufferAddrWidth-1:0] LastWord = BufferAddrWidth'(BufferWords - 1);
+  localparam logic [TxWordPosWidth-1:0] TxLastPos = TxWordPosWidth'(TxBeatsPerWord - 1);
+  localparam logic [ObsWordPosWidth-1:0] ObsLastPos = ObsWordPosWidth'(ObsBeatsPerWord - 1);
+  localparam logic [TxAddrWidth-1:0] TxLastWord = TxAddrWidth'(TxBufferWords - 1);
+  localparam logic [ObsAddrWidth-1:0] ObsLastWord = ObsAddrWidth'(ObsBufferWords - 1);
 
   // Capture state
   lbg_capture_state_e state_q;
@@ -68,6 +75,7 @@ module lbg_capture_slot
 
   // Selected streams
   lbg_capture_beat_t tap;
+  logic dac_valid;
   logic chain_enabled;
   logic exec_valid;
   lbg_sample_num_t exec_start;
@@ -93,14 +101,26 @@ module lbg_capture_slot
   logic [BeatCountWidth-1:0] ref_index;
   logic ref_take;
   logic ref_missing;
-  logic ref_write_q;
-  logic [BufferAddrWidth-1:0] ref_addr_q;
-  logic [WordWidth-1:0] ref_word_q;
+  logic [TxBeatWidth-1:0] tx_beat;
+  logic tx_write_q;
+  logic [TxAddrWidth-1:0] tx_addr_q;
+  logic [WordWidth-1:0] tx_word_q;
   logic ref_done_q;
-  logic ref_ram_write;
-  logic ref_ram_read;
-  logic ref_read_pending_q;
-  logic [WordWidth-1:0] ref_rdata;
+  logic tx_ram_write;
+  logic tx_ram_read;
+  logic tx_read_pending_q;
+  logic [WordWidth-1:0] tx_rdata;
+
+  // DAC window
+  lbg_capture_mark_t dac_ahead;
+  logic dac_hit_q;
+  logic dac_wait_q;
+  logic dac_trigger;
+  logic dac_active_q;
+  logic [BeatCountWidth-1:0] dac_count_q;
+  logic [BeatCountWidth-1:0] dac_index;
+  logic dac_step;
+  logic dac_miss;
 
   // Observation window
   logic obs_wait_q;
@@ -114,13 +134,14 @@ module lbg_capture_slot
   logic port_change;
   logic obs_saturated;
   logic obs_write_q;
-  logic [BufferAddrWidth-1:0] obs_addr_q;
+  logic [ObsAddrWidth-1:0] obs_addr_q;
   logic [WordWidth-1:0] obs_word_q;
   logic obs_done_q;
   logic obs_ram_write;
   logic obs_ram_read;
   logic obs_read_pending_q;
   logic [WordWidth-1:0] obs_rdata;
+  logic unused_read_word;
 
   // Outcome
   logic watchdog_expired;
@@ -133,12 +154,16 @@ module lbg_capture_slot
   // Stream select
   always_comb begin
     tap = '0;
+    dac_valid = 1'b0;
+    dac_ahead = '0;
     chain_enabled = 1'b0;
     exec_valid = 1'b0;
     exec_start = '0;
     for (int c = 0; c < NumChains; c++) begin
       if (rec_q.chain == ChainIdWidth'(c)) begin
         tap = capture_slot_tap[c];
+        dac_valid = capture_slot_dac_valid[c];
+        dac_ahead = capture_slot_dac_ahead[c];
         chain_enabled = capture_slot_chain_enable[c];
         exec_valid = capture_slot_exec[c].valid;
         exec_start = capture_slot_exec[c].start;
@@ -184,7 +209,7 @@ module lbg_capture_slot
 
   assign next_command = next_hit_s3_q && busy;
 
-  // Trigger, compared one stage ahead of the slot. In the allocation clock the slot still
+  // Tap trigger, compared one stage ahead of the slot. In the allocation clock the slot still
   // holds its old chain and trigger, so the incoming ones are compared instead.
   always_comb begin
     tap_ahead = '0;
@@ -197,11 +222,15 @@ module lbg_capture_slot
     trigger_ahead = capture_slot_alloc ? capture_slot_alloc_trigger : trigger_q;
   end
 
+  // DAC trigger, compared the same way. It only counts while the slot waits for it, which
+  // starts at least a clock after any allocation, so the held chain and trigger are used.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       trigger_hit_q <= 1'b0;
+      dac_hit_q <= 1'b0;
     end else begin
       trigger_hit_q <= tap_ahead.valid && (tap_ahead.number == trigger_ahead);
+      dac_hit_q <= dac_ahead.valid && (dac_ahead.number == trigger_q);
     end
   end
 
@@ -211,8 +240,14 @@ module lbg_capture_slot
   assign ref_missing = ref_active_q && !tap.valid;
   assign ref_index = trigger ? '0 : ref_count_q;
 
-  // Observation window, opening CAP_DELAY clocks after the trigger
-  assign obs_open = (trigger && (delay_q == '0)) || (obs_wait_q && (obs_wait_count_q == '0));
+  // DAC window, opening on the handshake of the trigger beat
+  assign dac_trigger = dac_wait_q && dac_hit_q;
+  assign dac_step = dac_trigger || (dac_active_q && dac_valid);
+  assign dac_miss = dac_active_q && !dac_valid;
+  assign dac_index = dac_trigger ? '0 : dac_count_q;
+
+  // Observation window, opening CAP_DELAY clocks after the DAC window
+  assign obs_open = (dac_trigger && (delay_q == '0)) || (obs_wait_q && (obs_wait_count_q == '0));
   assign obs_take = obs_open || obs_active_q;
   assign obs_missing = obs_take && !obs_own_chain;
   assign port_change = obs_active_q && (capture_slot_obs.port != rec_q.port);
@@ -237,11 +272,14 @@ module lbg_capture_slot
       reject_reason = RejectSaturation;
     end else if (watchdog_expired) begin
       reject_reason = RejectWatchdog;
+    end else if (dac_miss) begin
+      reject_reason = RejectDacMiss;
     end
   end
 
-  assign reject   = busy && (reject_reason != RejectNone);
-  assign complete = (state_q == CapFilling) && ref_done_q && obs_done_q && !reject;
+  assign reject = busy && (reject_reason != RejectNone);
+  assign complete = (state_q == CapFilling) && ref_done_q && obs_done_q && !dac_wait_q &&
+      !dac_active_q && !reject;
 
   // Slot state. A reject and a new allocation can meet on one clock, and both count.
   always_ff @(posedge clk or negedge rst_n) begin
@@ -298,21 +336,44 @@ module lbg_capture_slot
     if (!rst_n) begin
       ref_active_q <= 1'b0;
       ref_count_q  <= '0;
-      ref_write_q  <= 1'b0;
+      tx_write_q   <= 1'b0;
       ref_done_q   <= 1'b0;
     end else if (capture_slot_alloc || !busy) begin
       ref_active_q <= 1'b0;
       ref_count_q  <= '0;
-      ref_write_q  <= 1'b0;
+      tx_write_q   <= 1'b0;
       ref_done_q   <= 1'b0;
     end else begin
-      ref_write_q <= ref_take && (ref_index[WordPosWidth-1:0] == LastPos);
+      tx_write_q <= ref_take && (ref_index[TxWordPosWidth-1:0] == TxLastPos);
       if (ref_take) begin
         ref_active_q <= (ref_index != LastBeat);
         ref_count_q  <= ref_index + BeatCountWidth'(1);
       end
-      if (ref_ram_write && (ref_addr_q == LastWord)) begin
+      if (tx_ram_write && (tx_addr_q == TxLastWord)) begin
         ref_done_q <= 1'b1;
+      end
+    end
+  end
+
+  // DAC progress
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dac_wait_q   <= 1'b0;
+      dac_active_q <= 1'b0;
+      dac_count_q  <= '0;
+    end else if (capture_slot_alloc || !busy) begin
+      dac_wait_q   <= 1'b0;
+      dac_active_q <= 1'b0;
+      dac_count_q  <= '0;
+    end else begin
+      if (trigger) begin
+        dac_wait_q <= 1'b1;
+      end else if (dac_trigger) begin
+        dac_wait_q <= 1'b0;
+      end
+      if (dac_step) begin
+        dac_active_q <= (dac_index != LastBeat);
+        dac_count_q  <= dac_index + BeatCountWidth'(1);
       end
     end
   end
@@ -334,7 +395,7 @@ module lbg_capture_slot
       obs_write_q <= 1'b0;
       obs_done_q <= 1'b0;
     end else begin
-      if (trigger && (delay_q != '0)) begin
+      if (dac_trigger && (delay_q != '0)) begin
         obs_wait_q <= 1'b1;
         obs_wait_count_q <= delay_q - DelayWidth'(1);
       end else if (obs_open) begin
@@ -342,27 +403,34 @@ module lbg_capture_slot
       end else if (obs_wait_q) begin
         obs_wait_count_q <= obs_wait_count_q - DelayWidth'(1);
       end
-      obs_write_q <= obs_take && (obs_index[WordPosWidth-1:0] == LastPos);
+      obs_write_q <= obs_take && (obs_index[ObsWordPosWidth-1:0] == ObsLastPos);
       if (obs_take) begin
         obs_active_q <= (obs_index != LastBeat);
         obs_count_q  <= obs_index + BeatCountWidth'(1);
       end
-      if (obs_ram_write && (obs_addr_q == LastWord)) begin
+      if (obs_ram_write && (obs_addr_q == ObsLastWord)) begin
         obs_done_q <= 1'b1;
       end
+    end
+  end
+
+  // Transmit samples, x in the low and u in the high word of each
+  always_comb begin
+    for (int l = 0; l < Lanes; l++) begin
+      tx_beat[l*TxSampleWidth+:TxSampleWidth] = {tap.u[l], tap.x[l]};
     end
   end
 
   // Word collect. A read answer lands in the same register, which is free because a slot is
   // read only while it is neither armed nor filling.
   always_ff @(posedge clk) begin
-    if (ref_read_pending_q) begin
-      ref_word_q <= ref_rdata;
+    if (tx_read_pending_q) begin
+      tx_word_q <= tx_rdata;
     end else if (ref_take) begin
-      ref_word_q[ref_index[WordPosWidth-1:0]*BeatWidth+:BeatWidth] <= tap.data;
+      tx_word_q[ref_index[TxWordPosWidth-1:0]*TxBeatWidth+:TxBeatWidth] <= tx_beat;
     end
-    if (ref_take && (ref_index[WordPosWidth-1:0] == LastPos)) begin
-      ref_addr_q <= ref_index[BeatCountWidth-1:WordPosWidth];
+    if (ref_take && (ref_index[TxWordPosWidth-1:0] == TxLastPos)) begin
+      tx_addr_q <= ref_index[BeatCountWidth-1:TxWordPosWidth];
     end
   end
 
@@ -370,55 +438,57 @@ module lbg_capture_slot
     if (obs_read_pending_q) begin
       obs_word_q <= obs_rdata;
     end else if (obs_take) begin
-      obs_word_q[obs_index[WordPosWidth-1:0]*BeatWidth+:BeatWidth] <= capture_slot_obs.data;
+      obs_word_q[obs_index[ObsWordPosWidth-1:0]*ObsBeatWidth+:ObsBeatWidth] <=
+          capture_slot_obs.data;
     end
-    if (obs_take && (obs_index[WordPosWidth-1:0] == LastPos)) begin
-      obs_addr_q <= obs_index[BeatCountWidth-1:WordPosWidth];
+    if (obs_take && (obs_index[ObsWordPosWidth-1:0] == ObsLastPos)) begin
+      obs_addr_q <= obs_index[BeatCountWidth-1:ObsWordPosWidth];
     end
   end
 
   // Buffers
-  assign ref_ram_write = ref_write_q && (state_q == CapFilling);
+  assign tx_ram_write = tx_write_q && (state_q == CapFilling);
   assign obs_ram_write = obs_write_q && (state_q == CapFilling);
-  assign ref_ram_read  = capture_slot_read && !capture_slot_read_buffer;
-  assign obs_ram_read  = capture_slot_read && capture_slot_read_buffer;
+  assign tx_ram_read = capture_slot_read && (capture_slot_read_buffer == CapBufTx);
+  assign obs_ram_read = capture_slot_read && (capture_slot_read_buffer == CapBufObs);
+  assign unused_read_word = ^capture_slot_read_word[CapReadAddrWidth-1:ObsAddrWidth];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ref_read_pending_q <= 1'b0;
+      tx_read_pending_q  <= 1'b0;
       obs_read_pending_q <= 1'b0;
     end else begin
-      ref_read_pending_q <= ref_ram_read && !ref_ram_write;
+      tx_read_pending_q  <= tx_ram_read && !tx_ram_write;
       obs_read_pending_q <= obs_ram_read && !obs_ram_write;
     end
   end
 
   lbg_ram_1rw #(
-      .Depth(BufferWords),
+      .Depth(TxBufferWords),
       .Width(WordWidth)
-  ) u_ref_ram (
+  ) u_tx_ram (
       .clk  (clk),
-      .en   (ref_ram_write || ref_ram_read),
-      .write(ref_ram_write),
-      .addr (ref_ram_write ? ref_addr_q : capture_slot_read_word),
-      .wdata(ref_word_q),
-      .rdata(ref_rdata)
+      .en   (tx_ram_write || tx_ram_read),
+      .write(tx_ram_write),
+      .addr (tx_ram_write ? tx_addr_q : capture_slot_read_word[TxAddrWidth-1:0]),
+      .wdata(tx_word_q),
+      .rdata(tx_rdata)
   );
 
   lbg_ram_1rw #(
-      .Depth(BufferWords),
+      .Depth(ObsBufferWords),
       .Width(WordWidth)
   ) u_obs_ram (
       .clk  (clk),
       .en   (obs_ram_write || obs_ram_read),
       .write(obs_ram_write),
-      .addr (obs_ram_write ? obs_addr_q : capture_slot_read_word),
+      .addr (obs_ram_write ? obs_addr_q : capture_slot_read_word[ObsAddrWidth-1:0]),
       .wdata(obs_word_q),
       .rdata(obs_rdata)
   );
 
   // Outputs
-  assign slot_capture_ref_word = ref_word_q;
+  assign slot_capture_tx_word = tx_word_q;
   assign slot_capture_obs_word = obs_word_q;
   assign slot_capture_state = state_q;
   assign slot_capture_rec = rec_q;

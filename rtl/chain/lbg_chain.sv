@@ -3,7 +3,8 @@
 // Admission is by credit. We accept an input beat only when the output FIFO has room for every
 // beat it will produce, so the datapath behind the input register never stalls and history only
 // advances on valid beats. While the chain is disabled every unit is held in clear, the FIFO is
-// flushed and the switcher sits in TX off.
+// flushed and the switcher sits in TX off. The capture tap pairs each actuator output beat with
+// its input, delayed to match, and a second record reports every beat taken by the DAC.
 module lbg_chain
   import lbg_pkg::*;
 (
@@ -30,6 +31,7 @@ module lbg_chain
     output lbg_win_rsp_t      chain_regs_win_rsp,
 
     output lbg_tap_t      chain_capture_tap,
+    output lbg_dac_tap_t  chain_capture_dac,
     output lbg_cmd_exec_t chain_capture_exec,
 
     input  lbg_store_req_t                adapt_store_req,
@@ -47,73 +49,90 @@ module lbg_chain
   localparam logic [1:0] StoreBlockSel = 2'b01;
   localparam logic [2:0] CfrBlockSel = 3'b100;
 
-  logic                                      chain_enable_q;
-  logic                                      chain_clear;
+  // Clocks from a beat on cfr_act_valid to the same beat on act_blank_valid
+  localparam int unsigned ActuatorLatency = 36;
 
-  logic                                      in_accept;
-  logic                                      in_accept_q;
-  logic            [   CreditWidth-1:0]      credit_count_q;
-  logic                                      credit_ok;
+  // Sample counters of the tap and the DAC record, split with a precomputed carry
+  localparam int unsigned SampleLowWidth = SampleNumWidth / 2;
+  localparam int unsigned SampleHighWidth = SampleNumWidth - SampleLowWidth;
+  localparam int unsigned LaneBits = (Lanes > 1) ? $clog2(Lanes) : 0;
+  localparam logic [SampleLowWidth-1:0] LaneStep = SampleLowWidth'(Lanes);
 
-  logic                                      chain_hb_valid_q;
-  lbg_iq_t                                   chain_hb_data_q;
+  logic                                       chain_enable_q;
+  logic                                       chain_clear;
 
-  logic                                      hb_cfr_valid;
-  lbg_beat_t                                 hb_cfr_data;
-  logic                                      cfr_act_valid;
-  lbg_beat_t                                 cfr_act_data;
+  logic                                       in_accept;
+  logic                                       in_accept_q;
+  logic            [    CreditWidth-1:0]      credit_count_q;
+  logic                                       credit_ok;
 
-  lbg_beat_sel_t                             switcher_act_sel;
-  lbg_lut_write_t                            switcher_act_lut_write;
-  lbg_sample_num_t                           switcher_chain_sample_num;
-  lbg_cmd_exec_t                             switcher_capture_exec;
+  logic                                       chain_hb_valid_q;
+  lbg_iq_t                                    chain_hb_data_q;
 
-  logic                                      act_blank_valid;
-  lbg_beat_t                                 act_blank_data;
-  logic            [         Lanes-1:0]      act_blank_blank;
-  logic            [               1:0]      act_chain_sat_count;
+  logic                                       hb_cfr_valid;
+  lbg_beat_t                                  hb_cfr_data;
+  logic                                       cfr_act_valid;
+  lbg_beat_t                                  cfr_act_data;
 
-  logic                                      blank_fifo_valid_q;
-  lbg_beat_t                                 blank_fifo_data_q;
+  lbg_beat_sel_t                              switcher_act_sel;
+  lbg_lut_write_t                             switcher_act_lut_write;
+  lbg_cmd_exec_t                              switcher_capture_exec;
 
-  logic                                      dac_handshake;
-  logic                                      skid_in_ready;
-  logic                                      out_reg_valid;
-  logic                                      fifo_full;
-  logic                                      fifo_empty;
-  logic                                      fifo_pop;
-  logic            [ IqWidth*Lanes-1:0]      fifo_pop_data;
-  logic            [FifoLevelWidth-1:0]      fifo_level;
+  logic                                       act_blank_valid;
+  lbg_beat_t                                  act_blank_data;
+  logic            [          Lanes-1:0]      act_blank_blank;
+  logic            [                1:0]      act_chain_sat_count;
 
-  logic                                      switcher_store_preload_start;
-  lbg_beam_id_t                              switcher_store_preload_beam;
-  logic                                      switcher_store_preload_abort;
-  logic                                      store_switcher_preload_valid;
-  lbg_slot_word_t                            store_switcher_preload_word;
-  lbg_slot_id_t                              store_switcher_preload_slot;
-  lbg_gen_t                                  store_switcher_preload_generation;
+  logic                                       blank_fifo_valid_q;
+  lbg_beat_t                                  blank_fifo_data_q;
 
-  lbg_win_req_t                              chain_store_win_req;
-  lbg_win_rsp_t                              store_chain_win_rsp;
-  lbg_win_req_t                              chain_cfr_win_req;
-  lbg_win_rsp_t                              cfr_chain_win_rsp;
-  logic                                      win_hole_valid_q;
-  logic                                      win_is_store;
-  logic                                      win_is_cfr;
+  logic                                       dac_handshake;
+  logic                                       skid_in_ready;
+  logic                                       out_reg_valid;
+  logic                                       fifo_full;
+  logic                                       fifo_empty;
+  logic                                       fifo_pop;
+  logic            [  IqWidth*Lanes-1:0]      fifo_pop_data;
+  logic            [ FifoLevelWidth-1:0]      fifo_level;
 
-  logic                                      tap_valid_q;
-  lbg_tap_t                                  tap_q;
-  logic                                      exec_valid_q;
-  lbg_cmd_exec_t                             exec_q;
+  logic                                       switcher_store_preload_start;
+  lbg_beam_id_t                               switcher_store_preload_beam;
+  logic                                       switcher_store_preload_abort;
+  logic                                       store_switcher_preload_valid;
+  lbg_slot_word_t                             store_switcher_preload_word;
+  lbg_slot_id_t                               store_switcher_preload_slot;
+  lbg_gen_t                                   store_switcher_preload_generation;
+
+  lbg_win_req_t                               chain_store_win_req;
+  lbg_win_rsp_t                               store_chain_win_rsp;
+  lbg_win_req_t                               chain_cfr_win_req;
+  lbg_win_rsp_t                               cfr_chain_win_rsp;
+  logic                                       win_hole_valid_q;
+  logic                                       win_is_store;
+  logic                                       win_is_cfr;
+
+  logic            [ActuatorLatency-1:0]      x_delay_valid_q;
+  lbg_beat_t                                  x_delay_q                         [ActuatorLatency];
+  logic                                       tap_take;
+  logic            [ SampleLowWidth-1:0]      tap_low_q;
+  logic            [SampleHighWidth-1:0]      tap_high_q;
+  logic                                       tap_valid_q;
+  lbg_tap_t                                   tap_q;
+  logic            [ SampleLowWidth-1:0]      dac_low_q;
+  logic            [SampleHighWidth-1:0]      dac_high_q;
+  logic                                       dac_valid_q;
+  lbg_sample_num_t                            dac_number_q;
+  logic                                       exec_valid_q;
+  lbg_cmd_exec_t                              exec_q;
 
   // The capture fields of the configuration are used by the shared engine
-  logic                                      unused_cfg;
-  logic                                      unused_fifo_status;
+  logic                                       unused_cfg;
+  logic                                       unused_fifo_status;
 
-  logic            [     CfrStages-1:0][1:0] cfr_chain_drop_count;
-  logic                                      switcher_chain_switched;
-  logic                                      switcher_chain_late;
-  logic                                      switcher_chain_invalid;
+  logic            [      CfrStages-1:0][1:0] cfr_chain_drop_count;
+  logic                                       switcher_chain_switched;
+  logic                                       switcher_chain_late;
+  logic                                       switcher_chain_invalid;
 
   // Enable and clear
   always_ff @(posedge clk or negedge rst_n) begin
@@ -211,12 +230,10 @@ module lbg_chain
       .clk                              (clk),
       .rst_n                            (rst_n),
       .regs_chain_enable                (chain_enable_q),
-      .chain_switcher_clear             (chain_clear),
       .s_axis_beam_tvalid               (s_axis_beam_tvalid),
       .s_axis_beam_tready               (s_axis_beam_tready),
       .s_axis_beam_tdata                (s_axis_beam_tdata),
       .cfr_act_valid                    (cfr_act_valid),
-      .switcher_chain_sample_num        (switcher_chain_sample_num),
       .switcher_act_sel                 (switcher_act_sel),
       .switcher_act_lut_write           (switcher_act_lut_write),
       .switcher_store_preload_start     (switcher_store_preload_start),
@@ -351,20 +368,88 @@ module lbg_chain
     chain_regs_event.dpd_sat_count  = act_chain_sat_count;
   end
 
-  // Capture taps, registered toward the shared engine
+  // Actuator input delayed to meet its output
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      tap_valid_q  <= 1'b0;
-      exec_valid_q <= 1'b0;
+      x_delay_valid_q <= '0;
+    end else if (chain_clear) begin
+      x_delay_valid_q <= '0;
     end else begin
-      tap_valid_q  <= cfr_act_valid && !chain_clear;
-      exec_valid_q <= switcher_capture_exec.valid && !chain_clear;
+      x_delay_valid_q <= {x_delay_valid_q[ActuatorLatency-2:0], cfr_act_valid};
     end
   end
 
   always_ff @(posedge clk) begin
     if (cfr_act_valid) begin
-      tap_q <= '{valid: 1'b1, number: switcher_chain_sample_num, data: cfr_act_data};
+      x_delay_q[0] <= cfr_act_data;
+    end
+    for (int k = 1; k < ActuatorLatency; k++) begin
+      if (x_delay_valid_q[k-1]) begin
+        x_delay_q[k] <= x_delay_q[k-1];
+      end
+    end
+  end
+
+  // Tap sample number. Beats are numbered from zero after the enable at the actuator output as
+  // the switcher numbers them at its input, because the actuator drops every beat in flight at
+  // a clear.
+  assign tap_take = act_blank_valid && !chain_clear;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tap_low_q  <= '0;
+      tap_high_q <= '0;
+    end else if (chain_clear) begin
+      tap_low_q  <= '0;
+      tap_high_q <= '0;
+    end else if (tap_take) begin
+      tap_low_q <= tap_low_q + LaneStep;
+      if (&tap_low_q[SampleLowWidth-1:LaneBits]) begin
+        tap_high_q <= tap_high_q + 1'b1;
+      end
+    end
+  end
+
+  // DAC handshake number, counted the same way at the output register
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dac_low_q  <= '0;
+      dac_high_q <= '0;
+    end else if (chain_clear) begin
+      dac_low_q  <= '0;
+      dac_high_q <= '0;
+    end else if (dac_handshake) begin
+      dac_low_q <= dac_low_q + LaneStep;
+      if (&dac_low_q[SampleLowWidth-1:LaneBits]) begin
+        dac_high_q <= dac_high_q + 1'b1;
+      end
+    end
+  end
+
+  // Capture records, registered toward the shared engine
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tap_valid_q  <= 1'b0;
+      dac_valid_q  <= 1'b0;
+      exec_valid_q <= 1'b0;
+    end else begin
+      tap_valid_q  <= tap_take;
+      dac_valid_q  <= dac_handshake;
+      exec_valid_q <= switcher_capture_exec.valid && !chain_clear;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (act_blank_valid) begin
+      tap_q <= '{
+          valid: 1'b1,
+          number: {tap_high_q, tap_low_q},
+          u: act_blank_data,
+          x: x_delay_q[ActuatorLatency-1]
+      };
+    end
+    if (dac_handshake) begin
+      dac_number_q <= {dac_high_q, dac_low_q};
     end
     if (switcher_capture_exec.valid) begin
       exec_q <= switcher_capture_exec;
@@ -374,6 +459,8 @@ module lbg_chain
   always_comb begin
     chain_capture_tap        = tap_q;
     chain_capture_tap.valid  = tap_valid_q;
+    chain_capture_dac.valid  = dac_valid_q;
+    chain_capture_dac.number = dac_number_q;
     chain_capture_exec       = exec_q;
     chain_capture_exec.valid = exec_valid_q;
   end

@@ -153,12 +153,19 @@ package lbg_pkg;
   // Slot word: one entry index of all eight branches
   typedef lbg_iq_t [NumBranches-1:0] lbg_slot_word_t;
 
-  // Actuator input tap for the capture engine
+  // Actuator output tap for the capture engine: x as it entered the actuator and u as it left
   typedef struct packed {
     logic            valid;
     lbg_sample_num_t number;
-    lbg_beat_t       data;
+    lbg_beat_t       u;
+    lbg_beat_t       x;
   } lbg_tap_t;
+
+  // One m_axis_dac handshake and the lane-0 number of its beat
+  typedef struct packed {
+    logic            valid;
+    lbg_sample_num_t number;
+  } lbg_dac_tap_t;
 
   // Command execution seen by the capture engine, one per switch of a chain
   typedef struct packed {
@@ -170,7 +177,8 @@ package lbg_pkg;
     lbg_sample_num_t start;
   } lbg_cmd_exec_t;
 
-  // Beam-store port of the adaptation engine
+  // Beam-store port of the adaptation engine. Reserve moves a spare straight to TARGET, and
+  // code 7 is left unused and always refused.
   typedef enum logic [2:0] {
     StoreOpReserve  = 3'd0,
     StoreOpRead     = 3'd1,
@@ -178,8 +186,7 @@ package lbg_pkg;
     StoreOpMapTrial = 3'd3,
     StoreOpAccept   = 3'd4,
     StoreOpRollback = 3'd5,
-    StoreOpFree     = 3'd6,
-    StoreOpTarget   = 3'd7
+    StoreOpFree     = 3'd6
   } lbg_store_op_e;
 
   typedef struct packed {

@@ -25,7 +25,7 @@ package lbg_reg_pkg;
   localparam lbg_addr_t SlotWinStride = 20'h10000;
   localparam lbg_addr_t SlotSize = 20'h00800;
   localparam lbg_addr_t CaptureBufBase = 20'h80000;
-  localparam lbg_addr_t CaptureBufSize = 20'h20000;
+  localparam lbg_addr_t CaptureBufSize = 20'h40000;
 
   // Global register offsets
   localparam lbg_reg_offset_t IdOffset = 10'h000;

@@ -36,12 +36,10 @@ module tb_beam;
 
   // DUT ports
   logic regs_chain_enable;
-  logic chain_switcher_clear;
   logic s_axis_beam_tvalid;
   logic s_axis_beam_tready;
   logic [63:0] s_axis_beam_tdata;
   logic cfr_act_valid;
-  lbg_sample_num_t switcher_chain_sample_num;
   lbg_beat_sel_t switcher_act_sel;
   lbg_lut_write_t switcher_act_lut_write;
   logic switcher_store_preload_start;
@@ -67,12 +65,10 @@ module tb_beam;
       .clk                              (clk),
       .rst_n                            (rst_n),
       .regs_chain_enable                (regs_chain_enable),
-      .chain_switcher_clear             (chain_switcher_clear),
       .s_axis_beam_tvalid               (s_axis_beam_tvalid),
       .s_axis_beam_tready               (s_axis_beam_tready),
       .s_axis_beam_tdata                (s_axis_beam_tdata),
       .cfr_act_valid                    (cfr_act_valid),
-      .switcher_chain_sample_num        (switcher_chain_sample_num),
       .switcher_act_sel                 (switcher_act_sel),
       .switcher_act_lut_write           (switcher_act_lut_write),
       .switcher_store_preload_start     (switcher_store_preload_start),
@@ -123,7 +119,6 @@ module tb_beam;
   bit m_trial[NB];
   int m_pred[NB];
   int m_state[NS];
-  bit m_resv[NS];
 
   // Queue and pending command
   longint q_start[$];
@@ -301,7 +296,7 @@ module tb_beam;
 
   function automatic bit spare(int slot, longint c);
     if (slot >= NS) return 1'b0;
-    return (m_state[slot] == Free) && !m_resv[slot] && !locked(slot, c);
+    return (m_state[slot] == Free) && !locked(slot, c);
   endfunction
 
   function automatic bit busy_preload(longint c);
@@ -340,15 +335,13 @@ module tb_beam;
     int mw_entry;
     int unsigned mw_word[Branches];
 
-    disabled  = !regs_chain_enable || chain_switcher_clear;
+    disabled  = !regs_chain_enable;
 
     // Ready and counter
     exp_ready = !disabled && (q_start.size() < CmdQueueDepth);
     checks++;
     if (s_axis_beam_tready !== exp_ready)
       fail($sformatf("tready %0b expected %0b", s_axis_beam_tready, exp_ready));
-    if (switcher_chain_sample_num !== lbg_sample_num_t'(counter))
-      fail($sformatf("sample_num %0d expected %0d", switcher_chain_sample_num, counter));
     if (exp_ready == 1'b0 && q_start.size() == CmdQueueDepth) cov_full++;
 
     // Selects of the beat SelDelay clocks ago
@@ -603,8 +596,7 @@ module tb_beam;
             end else if (off < 'h100) begin
               if (index < NS && !w_write) begin
                 ok = 1'b1;
-                data = 32'(m_state[index]) | (32'(locked(index, cyc)) << 2) |
-                    (32'(m_resv[index]) << 3);
+                data = 32'(m_state[index]) | (32'(locked(index, cyc)) << 2);
               end
             end else if (off >= 'h180 && off < 'h200) begin
               if (index < NB && !w_write) begin
@@ -625,13 +617,12 @@ module tb_beam;
                   do_remap = ok;
                   if (trace)
                     $display(
-                        "[%0d] remap beam %0d slot %0d ok %0b state %0d resv %0b trial %0b busy %0b",
+                        "[%0d] remap beam %0d slot %0d ok %0b state %0d trial %0b busy %0b",
                         cyc,
                         op_beam,
                         op_slot,
                         ok,
                         (op_slot < NS) ? m_state[op_slot] : 9,
-                        (op_slot < NS) ? m_resv[op_slot] : 0,
                         (op_beam < NB) ? m_trial[op_beam] : 0,
                         (op_beam < NB) ? adapt_store_beam_busy[op_beam] : 0
                     );
@@ -785,21 +776,11 @@ module tb_beam;
                 a_slot_out = s;
               end
             end
-            if (a_ok) m_resv[a_slot_out] = 1'b1;
-          end
-          StoreOpTarget: begin
-            a_ok = slot_ok && m_resv[slot];
-            if (a_ok) begin
-              m_resv[slot]  = 1'b0;
-              m_state[slot] = Target;
-            end
+            if (a_ok) m_state[a_slot_out] = Target;
           end
           StoreOpFree: begin
-            a_ok = slot_ok && (m_resv[slot] || m_state[slot] == Target);
-            if (a_ok) begin
-              m_resv[slot]  = 1'b0;
-              m_state[slot] = Free;
-            end
+            a_ok = slot_ok && (m_state[slot] == Target);
+            if (a_ok) m_state[slot] = Free;
           end
           StoreOpMapTrial: begin
             a_ok = beam_ok && slot_ok && !m_trial[beam] && (m_state[slot] == Target);
@@ -1036,7 +1017,7 @@ module tb_beam;
   // It is taken before model_step applies the changes of the clock.
   task automatic model_latch();
     bit disabled;
-    disabled = !regs_chain_enable || chain_switcher_clear;
+    disabled = !regs_chain_enable;
     for (int i = 0; i < 2; i++) begin
       if (pl_alive[i] && !pl_latched[i] && (cyc == pl_take[i] + 1)) begin
         if (disabled) begin
@@ -1211,7 +1192,7 @@ module tb_beam;
 
   // A take in this clock latches the table in the next one
   function automatic bit predict_take_beam();
-    if (!regs_chain_enable || chain_switcher_clear || q_start.size() == 0) return 1'b0;
+    if (!regs_chain_enable || q_start.size() == 0) return 1'b0;
     return (q_beam[0] < NB) && !p_valid && (cyc >= last_decision + RetakeAfterDecision);
   endfunction
 
@@ -1261,11 +1242,7 @@ module tb_beam;
       if ($urandom_range(0, 9) == 0) adapt_store_req.beam = 5'($urandom_range(NB, 31));
     end else begin
       unique case (flow_step)
-        0: adapt_store_req.op = StoreOpReserve;
-        1: begin
-          adapt_store_req.op   = StoreOpTarget;
-          adapt_store_req.slot = 5'(flow_slot);
-        end
+        0, 1: adapt_store_req.op = StoreOpReserve;
         2: begin
           adapt_store_req.op = ($urandom_range(0, 3) == 0) ? StoreOpRead : StoreOpWrite;
           adapt_store_req.slot = 5'(flow_slot);
@@ -1311,10 +1288,8 @@ module tb_beam;
         StoreOpReserve:
         if (store_adapt_rsp.ok && flow_step == 0) begin
           flow_slot = int'(store_adapt_rsp.slot);
-          flow_step = 1;
+          flow_step = 2;
         end
-        StoreOpTarget:
-        if (store_adapt_rsp.ok && flow_step == 1 && int'(a_req.slot) == flow_slot) flow_step = 2;
         StoreOpWrite, StoreOpRead:
         if (flow_step == 2 && int'(a_req.slot) == flow_slot) begin
           flow_entry++;
@@ -1381,30 +1356,224 @@ module tb_beam;
       enable_hold--;
       return;
     end
-    if (regs_chain_enable && !chain_switcher_clear) begin
+    if (regs_chain_enable) begin
       if (quiet == 0 && $urandom_range(0, 3999) == 0) quiet = 8;
       if (quiet > 0) begin
         quiet--;
         if (quiet == 0) begin
-          if ($urandom_range(0, 2) == 0) chain_switcher_clear = 1'b1;
-          else regs_chain_enable = 1'b0;
+          regs_chain_enable = 1'b0;
           last_cmd_start = 0;
           enable_hold = $urandom_range(2, 60);
         end
       end
     end
-    if (enable_hold == 0 && (!regs_chain_enable || chain_switcher_clear)) begin
+    if (enable_hold == 0 && !regs_chain_enable) begin
       regs_chain_enable = 1'b1;
-      chain_switcher_clear = 1'b0;
       enable_hold = $urandom_range(300, 4000);
     end
   endtask
 
   task automatic drive_beats();
     cfr_act_valid = 1'b0;
-    if (!regs_chain_enable || chain_switcher_clear || quiet > 0) return;
+    if (!regs_chain_enable || quiet > 0) return;
     cfr_act_valid = ($urandom_range(0, 99) < beat_percent);
   endtask
+
+  // ---------------------------------------------------------------------------------------------
+  // Directed cases, run through the same model clock by clock
+  // ---------------------------------------------------------------------------------------------
+
+  // The main loop clocks the model and applies these inputs at each negative edge while
+  // directed_mode is set, and the directed process steps with dir_tick.
+  bit directed_mode;
+  event dir_tick;
+  bit dir_enable;
+  bit dir_beats;
+  lbg_win_req_t dir_win;
+  lbg_store_req_t dir_adapt;
+  bit dir_cmd_valid;
+  logic [63:0] dir_cmd;
+  lbg_win_rsp_t dir_win_rsp;
+  lbg_store_rsp_t dir_adapt_rsp;
+  lbg_cmd_exec_t dir_exec[$];
+  lbg_lut_write_t dir_lut_writes[$];
+  bit dir_late_seen;
+
+  function automatic void apply_directed();
+    regs_chain_enable = dir_enable;
+    cfr_act_valid = dir_beats && dir_enable;
+    s_axis_beam_tvalid = dir_cmd_valid;
+    s_axis_beam_tdata = dir_cmd;
+    chain_store_win_req = dir_win;
+    if (dir_win.valid) begin
+      w_phase = WArrive;
+      w_arrive = cyc;
+      w_addr = dir_win.addr;
+      w_write = dir_win.write;
+      w_wdata = dir_win.wdata;
+    end
+    dir_win = '0;
+    adapt_store_req = dir_adapt;
+    if (dir_adapt.valid) begin
+      a_phase = AArrive;
+      a_req = dir_adapt;
+    end
+    dir_adapt = '0;
+  endfunction
+
+  function automatic void sample_directed();
+    if (store_chain_win_rsp.valid) dir_win_rsp = store_chain_win_rsp;
+    if (store_adapt_rsp.valid) dir_adapt_rsp = store_adapt_rsp;
+    if (switcher_capture_exec.valid) dir_exec.push_back(switcher_capture_exec);
+    if (switcher_chain_late) dir_late_seen = 1'b1;
+    if (switcher_act_lut_write.valid) dir_lut_writes.push_back(switcher_act_lut_write);
+  endfunction
+
+  task automatic dir_clock();
+    @(dir_tick);
+  endtask
+
+  task automatic dir_idle(int clocks);
+    repeat (clocks) dir_clock();
+  endtask
+
+  task automatic dir_window(bit write, int unsigned addr, logic [31:0] wdata,
+                            output bit err, output logic [31:0] rdata);
+    dir_win = '{valid: 1'b1, write: write, addr: 20'(addr), wdata: wdata};
+    dir_win_rsp = '0;
+    do dir_clock(); while (!dir_win_rsp.valid);
+    err = dir_win_rsp.err;
+    rdata = dir_win_rsp.rdata;
+  endtask
+
+  task automatic dir_adapt_op(lbg_store_op_e op, int beam, int slot, output bit ok,
+                              output int slot_out);
+    dir_adapt = '0;
+    dir_adapt.valid = 1'b1;
+    dir_adapt.op = op;
+    dir_adapt.beam = 5'(beam);
+    dir_adapt.slot = 5'(slot);
+    dir_adapt_rsp = '0;
+    do dir_clock(); while (!dir_adapt_rsp.valid);
+    ok = dir_adapt_rsp.ok;
+    slot_out = int'(dir_adapt_rsp.slot);
+  endtask
+
+  task automatic dir_command(int beam, longint start);
+    lbg_beam_cmd_t cmd;
+    cmd = '0;
+    cmd.beam = 5'(beam);
+    cmd.start = lbg_sample_num_t'(start);
+    dir_cmd = 64'(cmd);
+    dir_cmd_valid = 1'b1;
+    do dir_clock(); while (dir_cmd_valid);
+  endtask
+
+  task automatic dir_expect(bit seen, bit expected, string what);
+    checks++;
+    if (seen !== expected) fail($sformatf("directed: %s is %0b, expected %0b", what, seen, expected));
+  endtask
+
+  // A reserved spare is TARGET at once, so REMAP and window writes are refused until it is freed
+  task automatic directed_reserve();
+    bit ok;
+    bit err;
+    int spare_slot;
+    int ignored;
+    logic [31:0] rdata;
+    dir_adapt_op(StoreOpReserve, 0, 0, ok, spare_slot);
+    dir_expect(ok, 1'b1, "Reserve answer");
+    dir_expect(spare_slot == NB, 1'b1, "Reserve takes the lowest spare");
+    dir_window(1'b0, WinBase + 'h80 + 4 * spare_slot, '0, err, rdata);
+    dir_expect(rdata[1:0] == 2'(Target), 1'b1, "SLOT_STATE of the reserved spare is TARGET");
+    dir_expect(rdata[3], 1'b0, "SLOT_STATE bit 3");
+    dir_window(1'b1, WinBase + 'h100, 32'(3) | (32'(spare_slot) << 8), err, rdata);
+    dir_expect(err, 1'b1, "REMAP to the reserved spare refused");
+    dir_window(1'b1, SlotBase + spare_slot * 'h800 + 5 * 'h20, 32'h12345678, err, rdata);
+    dir_expect(err, 1'b1, "window write to the reserved spare refused");
+    dir_adapt_op(lbg_store_op_e'(3'd7), 0, spare_slot, ok, ignored);
+    dir_expect(ok, 1'b0, "op code 7 refused");
+    dir_adapt_op(StoreOpFree, 0, spare_slot, ok, ignored);
+    dir_expect(ok, 1'b1, "Free of the reserved spare");
+    dir_window(1'b1, WinBase + 'h100, 32'(3) | (32'(spare_slot) << 8), err, rdata);
+    dir_expect(err, 1'b0, "REMAP to the freed spare accepted");
+    dir_window(1'b0, WinBase + 4 * 3, '0, err, rdata);
+    dir_expect(rdata[4:0] == 5'(spare_slot), 1'b1, "MAP of beam 3 after the REMAP");
+    dir_window(1'b1, WinBase + 'h100, 32'(3) | (32'(3) << 8), err, rdata);
+    dir_expect(err, 1'b0, "REMAP of beam 3 back to slot 3");
+  endtask
+
+  // Disable with a preload done and commands queued. After the enable nothing of that survives:
+  // a new command for an early sample is taken, preloads the slot as rewritten during the
+  // disable and switches exactly on its start.
+  task automatic directed_disable();
+    bit err;
+    logic [31:0] rdata;
+    int slot;
+    logic [31:0] new_word;
+    longint start;
+    dir_beats = 1'b1;
+    dir_idle(20);
+    dir_command(1, counter + 200000);
+    dir_command(2, counter + 300000);
+    dir_command(4, counter + 400000);
+    dir_idle(100);
+    dir_expect(p_valid && !p_tx_off && !busy_preload(cyc), 1'b1, "preload done before the disable");
+    dir_expect(switcher_chain_status.queue_level == 4'd2, 1'b1, "two commands queued");
+
+    dir_enable = 1'b0;
+    dir_idle(3);
+    dir_expect(s_axis_beam_tready, 1'b0, "tready while disabled");
+    slot = m_map[1];
+    new_word = 32'h0bad_cafe;
+    dir_window(1'b1, SlotBase + slot * 'h800 + 0 * 'h20 + 0 * 4, new_word, err, rdata);
+    dir_expect(err, 1'b0, "slot write while disabled");
+    dir_idle(5);
+    dir_expect(s_axis_beam_tready, 1'b0, "tready until the enable");
+
+    dir_enable = 1'b1;
+    dir_exec.delete();
+    dir_lut_writes.delete();
+    dir_late_seen = 1'b0;
+    start = 200;
+    dir_command(1, start);
+    dir_expect(switcher_chain_status.queue_level <= 4'd1, 1'b1, "old commands gone");
+    while (dir_exec.size() == 0 && cyc < sim_clocks) dir_clock();
+    dir_expect(dir_exec.size() == 1, 1'b1, "one switch after the enable");
+    if (dir_exec.size() > 0) begin
+      dir_expect(dir_exec[0].beam == 5'd1, 1'b1, "switch of the new command");
+      dir_expect(dir_exec[0].start == lbg_sample_num_t'(start), 1'b1, "switch on its start");
+      dir_expect(dir_exec[0].slot == 5'(slot), 1'b1, "switch from the mapped slot");
+    end
+    dir_expect(dir_late_seen, 1'b0, "late flag of the new command");
+    dir_expect(dir_lut_writes.size() == Entries, 1'b1, "one full preload after the enable");
+    if (dir_lut_writes.size() > 0) begin
+      dir_expect(dir_lut_writes[0].entry == '0 && dir_lut_writes[0].half == 1'b1 &&
+                 dir_lut_writes[0].data[0].base == new_word, 1'b1,
+                 "preload of the rewritten entry into half 1");
+    end
+    dir_idle(200);
+    dir_expect(dir_exec.size() == 1, 1'b1, "no old command after the enable");
+    dir_beats = 1'b0;
+    dir_idle(5);
+  endtask
+
+  initial begin
+    directed_mode = 1'b0;
+    dir_enable = 1'b1;
+    dir_beats = 1'b0;
+    dir_win = '0;
+    dir_adapt = '0;
+    dir_cmd_valid = 1'b0;
+    dir_cmd = '0;
+    wait (directed_mode);
+    dir_idle(4);
+    directed_reserve();
+    directed_disable();
+    enable_hold = 2000;
+    $display("tb_beam: directed cases done at clock %0d", cyc);
+    directed_mode = 1'b0;
+  end
 
   // ---------------------------------------------------------------------------------------------
   // Main loop
@@ -1432,7 +1601,6 @@ module tb_beam;
     end
     for (int s = 0; s < NS; s++) begin
       m_state[s] = (s < NB) ? Mapped : Free;
-      m_resv[s]  = 0;
     end
     p_valid = 0;
     last_decision = -1000;
@@ -1472,7 +1640,6 @@ module tb_beam;
     adapt_quiet = 0;
 
     regs_chain_enable = 1'b0;
-    chain_switcher_clear = 1'b0;
     s_axis_beam_tvalid = 1'b0;
     s_axis_beam_tdata = '0;
     cfr_act_valid = 1'b0;
@@ -1493,6 +1660,7 @@ module tb_beam;
         regs_chain_enable = 1'b1;
         enable_hold = 2000;
         $display("tb_beam: slots loaded at clock %0d", cyc);
+        directed_mode = 1'b1;
       end
 
       if (!slot_load_mode) begin
@@ -1502,14 +1670,19 @@ module tb_beam;
         if ($urandom_range(0, 199) == 0) adapt_store_beam_busy = NB'($urandom()) & NB'($urandom());
         if ($urandom_range(0, 99) == 0) adapt_store_job_idle = ($urandom_range(0, 3) != 0);
       end
-      drive_enable();
-      drive_beats();
-      drive_command();
-      drive_window();
-      if (!slot_load_mode) drive_adapt();
-      else adapt_store_req = '0;
+      if (directed_mode) begin
+        apply_directed();
+      end else begin
+        drive_enable();
+        drive_beats();
+        drive_command();
+        drive_window();
+        if (!slot_load_mode) drive_adapt();
+        else adapt_store_req = '0;
+      end
 
       #1;
+      if (directed_mode) sample_directed();
       if (trace && cyc > trace_from && cyc < trace_to)
         $display(
             "[%0d] wphase %0d reading %0b en %0b beat %0b sel %b lutw %0b h%0b e%0d active %0b/%0b blank %0b",
@@ -1530,6 +1703,10 @@ module tb_beam;
         );
       model_latch();
       model_step();
+      if (directed_mode) begin
+        if (cmd_accepted) dir_cmd_valid = 1'b0;
+        ->dir_tick;
+      end
     end
 
     $display("tb_beam: coverage switch %0d late %0d odd %0d txoff %0d invalid %0d full %0d",

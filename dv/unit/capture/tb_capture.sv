@@ -4,16 +4,25 @@ module tb_capture;
 
   import lbg_pkg::*;
   import lbg_capture_pkg::lbg_capture_head_t;
+  import lbg_capture_pkg::lbg_cap_rd_req_t;
+  import lbg_capture_pkg::lbg_cap_rd_rsp_t;
+  import lbg_capture_pkg::CapBufTx;
+  import lbg_capture_pkg::CapBufObs;
 
   // Figures of the specification
   localparam int unsigned Window = 8192;
   localparam int unsigned WindowBeats = Window / Lanes;
-  localparam int unsigned StreamLag = 8;
-  localparam int unsigned ExecLag = 3;
+  localparam int unsigned TapLag = 2;
+  localparam int unsigned ObsLag = 3;
+  localparam int unsigned ExecLag = 4;
+  localparam int unsigned TapFromInput = 37;
   localparam int unsigned AllocLag = 3;
   localparam int unsigned ArmLag = 2;
   localparam int unsigned CompleteLag = 2;
+  localparam int unsigned ReadLatency = 3;
   localparam int unsigned Slots = 2;
+  localparam int unsigned TxWords = Window / 4;
+  localparam int unsigned ObsWords = Window / 8;
   localparam logic [19:0] RegBase = 20'h00400;
   localparam logic [19:0] BufBase = 20'h80000;
   localparam logic [19:0] RegWatchdog = RegBase + 20'h000;
@@ -22,8 +31,14 @@ module tb_capture;
   localparam logic [19:0] RegQueue = RegBase + 20'h00C;
   localparam logic [19:0] RegSlot = RegBase + 20'h010;
   localparam logic [19:0] RegCounters = RegBase + 20'h040;
-  localparam int unsigned NumCounters = 8;
+  localparam int unsigned NumCounters = 9;
   localparam longint Never = 64'h7FFF_FFFF_FFFF_FFFF;
+
+  // The chain model: its output FIFO hands a beat to the DAC this many clocks after the tap at
+  // the earliest, and the DAC takes a beat on every clock it is not stalled
+  localparam int unsigned DacAfterTap = 4;
+  localparam int unsigned DacStallClocks = 3;
+  localparam int unsigned EarlyStallClocks = 40;
 
   // Reject reasons and their priority
   localparam int ReasonNext = 1;
@@ -32,7 +47,8 @@ module tb_capture;
   localparam int ReasonPort = 4;
   localparam int ReasonSat = 5;
   localparam int ReasonWatchdog = 6;
-  localparam int OutcomeComplete = 7;
+  localparam int ReasonDac = 7;
+  localparam int OutcomeComplete = 8;
 
   // Faults the stimulus can place into a window
   typedef enum int {
@@ -44,7 +60,9 @@ module tb_capture;
     FaultObsOver,
     FaultFullPos,
     FaultFullNeg,
-    FaultDisable
+    FaultDisable,
+    FaultDacStall,
+    FaultDacEarly
   } fault_e;
 
   typedef struct {
@@ -56,6 +74,7 @@ module tb_capture;
     int     port;
     fault_e fault;
     int     fault_at;
+    bit     input_seen;
   } command_t;
 
   typedef struct {
@@ -87,14 +106,22 @@ module tb_capture;
 
   typedef struct {
     longint clock;
-    logic [31:0] lanes[Lanes];
+    longint number;
+    logic [31:0] x[Lanes];
+    logic [31:0] u[Lanes];
   } beat_t;
+
+  typedef struct {
+    longint number;
+    longint ready;
+  } fifo_entry_t;
 
   typedef struct {
     int     chain;
     int     slot;
     longint trigger;
     longint trigger_clock;
+    longint dac_clock;
     int     delay;
     int     beam;
     int     beam_slot;
@@ -116,15 +143,29 @@ module tb_capture;
 
   typedef struct {
     int          pop;
-    bit          obs;
+    int          buffer;
     int          index;
     logic [31:0] value;
   } read_t;
+
+  typedef struct {
+    int           pop;
+    bit           obs;
+    int           word;
+    longint       taken;
+    logic [255:0] data;
+  } engine_read_t;
+
+  typedef struct {
+    longint       clock;
+    logic [255:0] data;
+  } response_t;
 
   // Design ports
   logic clk;
   logic rst_n;
   lbg_tap_t [NumChains-1:0] tap;
+  lbg_dac_tap_t [NumChains-1:0] dac;
   lbg_cmd_exec_t [NumChains-1:0] exec;
   logic [NumChains-1:0] chain_enable;
   logic [NumChains-1:0][15:0] settle;
@@ -139,12 +180,17 @@ module tb_capture;
   lbg_capture_head_t head;
   logic head_ready;
   logic [Slots-1:0] engine_release;
+  logic [Slots-1:0] engine_busy;
   logic [NumChains-1:0][NumBeams-1:0] engine_decline;
+  lbg_cap_rd_req_t rd_req;
+  logic rd_ready;
+  lbg_cap_rd_rsp_t rd_rsp;
 
   lbg_capture u_dut (
       .clk                      (clk),
       .rst_n                    (rst_n),
       .chain_capture_tap        (tap),
+      .chain_capture_dac        (dac),
       .chain_capture_exec       (exec),
       .regs_capture_chain_enable(chain_enable),
       .regs_capture_settle      (settle),
@@ -159,7 +205,11 @@ module tb_capture;
       .capture_adapt_head       (head),
       .adapt_capture_head_ready (head_ready),
       .adapt_capture_release    (engine_release),
-      .adapt_capture_decline    (engine_decline)
+      .adapt_capture_busy       (engine_busy),
+      .adapt_capture_decline    (engine_decline),
+      .adapt_capture_rd_req     (rd_req),
+      .capture_adapt_rd_ready   (rd_ready),
+      .capture_adapt_rd_rsp     (rd_rsp)
   );
 
   // Clock and test state
@@ -179,11 +229,18 @@ module tb_capture;
   exec_t exec_pending[NumChains][longint];
   bit bubble_at[NumChains][longint];
   bit disable_at[NumChains][longint];
+  bit dac_stall_at[NumChains][longint];
+  beat_t tap_sched[NumChains][longint];
+  fifo_entry_t fifo[NumChains][$];
+  lbg_dac_tap_t dac_next[NumChains];
   plan_t plans[$];
 
   // Logs
+  longint input_log[NumChains][longint];
   beat_t tap_log[NumChains][longint];
   bit tap_valid_log[NumChains][longint];
+  bit dac_log[NumChains][longint];
+  longint dac_clock_of[NumChains][longint];
   bit enable_low_log[NumChains][longint];
   obs_t obs_log[longint];
   exec_t exec_log[$];
@@ -193,6 +250,8 @@ module tb_capture;
   bit head_seen_q;
   logic head_seen_slot_q;
   read_t reads[$];
+  engine_read_t engine_reads[$];
+  response_t responses[$];
   longint reject_events[$];
   longint complete_events[$];
   longint decline_events[$];
@@ -238,41 +297,44 @@ module tb_capture;
     end
   endtask
 
-  // Stream driver, one clock per negative edge
+  // Chain model and streams, one clock per negative edge. A beat enters the actuator, reaches
+  // the tap TapFromInput clocks later, waits in the output FIFO and leaves on a DAC handshake.
   always @(negedge clk) begin
     longint n;
     n = cycle + 1;
     head_ready <= 1'b0;
     if (!running) begin
       tap <= '0;
+      dac <= '0;
       exec <= '0;
       obs_valid <= 1'b0;
       obs_data <= '0;
       obs_tid <= '0;
       obs_user <= '0;
+      for (int c = 0; c < NumChains; c++) dac_next[c] = '0;
     end else begin
       for (int c = 0; c < NumChains; c++) begin
         lbg_tap_t beat;
-        beat = '0;
         if (disable_at[c].exists(n)) begin
           chain_enable[c] <= 1'b0;
           enable_low_log[c][n] = 1'b1;
         end else begin
           chain_enable[c] <= 1'b1;
         end
+
+        // Actuator input
         if (!bubble_at[c].exists(n) && !disable_at[c].exists(n)) begin
           beat_t entry;
-          beat.valid  = 1'b1;
-          beat.number = SampleNumWidth'(next_number[c]);
-          entry.clock = n;
+          entry.clock  = n + TapFromInput;
+          entry.number = next_number[c];
           for (int l = 0; l < Lanes; l++) begin
-            beat.data[l]   = {16'($urandom), 16'($urandom)};
-            entry.lanes[l] = beat.data[l];
+            entry.x[l] = {16'($urandom), 16'($urandom)};
+            entry.u[l] = {16'($urandom), 16'($urandom)};
           end
-          tap_log[c][next_number[c]/Lanes] = entry;
-          tap_valid_log[c][n] = 1'b1;
+          tap_sched[c][n+TapFromInput] = entry;
+          input_log[c][next_number[c]/Lanes] = n;
 
-          // Commands switch on the beat holding their start and reach the engine 3 clocks later
+          // Commands switch on the beat holding their start and reach the engine 4 clocks later
           while (commands[c].size() > 0 && commands[c][0].start < next_number[c] + Lanes) begin
             command_t cmd;
             exec_t record;
@@ -281,34 +343,81 @@ module tb_capture;
             exec_pending[c][n+ExecLag] = record;
             if (cmd.capture && cmd.beam != 31) begin
               cmd.start = round_up(cmd.start + longint'(settle[c]));
+              cmd.input_seen = 1'b0;
               armed[c].push_back(cmd);
             end
           end
 
-          // Observation plan from the trigger beat, as the plant would return it
+          // Faults placed from the trigger beat at the actuator input
           for (int k = 0; k < armed[c].size(); k++) begin
-            if (armed[c][k].start == next_number[c]) begin
+            if (!armed[c][k].input_seen && armed[c][k].start == next_number[c]) begin
+              longint at_tap;
+              armed[c][k].input_seen = 1'b1;
+              at_tap = n + TapFromInput;
+              case (armed[c][k].fault)
+                FaultRefBubble: bubble_at[c][n+armed[c][k].fault_at] = 1'b1;
+                FaultDisable: begin
+                  for (int j = 0; j < 20; j++) disable_at[c][at_tap+armed[c][k].fault_at+j] = 1'b1;
+                end
+                FaultDacEarly: begin
+                  for (int j = 0; j < EarlyStallClocks; j++) dac_stall_at[c][at_tap-20+j] = 1'b1;
+                end
+                default: ;
+              endcase
+            end
+          end
+          next_number[c] += Lanes;
+        end
+
+        // Tap
+        beat = '0;
+        if (tap_sched[c].exists(n)) begin
+          beat_t entry;
+          entry = tap_sched[c][n];
+          tap_sched[c].delete(n);
+          beat.valid  = 1'b1;
+          beat.number = SampleNumWidth'(entry.number);
+          for (int l = 0; l < Lanes; l++) begin
+            beat.x[l] = entry.x[l];
+            beat.u[l] = entry.u[l];
+          end
+          tap_log[c][entry.number/Lanes] = entry;
+          tap_valid_log[c][n] = 1'b1;
+          fifo[c].push_back('{entry.number, n + DacAfterTap});
+        end
+        tap[c] <= beat;
+
+        // DAC record of the last clock's handshake, then this clock's handshake
+        dac[c] <= dac_next[c];
+        dac_next[c] = '0;
+        if (!dac_stall_at[c].exists(n) && fifo[c].size() > 0 && fifo[c][0].ready <= n) begin
+          fifo_entry_t entry;
+          entry = fifo[c].pop_front();
+          dac_next[c] = '{valid: 1'b1, number: SampleNumWidth'(entry.number)};
+          dac_log[c][n] = 1'b1;
+          dac_clock_of[c][entry.number] = n;
+
+          // Observation plan from the handshake of the trigger beat, as the plant returns it
+          for (int k = 0; k < armed[c].size(); k++) begin
+            if (armed[c][k].start == entry.number) begin
               plan_t plan;
               plan.first = n + longint'(delay[c]);
               plan.last = plan.first + WindowBeats - 1;
               plan.chain = c;
               plan.port = armed[c][k].port;
               plan.fault = armed[c][k].fault;
-              plan.fault_clock = (armed[c][k].fault == FaultRefBubble ||
-                                  armed[c][k].fault == FaultDisable) ?
-                  n + armed[c][k].fault_at : plan.first + armed[c][k].fault_at;
-              if (plan.fault == FaultRefBubble) bubble_at[c][plan.fault_clock] = 1'b1;
-              if (plan.fault == FaultDisable) begin
-                for (int j = 0; j < 20; j++) disable_at[c][plan.fault_clock+j] = 1'b1;
+              plan.fault_clock = plan.first + armed[c][k].fault_at;
+              if (plan.fault == FaultDacStall) begin
+                for (int j = 0; j < DacStallClocks; j++) begin
+                  dac_stall_at[c][n+armed[c][k].fault_at+j] = 1'b1;
+                end
               end
               plans.push_back(plan);
               armed[c].delete(k);
               break;
             end
           end
-          next_number[c] += Lanes;
         end
-        tap[c] <= beat;
 
         if (exec_pending[c].exists(n)) begin
           exec_t record;
@@ -384,6 +493,11 @@ module tb_capture;
     if (running && cap_event.declined) decline_events.push_back(n);
   end
 
+  // Read-port answers, sampled as the clock ends
+  always @(posedge clk) begin
+    if (running && rd_rsp.valid) responses.push_back('{cycle + 1, rd_rsp.data});
+  end
+
   // Window access
   task automatic win_access(input bit write, input logic [19:0] addr, input logic [31:0] wdata,
                             output logic [31:0] rdata, output bit err, output longint clock);
@@ -422,9 +536,30 @@ module tb_capture;
     if (!err) fail($sformatf("%s (0x%05h) was not refused", what, addr));
   endtask
 
-  function automatic logic [19:0] buf_addr(int slot, bit obs, int index);
-    return BufBase + 20'(slot * 32'h10000) + 20'(obs ? 32'h8000 : 0) + 20'(4 * index);
+  // Buffer b is 0 x, 1 u, 2 observation
+  function automatic logic [19:0] buf_addr(int slot, int buffer, int index);
+    return BufBase + 20'(slot * 32'h20000) + 20'(buffer * 32'h8000) + 20'(4 * index);
   endfunction
+
+  // Engine reads of one slot and buffer, one request a clock while ready allows, tagged with
+  // the completion index of the capture they should return (-1 for zero data)
+  task automatic engine_read(int slot, bit obs, int words[$], int pop, output longint taken[$]);
+    taken.delete();
+    foreach (words[k]) begin
+      @(negedge clk);
+      rd_req <= '{
+          valid: 1'b1,
+          slot: 1'(slot),
+          buffer: obs ? CapBufObs : CapBufTx,
+          addr: 11'(words[k])
+      };
+      do @(posedge clk); while (!rd_ready);
+      taken.push_back(cycle + 1);
+      engine_reads.push_back('{pop, obs, words[k], cycle + 1, '0});
+    end
+    @(negedge clk);
+    rd_req <= '0;
+  endtask
 
   // Read a set of samples of the capture in a slot, tagged with its completion index
   task automatic read_samples(int slot, int pop, bit full);
@@ -437,10 +572,10 @@ module tb_capture;
       for (int i = 0; i < 48; i++) indices.push_back($urandom % Window);
     end
     foreach (indices[k]) begin
-      for (int b = 0; b < 2; b++) begin
+      for (int b = 0; b < 3; b++) begin
         logic [31:0] value;
-        reg_read(buf_addr(slot, b[0], indices[k]), value);
-        reads.push_back('{pop, b[0], indices[k], value});
+        reg_read(buf_addr(slot, b, indices[k]), value);
+        reads.push_back('{pop, b, indices[k], value});
       end
     end
   endtask
@@ -483,6 +618,7 @@ module tb_capture;
     longint best;
     int reason;
     longint trigger_port;
+    longint dac_port;
     bit triggered;
     int port0;
 
@@ -526,32 +662,50 @@ module tb_capture;
       end
     end
 
-    // Trigger and windows
+    // Reference window from the tap of the trigger beat
     triggered = 1'b0;
     if (tap_log[cap.chain].exists(cap.trigger / Lanes)) begin
       trigger_port = tap_log[cap.chain][cap.trigger/Lanes].clock;
-      triggered = trigger_port + StreamLag >= alloc_clock + ArmLag;
+      triggered = trigger_port + TapLag >= alloc_clock + ArmLag;
     end
-    if (triggered && trigger_port + StreamLag < best) begin
+    if (triggered && trigger_port + TapLag < best) begin
       cap.trigger_clock = trigger_port;
       for (int j = 1; j < WindowBeats; j++) begin
         longint p;
         p = trigger_port + j;
         if (!tap_valid_log[cap.chain].exists(p)) begin
-          if (p + StreamLag < best || (p + StreamLag == best && ReasonRef < reason)) begin
-            best   = p + StreamLag;
+          if (p + TapLag < best || (p + TapLag == best && ReasonRef < reason)) begin
+            best   = p + TapLag;
             reason = ReasonRef;
           end
           break;
         end
       end
-      port0 = obs_log[trigger_port+cap.delay].port;
+    end
+
+    // DAC and observation windows from the handshake of the trigger beat
+    if (triggered && dac_clock_of[cap.chain].exists(cap.trigger) &&
+        dac_clock_of[cap.chain][cap.trigger] + ObsLag < best) begin
+      dac_port = dac_clock_of[cap.chain][cap.trigger];
+      cap.dac_clock = dac_port;
+      for (int j = 1; j < WindowBeats; j++) begin
+        longint p;
+        p = dac_port + j;
+        if (!dac_log[cap.chain].exists(p)) begin
+          if (p + ObsLag < best || (p + ObsLag == best && ReasonDac < reason)) begin
+            best   = p + ObsLag;
+            reason = ReasonDac;
+          end
+          break;
+        end
+      end
+      port0 = obs_log[dac_port+cap.delay].port;
       cap.port = port0;
       for (int j = 0; j < WindowBeats; j++) begin
         longint p;
         int r;
         obs_t o;
-        p = trigger_port + cap.delay + j;
+        p = dac_port + cap.delay + j;
         o = obs_log[p];
         r = 0;
         if (!o.valid || o.chain != cap.chain) r = ReasonObs;
@@ -567,8 +721,8 @@ module tb_capture;
           if (sat) r = ReasonSat;
         end
         if (r != 0) begin
-          if (p + StreamLag < best || (p + StreamLag == best && r < reason)) begin
-            best   = p + StreamLag;
+          if (p + ObsLag < best || (p + ObsLag == best && r < reason)) begin
+            best   = p + ObsLag;
             reason = r;
           end
           break;
@@ -576,7 +730,7 @@ module tb_capture;
       end
       begin
         longint d;
-        d = trigger_port + cap.delay + WindowBeats - 1 + StreamLag + CompleteLag;
+        d = dac_port + cap.delay + WindowBeats - 1 + ObsLag + CompleteLag;
         if (d < best) begin
           best   = d;
           reason = OutcomeComplete;
@@ -585,6 +739,28 @@ module tb_capture;
     end
     cap.done = best;
     cap.outcome = reason;
+  endfunction
+
+  // Expected word of an engine read from the capture it should return
+  function automatic logic [255:0] engine_word(capture_t cap, bit obs, int word);
+    logic [255:0] value;
+    value = '0;
+    if (obs) begin
+      for (int j = 0; j < 8; j++) begin
+        int i;
+        i = 8 * (word % int'(ObsWords)) + j;
+        value[32*j+:32] = obs_log[cap.dac_clock+cap.delay+i/Lanes].lanes[i%Lanes];
+      end
+    end else begin
+      for (int j = 0; j < 4; j++) begin
+        int i;
+        beat_t entry;
+        i = 4 * word + j;
+        entry = tap_log[cap.chain][cap.trigger/Lanes+i/Lanes];
+        value[64*j+:64] = {entry.u[i%Lanes], entry.x[i%Lanes]};
+      end
+    end
+    return value;
   endfunction
 
   // Model over the whole test, then compare
@@ -643,12 +819,13 @@ module tb_capture;
         cap.generation = x.generation;
         cap.port = 0;
         cap.trigger_clock = -1;
+        cap.dac_clock = -1;
         model_outcome(cap, alloc_clock, x.clock);
         last_trigger[got] = cap.trigger;
         slot_last[got] = cap;
         if (cap.done == Never) begin
           free_from[got] = Never;
-          state_end[got] = 1;
+          state_end[got] = (cap.trigger_clock >= 0) ? 2 : 1;
         end else if (cap.outcome == OutcomeComplete) begin
           counters[0]++;
           expect_complete.push_back(cap.done + 1);
@@ -709,18 +886,38 @@ module tb_capture;
       capture_t cap;
       logic [31:0] expected;
       int i;
+      beat_t entry;
       if (reads[k].pop >= done_list.size()) continue;
       cap = done_list[reads[k].pop];
       i   = reads[k].index;
-      if (reads[k].obs) begin
-        expected = obs_log[cap.trigger_clock+cap.delay+i/Lanes].lanes[i%Lanes];
-      end else begin
-        expected = tap_log[cap.chain][cap.trigger/Lanes+i/Lanes].lanes[i%Lanes];
+      entry = tap_log[cap.chain][cap.trigger/Lanes+i/Lanes];
+      case (reads[k].buffer)
+        0: expected = entry.x[i%Lanes];
+        1: expected = entry.u[i%Lanes];
+        default: expected = obs_log[cap.dac_clock+cap.delay+i/Lanes].lanes[i%Lanes];
+      endcase
+      expect_eq(reads[k].value, expected, $sformatf(
+                "capture %0d buffer %0d sample %0d", reads[k].pop, reads[k].buffer, i));
+    end
+
+    // Engine reads, answered ReadLatency clocks after they were taken and in order
+    expect_eq(responses.size(), engine_reads.size(), "read-port answers");
+    foreach (engine_reads[k]) begin
+      logic [255:0] expected;
+      if (k >= responses.size()) break;
+      expect_eq(responses[k].clock, engine_reads[k].taken + ReadLatency, $sformatf(
+                "read-port answer %0d clock", k));
+      expected = '0;
+      if (engine_reads[k].pop >= 0 && engine_reads[k].pop < done_list.size()) begin
+        expected = engine_word(done_list[engine_reads[k].pop], engine_reads[k].obs,
+                               engine_reads[k].word);
       end
-      expect_eq(
-          reads[k].value, expected, $sformatf(
-          "capture %0d %s sample %0d", reads[k].pop, reads[k].obs ? "observation" : "reference", i
-          ));
+      checks++;
+      if (responses[k].data !== expected) begin
+        fail($sformatf("read-port answer %0d (capture %0d, %s word %0d): %h against %h", k,
+                       engine_reads[k].pop, engine_reads[k].obs ? "observation" : "transmit",
+                       engine_reads[k].word, responses[k].data, expected));
+      end
     end
 
     // Event strobes
@@ -754,6 +951,7 @@ module tb_capture;
       reg_read(RegSlot + 20'(16 * s), value);
       expect_eq(value[1:0], state_end[s], $sformatf("slot %0d state", s));
       expect_eq(value[6:4], last_reason[s], $sformatf("slot %0d last reason", s));
+      expect_eq(value[9], engine_busy[s], $sformatf("slot %0d busy bit", s));
       if (last_trigger[s] >= 0) begin
         logic [31:0] low;
         logic [31:0] high;
@@ -772,9 +970,10 @@ module tb_capture;
       reg_read(RegQueue, value);
       expect_eq(value[4], 0, "queue empty at the end");
     end
-    $display("[%s] %0d requests, %0d completed, %0d declined, rejects %0d/%0d/%0d/%0d/%0d/%0d",
-             test_name, captures.size() + counters[1], counters[0], counters[1], counters[2],
-             counters[3], counters[4], counters[5], counters[6], counters[7]);
+    $display(
+        "[%s] %0d requests, %0d completed, %0d declined, rejects %0d/%0d/%0d/%0d/%0d/%0d/%0d",
+        test_name, captures.size() + counters[1], counters[0], counters[1], counters[2],
+        counters[3], counters[4], counters[5], counters[6], counters[7], counters[8]);
   endtask
 
   // A watchdog write is used by allocations from the clock after its request
@@ -787,12 +986,13 @@ module tb_capture;
 
   // Test setup
   task automatic start_test(string name, int settle_base, int delay_base, longint dog);
-    longint clock;
     test_name = name;
     running = 1'b0;
     rst_n = 1'b0;
     win_req = '0;
+    rd_req = '0;
     engine_release = '0;
+    engine_busy = '0;
     engine_decline = '0;
     engine_mode = 1'b1;
     chain_enable = '1;
@@ -805,8 +1005,14 @@ module tb_capture;
       exec_pending[c].delete();
       bubble_at[c].delete();
       disable_at[c].delete();
+      dac_stall_at[c].delete();
+      tap_sched[c].delete();
+      fifo[c].delete();
+      input_log[c].delete();
       tap_log[c].delete();
       tap_valid_log[c].delete();
+      dac_log[c].delete();
+      dac_clock_of[c].delete();
       enable_low_log[c].delete();
     end
     plans.delete();
@@ -818,6 +1024,8 @@ module tb_capture;
     pops.delete();
     pops_served = 0;
     reads.delete();
+    engine_reads.delete();
+    responses.delete();
     reject_events.delete();
     complete_events.delete();
     decline_events.delete();
@@ -839,6 +1047,7 @@ module tb_capture;
     c.port = port;
     c.fault = fault;
     c.fault_at = fault_at;
+    c.input_seen = 1'b0;
     return c;
   endfunction
 
@@ -855,9 +1064,17 @@ module tb_capture;
     commands[c].insert(at, command);
   endtask
 
-  // Beat number of chain c some clocks from now, at full rate
+  // Beat number of chain c some clocks from now at the actuator input, at full rate
   function automatic longint ahead(int c, int clocks);
     return next_number[c] + longint'(clocks) * Lanes;
+  endfunction
+
+  // Lane-0 number that a full-rate chain puts into the actuator in a clock, from a beat already
+  // presented
+  function automatic longint number_at(int c, longint clock);
+    longint beat;
+    beat = next_number[c] / Lanes - 1;
+    return (beat + clock - input_log[c][beat]) * Lanes;
   endfunction
 
   // Clean captures at several settling offsets and delays
@@ -892,9 +1109,10 @@ module tb_capture;
         FaultFullPos,
         FaultFullNeg,
         FaultDisable,
+        FaultDacStall,
         FaultNone
     };
-    offsets = '{1000, 50, 2000, 3000, 10, 4000, WindowBeats - 1, 700, 0};
+    offsets = '{1000, 50, 2000, 3000, 10, 4000, WindowBeats - 1, 700, 1500, 0};
     foreach (faults[k]) begin
       int c;
       longint start;
@@ -928,6 +1146,44 @@ module tb_capture;
     check_test(1'b1);
   endtask
 
+  // DAC stalls. A stall before the trigger beat leaves beats in the FIFO, so the handshake of
+  // the trigger comes later than the tap would suggest and the observation window follows it.
+  // A stall inside the DAC window rejects the capture with code 7, up to its last clock.
+  task automatic test_dac_stall();
+    int cases[$];
+    start_test("dac_stall", 20, 7, 0);
+    for (int k = 0; k < 2; k++) begin
+      longint start;
+      start = ahead(0, 30);
+      push_cmd(0, cmd(start, 1'b1, 1 + k, 1, FaultDacEarly, 0));
+      push_cmd(0, cmd(round_up(start + longint'(settle[0])) + Window, 1'b0, 3));
+      run_for(WindowBeats + 600, 1'b1);
+    end
+    begin
+      capture_t cap;
+      longint trigger;
+      trigger = round_up(exec_log[0].start + longint'(settle[0]));
+      expect_eq(dac_clock_of[0].exists(trigger), 1, "trigger beat taken by the DAC");
+      checks++;
+      if (dac_clock_of[0][trigger] - tap_log[0][trigger/Lanes].clock <= longint'(DacAfterTap + 20))
+      begin
+        fail("the early stall did not move the handshake of the trigger beat");
+      end
+    end
+
+    // Inside the window: at 1000 clocks, on its last clock, and just after it
+    cases = '{1000, WindowBeats - 1, WindowBeats};
+    foreach (cases[k]) begin
+      longint start;
+      start = ahead(0, 30);
+      push_cmd(0, cmd(start, 1'b1, 4 + k, 2, FaultDacStall, cases[k]));
+      push_cmd(0, cmd(round_up(start + longint'(settle[0])) + Window + 8, 1'b0, 3));
+      run_for(WindowBeats + 600, 1'b0);
+    end
+    run_for(1000, 1'b0);
+    check_test(1'b1);
+  endtask
+
   // Both slots busy, firmware release, same-clock reuse and readout rules
   task automatic test_busy();
     logic [31:0] value;
@@ -939,8 +1195,8 @@ module tb_capture;
     push_cmd(0, cmd(ahead(0, 30), 1'b1, 1, 1));
     push_cmd(0, cmd(ahead(0, 30) + 8300, 1'b1, 2, 2));
     run_for(WindowBeats / 2, 1'b0);
-    expect_error(1'b0, buf_addr(0, 1'b0, 5), "read of a filling slot");
-    expect_error(1'b0, buf_addr(0, 1'b1, 5), "read of a filling observation buffer");
+    expect_error(1'b0, buf_addr(0, 0, 5), "read of a filling slot");
+    expect_error(1'b0, buf_addr(0, 2, 5), "read of a filling observation buffer");
     run_for(WindowBeats * 2 + 500, 1'b0);
 
     // Third request declined, TX off with the flag declined, engine decline
@@ -962,7 +1218,8 @@ module tb_capture;
     run_for(WindowBeats * 2 + 600, 1'b0);
 
     // Window errors
-    expect_error(1'b1, buf_addr(1, 1'b0, 0), "write to a buffer");
+    expect_error(1'b1, buf_addr(1, 0, 0), "write to a buffer");
+    expect_error(1'b0, buf_addr(1, 3, 0), "read of the hole after the observation buffer");
     expect_error(1'b1, RegQueue, "write to a read-only register");
     expect_error(1'b0, RegBase + 20'h3F0, "read of an unmapped offset");
     expect_error(1'b0, RegBase + 20'h001, "unaligned read");
@@ -985,6 +1242,86 @@ module tb_capture;
     check_test(1'b1);
   endtask
 
+  // Read port of the adaptation engine on both buffers of both slots, a window read on the
+  // request's clock, a read of an IDLE slot, and a firmware release of a busy slot
+  task automatic test_read_port();
+    logic [31:0] value;
+    longint clock;
+    longint taken[$];
+    int words[$];
+    start_test("read_port", 10, 5, 0);
+    engine_mode = 1'b0;
+
+    // An IDLE slot answers zero
+    words = '{0, 5, 2047};
+    engine_read(1, 1'b0, words, -1, taken);
+    words = '{3};
+    engine_read(0, 1'b1, words, -1, taken);
+
+    push_cmd(0, cmd(ahead(0, 30), 1'b1, 1, 1));
+    push_cmd(0, cmd(ahead(0, 30) + 8300, 1'b1, 2, 2));
+    run_for(WindowBeats * 2 + 1400, 1'b0);
+    for (int s = 0; s < 2; s++) begin
+      reg_read(RegSlot + 20'(16 * s), value);
+      expect_eq(value[1:0], 3, $sformatf("slot %0d holds capture %0d", s, s));
+    end
+
+    // Streams of words from both buffers of both slots
+    for (int s = 0; s < 2; s++) begin
+      words.delete();
+      for (int w = 0; w < 6; w++) words.push_back(w);
+      for (int w = 0; w < 6; w++) words.push_back(int'(TxWords) - 6 + w);
+      for (int w = 0; w < 8; w++) words.push_back($urandom % TxWords);
+      engine_read(s, 1'b0, words, s, taken);
+      for (int k = 1; k < taken.size(); k++) begin
+        expect_eq(taken[k], taken[k-1] + 1, "back-to-back read-port requests");
+      end
+      words.delete();
+      for (int w = 0; w < 4; w++) words.push_back(w);
+      for (int w = 0; w < 4; w++) words.push_back(int'(ObsWords) - 4 + w);
+      for (int w = 0; w < 8; w++) words.push_back($urandom % ObsWords);
+      engine_read(s, 1'b1, words, s, taken);
+    end
+
+    // A window read of either slot on the clock of an engine request wins it
+    for (int k = 0; k < 4; k++) begin
+      longint window_clock;
+      bit err;
+      int slot;
+      slot = k % 2;
+      words = '{k + 1};
+      fork
+        win_access(1'b0, buf_addr(slot, k / 2 + 1, 40 + k), '0, value, err, window_clock);
+        engine_read(1 - slot, k[1], words, 1 - slot, taken);
+      join
+      reads.push_back('{slot, k / 2 + 1, 40 + k, value});
+      expect_eq(err, 0, "window read beside an engine request");
+      expect_eq(taken[0], window_clock + 1, "engine request taken after the window read");
+    end
+
+    // Firmware release of a busy slot is ignored, the engine's own release is not
+    engine_busy = 2'b01;
+    reg_write(RegRelease, 32'h1, clock);
+    run_for(10, 1'b0);
+    reg_read(RegSlot, value);
+    expect_eq(value[1:0], 3, "busy slot still complete after a firmware release");
+    expect_eq(value[9], 1, "busy bit of slot 0");
+    expect_eq(value[8], 1, "busy slot keeps its place in the queue");
+    @(negedge clk);
+    engine_release <= 2'b01;
+    release_log[0].push_back(cycle + 1);
+    @(negedge clk);
+    engine_release <= '0;
+    engine_busy = '0;
+    run_for(10, 1'b0);
+    words = '{7};
+    engine_read(0, 1'b0, words, -1, taken);
+    reg_write(RegRelease, 32'h2, clock);
+    release_log[1].push_back(clock + 1);
+    run_for(20, 1'b0);
+    check_test(1'b1);
+  endtask
+
   // A slot is loaded one clock after its allocation is decided. A buffer read of the decision
   // clock is served and one of the loading clock is refused.
   task automatic test_load_read();
@@ -1000,7 +1337,7 @@ module tb_capture;
       while (exec_log.size() == seen) @(negedge clk);
       target = exec_log[seen].clock + AllocLag + k;
       while (cycle + 2 < target) @(negedge clk);
-      win_access(1'b0, buf_addr(0, 1'b0, 3), '0, rdata, err, clock);
+      win_access(1'b0, buf_addr(0, 0, 3), '0, rdata, err, clock);
       expect_eq(clock, target, "read request clock");
       expect_eq(err, k,
                 k == 0 ? "error of a read in the allocation clock" :
@@ -1009,13 +1346,6 @@ module tb_capture;
     end
     check_test(1'b1);
   endtask
-
-  // Lane-0 number that a full-rate chain presents in a clock, from a beat already presented
-  function automatic longint number_at(int c, longint clock);
-    longint beat;
-    beat = next_number[c] / Lanes - 1;
-    return (beat + clock - tap_log[c][beat].clock) * Lanes;
-  endfunction
 
   // A slot rejected for a missing observation beat is free one clock after the rejection, so a
   // request decided on the rejecting clock is declined and one a clock later takes the slot.
@@ -1029,13 +1359,13 @@ module tb_capture;
     run_for(10, 1'b0);
     push_cmd(0, cmd(ahead(0, 30), 1'b1, 1, 2, FaultObsInvalid, 400));
     while (plans.size() < 1) @(negedge clk);
-    decide = plans[0].fault_clock + StreamLag;
+    decide = plans[0].fault_clock + ObsLag;
 
-    // Start beats 6 clocks before the decision, since records follow them by 3 clocks
-    while (cycle + 1 < decide - 2 * ExecLag - 30) @(negedge clk);
+    // Starts at the actuator input AllocLag + ExecLag clocks before the decision
+    while (cycle + 1 < decide - AllocLag - ExecLag - 30) @(negedge clk);
     seen = exec_log.size();
-    push_cmd(1, cmd(number_at(1, decide - 2 * ExecLag), 1'b1, 4, 0));
-    push_cmd(3, cmd(number_at(3, decide + 1 - 2 * ExecLag), 1'b1, 5, 0));
+    push_cmd(1, cmd(number_at(1, decide - AllocLag - ExecLag), 1'b1, 4, 0));
+    push_cmd(3, cmd(number_at(3, decide + 1 - AllocLag - ExecLag), 1'b1, 5, 0));
     run_for(40, 1'b0);
     expect_eq(exec_log.size(), seen + 2, "records of the two requests");
     foreach (exec_log[e]) begin
@@ -1071,7 +1401,9 @@ module tb_capture;
     cycle = 0;
     rst_n = 1'b0;
     win_req = '0;
+    rd_req = '0;
     engine_release = '0;
+    engine_busy = '0;
     engine_decline = '0;
     chain_enable = '0;
     settle = '0;
@@ -1082,7 +1414,9 @@ module tb_capture;
     test_clean(37, 300);
     test_clean(1000, 7);
     test_rejects();
+    test_dac_stall();
     test_busy();
+    test_read_port();
     test_load_read();
     if (NumChains > 1) test_overlap();
     if (NumChains > 3) test_reject_reuse();
