@@ -1,0 +1,35 @@
+// Checker binds of the alignment unit
+bind lbg_align lbg_align_chk #(
+    .StateWidth ($bits(state_q)),
+    .CreditWidth(CreditWidth),
+    .FifoDepth  (ApplyFifoDepth)
+) u_align_chk (
+    .clk                    (clk),
+    .rst_n                  (rst_n),
+    .adapt_align_start      (adapt_align_start),
+    .adapt_align_count      (adapt_align_count),
+    .adapt_align_apply      (adapt_align_apply),
+    .adapt_align_abort      (adapt_align_abort),
+    .align_adapt_done       (align_adapt_done),
+    .align_adapt_result     (align_adapt_result),
+    .align_adapt_no_peak    (align_adapt_no_peak),
+    .align_adapt_no_gain    (align_adapt_no_gain),
+    .align_adapt_busy       (align_adapt_busy),
+    .align_reader_req       (align_reader_req),
+    .reader_align_req_ready (reader_align_req_ready),
+    .reader_align_beat      (reader_align_beat),
+    .align_reader_beat_ready(align_reader_beat_ready),
+    .align_model_beat       (align_model_beat),
+    .model_align_beat_ready (model_align_beat_ready),
+    .state_q                (state_q),
+    .beats_q                (beats_q),
+    .beat_index_q           (beat_index_q),
+    .credit_q               (credit_q),
+    .fifo_push              (fifo_push),
+    .fifo_full              (fifo_full),
+    .farrow_low_valid       (farrow_low_valid),
+    .farrow_high_valid      (farrow_high_valid),
+    .side_valid             (side_valid_q[FarrowLatency-1]),
+    .select_done            (select_done),
+    .gain_done              (gain_done)
+);
