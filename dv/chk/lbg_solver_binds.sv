@@ -1,0 +1,37 @@
+// Checker bind of the solver
+bind lbg_solver lbg_solver_chk #(
+    .NumVregs (lbg_solver_pkg::NumVregs),
+    .LaneWidth(lbg_solver_pkg::LaneWidth),
+    .VregWidth(lbg_solver_pkg::VregWidth)
+) u_solver_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .adapt_solver_start(adapt_solver_start),
+    .adapt_solver_abort(adapt_solver_abort),
+    .solver_accum_rd_req(solver_accum_rd_req),
+    .accum_solver_rd_rsp(accum_solver_rd_rsp),
+    .solver_fma_req(solver_fma_req),
+    .fma_solver_rsp(fma_solver_rsp),
+    .solver_adapt_done(solver_adapt_done),
+    .solver_adapt_pivot_fail(solver_adapt_pivot_fail),
+    .solver_adapt_busy(solver_adapt_busy),
+    .solver_compiler_coef(solver_compiler_coef),
+    .queue_push(line_valid_q[FetchStages] && !flush),
+    .queue_full(queue_full),
+    .ram_read(ram_read),
+    .ram_write(ram_write_q),
+    .accum_due(line_valid_q[AccumReadLatency] && line_stream_q[AccumReadLatency].accum_read),
+    .vreg_write(u_issue.write_vreg),
+    .vreg_write_reg(u_issue.returning.vreg),
+    .vreg_write_lane(u_issue.returning.lane),
+    .pending(u_issue.pending_q),
+    .flight_valid(u_issue.returning.valid),
+    .flight_tag(u_issue.returning.tag),
+    .swap_written(u_issue.issue && u_issue.stage_op_q.swap_write),
+    .swap_lane(u_issue.stage_op_q.dest_lane),
+    .head_valid(!queue_empty),
+    .head_reads_swap_x(queue_head.op.x.used && queue_head.op.x.swap),
+    .head_x_lane(queue_head.op.x.lane),
+    .head_reads_swap_y(queue_head.op.y.used && queue_head.op.y.swap),
+    .head_y_lane(queue_head.op.y.lane)
+);
