@@ -183,13 +183,14 @@ beats taken on ``m_axis_dac``.
 Chain timing
 ~~~~~~~~~~~~
 
-The chain's latency is fixed, so a testbench can place an observation beat relative to the
-transmit input. Let an input beat be accepted in clock a (``s_axis_tx_tvalid`` and
-``s_axis_tx_tready`` both high). It enters the interpolator in clock a+1, and its first output
-beat (samples ``h[2k]`` and ``h[2k+1]`` in the large build, ``h[2k]`` alone in the small
-build) is at the actuator input in clock a+89. The capture engine sees that beat on its tap in
-clock a+90. In the small build the second beat, ``h[2k+1]``, follows one clock later. The
-capture section counts its windows from the clock of the tap.
+The chain's latency up to the actuator is fixed. Let an input beat be accepted in clock a
+(``s_axis_tx_tvalid`` and ``s_axis_tx_tready`` both high). It enters the interpolator in clock
+a+1, and its first output beat (samples ``h[2k]`` and ``h[2k+1]`` in the large build, ``h[2k]``
+alone in the small build) is at the actuator input in clock a+89. The capture engine sees that
+beat, with its actuator output, on its tap in clock a+126. In the small build the second beat,
+``h[2k+1]``, follows one clock later. The time from the actuator to ``m_axis_dac`` depends on
+the output FIFO's occupancy, so the capture section times the observation from the DAC
+handshake, not from the tap.
 
 Beam commands
 -------------
@@ -252,10 +253,13 @@ answer with ``pslverr``, as does every address not listed here.
    * - ``0x01800 + c*0x1000``, 0x200 bytes
      - chain c CFR pulse
      - `Peak-cancellation CFR`_
+   * - ``0x08000``-``0x0BFFF``
+     - adaptation engine registers and windows
+     - `Adaptation engine`_
    * - ``0x40000 + c*0x10000``, ``NumSlots*0x800`` bytes
      - chain c coefficient slots
      - `Beam store and switcher`_
-   * - ``0x80000``-``0x9FFFF``
+   * - ``0x80000``-``0xBFFFF``
      - capture buffers
      - `Capture engine`_
 
@@ -272,4 +276,12 @@ byte.
 .. include:: spec/actuator.rst
 .. include:: spec/beam.rst
 .. include:: spec/capture.rst
+.. include:: spec/adapt.rst
+.. include:: spec/align.rst
+.. include:: spec/quality.rst
+.. include:: spec/accum.rst
+.. include:: spec/fma.rst
+.. include:: spec/solver.rst
+.. include:: spec/compiler.rst
+.. include:: spec/job_flow.rst
 .. include:: spec/collisions.rst

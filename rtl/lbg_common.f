@@ -4,6 +4,11 @@ rtl/regs/lbg_reg_pkg.sv
 rtl/common/lbg_recip_seed_pkg.sv
 rtl/hb/lbg_hb_coeffs_pkg.sv
 rtl/capture/lbg_capture_pkg.sv
+rtl/adapt/lbg_adapt_pkg.sv
+rtl/adapt/lbg_farrow_coeffs_pkg.sv
+rtl/adapt/lbg_neq_pkg.sv
+rtl/adapt/lbg_solver_pkg.sv
+rtl/adapt/lbg_solver_seed_pkg.sv
 rtl/common/lbg_reset_sync.sv
 rtl/common/lbg_ram_1rw.sv
 rtl/common/lbg_ram_1r1w.sv
@@ -22,6 +27,28 @@ rtl/beam/lbg_beam_store.sv
 rtl/beam/lbg_beam_switcher.sv
 rtl/capture/lbg_capture_slot.sv
 rtl/capture/lbg_capture.sv
+rtl/adapt/lbg_fp32_fma_sum.sv
+rtl/adapt/lbg_fp32_fma_round.sv
+rtl/adapt/lbg_fp32_fma.sv
+rtl/adapt/lbg_farrow.sv
+rtl/adapt/lbg_align_mac.sv
+rtl/adapt/lbg_align_corr.sv
+rtl/adapt/lbg_align_select.sv
+rtl/adapt/lbg_align_gain.sv
+rtl/adapt/lbg_align.sv
+rtl/adapt/lbg_adapt_reader.sv
+rtl/adapt/lbg_obs_model.sv
+rtl/adapt/lbg_quality.sv
+rtl/adapt/lbg_neq_basis.sv
+rtl/adapt/lbg_neq_mac.sv
+rtl/adapt/lbg_neq_accum.sv
+rtl/adapt/lbg_lut_compiler.sv
+rtl/adapt/lbg_solver_conv.sv
+rtl/adapt/lbg_solver_issue.sv
+rtl/adapt/lbg_solver_seq.sv
+rtl/adapt/lbg_solver.sv
+rtl/adapt/lbg_adapt_regs.sv
+rtl/adapt/lbg_adapt.sv
 rtl/regs/lbg_regs_chain.sv
 rtl/regs/lbg_regs.sv
 rtl/chain/lbg_chain.sv

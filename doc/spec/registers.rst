@@ -265,8 +265,10 @@ bit 2 up.
 
    * - Range
      - Unit
-   * - ``0x00400``-``0x007FF`` and ``0x80000``-``0x9FFFF``
+   * - ``0x00400``-``0x007FF`` and ``0x80000``-``0xBFFFF``
      - capture engine
+   * - ``0x08000``-``0x0BFFF``
+     - adaptation engine
    * - ``0x01400 + c*0x1000``-``0x01FFF + c*0x1000``
      - chain c (beam store and switcher, CFR pulse)
    * - ``0x40000 + c*0x10000``-``0x4FFFF + c*0x10000``

@@ -36,7 +36,9 @@ module lbg_top_chk
   localparam logic [ApbAddrWidth-1:0] CaptureRegBase = 20'h00400;
   localparam logic [ApbAddrWidth-1:0] CaptureRegEnd = 20'h00800;
   localparam logic [ApbAddrWidth-1:0] CaptureBufBase = 20'h80000;
-  localparam logic [ApbAddrWidth-1:0] CaptureBufEnd = 20'hA0000;
+  localparam logic [ApbAddrWidth-1:0] CaptureBufEnd = 20'hC0000;
+  localparam logic [ApbAddrWidth-1:0] AdaptWinBase = 20'h08000;
+  localparam logic [ApbAddrWidth-1:0] AdaptWinEnd = 20'h0C000;
   localparam logic [ApbAddrWidth-1:0] ChainWinBase = 20'h01400;
   localparam logic [ApbAddrWidth-1:0] ChainWinEnd = 20'h02000;
   localparam logic [ApbAddrWidth-1:0] SlotWinBase = 20'h40000;
@@ -102,7 +104,8 @@ module lbg_top_chk
   always_comb begin
     apb_window = 1'b0;
     if ((paddr >= CaptureRegBase && paddr < CaptureRegEnd)
-        || (paddr >= CaptureBufBase && paddr < CaptureBufEnd))
+        || (paddr >= CaptureBufBase && paddr < CaptureBufEnd)
+        || (paddr >= AdaptWinBase && paddr < AdaptWinEnd))
       apb_window = 1'b1;
     for (int c = 0; c < NumChains; c++) begin
       if ((paddr >= ChainWinBase + ApbAddrWidth'(c * ChainStride)

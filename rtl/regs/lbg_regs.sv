@@ -25,7 +25,9 @@ module lbg_regs (
     input  lbg_pkg::lbg_win_rsp_t       [   lbg_pkg::NumChains-1:0] chain_regs_win_rsp,
     input  lbg_pkg::lbg_capture_event_t                             capture_regs_event,
     output lbg_pkg::lbg_win_req_t                                   regs_capture_win_req,
-    input  lbg_pkg::lbg_win_rsp_t                                   capture_regs_win_rsp
+    input  lbg_pkg::lbg_win_rsp_t                                   capture_regs_win_rsp,
+    output lbg_pkg::lbg_win_req_t                                   regs_adapt_win_req,
+    input  lbg_pkg::lbg_win_rsp_t                                   adapt_regs_win_rsp
 );
 
   import lbg_pkg::*;
@@ -34,8 +36,13 @@ module lbg_regs (
   localparam int unsigned AddrWidth = ApbAddrWidth;
   localparam int unsigned DataWidth = ApbDataWidth;
   localparam int unsigned StrbWidth = DataWidth / 8;
-  localparam int unsigned NumTargets = NumChains + 1;
+  localparam int unsigned NumTargets = NumChains + 2;
   localparam int unsigned CaptureTarget = NumChains;
+  localparam int unsigned AdaptTarget = NumChains + 1;
+
+  // Adaptation engine range, 0x08000 to 0x0BFFF
+  localparam logic [AddrWidth-1:0] AdaptWinBase = 20'h08000;
+  localparam logic [AddrWidth-1:0] AdaptWinSize = 20'h04000;
 
   // Address decode positions
   localparam int unsigned GlobalLsb = RegOffsetWidth;
@@ -44,6 +51,7 @@ module lbg_regs (
   localparam int unsigned SlotChainLsb = $clog2(SlotWinStride);
   localparam int unsigned CaptureRegLsb = $clog2(CaptureRegSize);
   localparam int unsigned CaptureBufLsb = $clog2(CaptureBufSize);
+  localparam int unsigned AdaptLsb = $clog2(AdaptWinSize);
   localparam int unsigned BlockIndexWidth = AddrWidth - ChainLsb;
   localparam int unsigned SlotIndexWidth = AddrWidth - SlotChainLsb;
 
@@ -146,6 +154,7 @@ module lbg_regs (
   logic                                     setup_chain_win_hit;
   logic                                     setup_slot_hit;
   logic                                     setup_capture_hit;
+  logic                                     setup_adapt_hit;
   logic               [      NumChains-1:0] setup_chain_reg;
   logic               [     NumTargets-1:0] setup_target;
   logic                                     setup_window;
@@ -215,6 +224,7 @@ module lbg_regs (
   assign setup_capture_hit =
       paddr[AddrWidth-1:CaptureRegLsb] == CaptureRegBase[AddrWidth-1:CaptureRegLsb] ||
       paddr[AddrWidth-1:CaptureBufLsb] == CaptureBufBase[AddrWidth-1:CaptureBufLsb];
+  assign setup_adapt_hit = paddr[AddrWidth-1:AdaptLsb] == AdaptWinBase[AddrWidth-1:AdaptLsb];
 
   always_comb begin
     for (int c = 0; c < NumChains; c++) begin
@@ -223,6 +233,7 @@ module lbg_regs (
                         (setup_slot_hit && 32'(setup_slot_index) == c);
     end
     setup_target[CaptureTarget] = setup_capture_hit;
+    setup_target[AdaptTarget]   = setup_adapt_hit;
   end
 
   assign setup_window = |setup_target;
@@ -322,6 +333,11 @@ module lbg_regs (
     regs_capture_win_req.addr = win_addr_q;
     regs_capture_win_req.wdata = win_wdata_q;
     win_rsp[CaptureTarget] = capture_regs_win_rsp;
+    regs_adapt_win_req.valid = win_valid_q[AdaptTarget];
+    regs_adapt_win_req.write = win_write_q;
+    regs_adapt_win_req.addr = win_addr_q;
+    regs_adapt_win_req.wdata = win_wdata_q;
+    win_rsp[AdaptTarget] = adapt_regs_win_rsp;
   end
 
   // Only the addressed unit may complete the access

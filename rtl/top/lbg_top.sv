@@ -1,8 +1,8 @@
 // Lubango-DPD top level
 //
-// We instantiate the register bank, one transmit chain per lane group and the shared capture
-// engine. The chains never wait on the capture engine or the register bank, so a stalled DAC or
-// observation stream only rejects captures.
+// We instantiate the register bank, one transmit chain per lane group, the shared capture
+// engine and the adaptation engine. The chains never wait on the capture engine, the adaptation
+// engine or the register bank, so a stalled DAC or observation stream only rejects captures.
 module lbg_top
   import lbg_pkg::*;
 (
@@ -50,6 +50,7 @@ module lbg_top
   lbg_win_req_t                       [NumChains-1:0]       regs_chain_win_req;
   lbg_win_rsp_t                       [NumChains-1:0]       chain_regs_win_rsp;
   lbg_tap_t                           [NumChains-1:0]       chain_capture_tap;
+  lbg_dac_tap_t                       [NumChains-1:0]       chain_capture_dac;
   lbg_cmd_exec_t                      [NumChains-1:0]       chain_capture_exec;
   lbg_store_rsp_t                     [NumChains-1:0]       store_adapt_rsp;
   logic                               [NumChains-1:0][15:0] regs_capture_settle;
@@ -57,8 +58,17 @@ module lbg_top
 
   lbg_capture_event_t                                       capture_regs_event;
   lbg_capture_pkg::lbg_capture_head_t                       capture_adapt_head;
+  logic                                                     capture_adapt_rd_ready;
+  lbg_capture_pkg::lbg_cap_rd_rsp_t                         capture_adapt_rd_rsp;
+  logic                                                     adapt_capture_head_ready;
+  lbg_adapt_pkg::lbg_slot_mask_t                            adapt_capture_release;
+  lbg_adapt_pkg::lbg_slot_mask_t                            adapt_capture_busy;
+  lbg_adapt_pkg::lbg_beam_mask_t                            adapt_capture_decline;
+  lbg_capture_pkg::lbg_cap_rd_req_t                         adapt_capture_rd_req;
+  lbg_win_req_t                                             regs_adapt_win_req;
+  lbg_win_rsp_t                                             adapt_regs_win_rsp;
 
-  // The adaptation engine is not built, so its ports on the store and the capture engine are idle
+  // The adaptation control is not built, so the engine's beam-store port is idle
   logic                                                     unused_adapt;
   lbg_win_req_t                                             regs_capture_win_req;
   lbg_win_rsp_t                                             capture_regs_win_rsp;
@@ -93,7 +103,9 @@ module lbg_top
       .chain_regs_win_rsp  (chain_regs_win_rsp),
       .capture_regs_event  (capture_regs_event),
       .regs_capture_win_req(regs_capture_win_req),
-      .capture_regs_win_rsp(capture_regs_win_rsp)
+      .capture_regs_win_rsp(capture_regs_win_rsp),
+      .regs_adapt_win_req  (regs_adapt_win_req),
+      .adapt_regs_win_rsp  (adapt_regs_win_rsp)
   );
 
   // Transmit chains
@@ -117,6 +129,7 @@ module lbg_top
         .regs_chain_win_req   (regs_chain_win_req[chain]),
         .chain_regs_win_rsp   (chain_regs_win_rsp[chain]),
         .chain_capture_tap    (chain_capture_tap[chain]),
+        .chain_capture_dac    (chain_capture_dac[chain]),
         .chain_capture_exec   (chain_capture_exec[chain]),
         .adapt_store_req      ('0),
         .store_adapt_rsp      (store_adapt_rsp[chain]),
@@ -133,6 +146,7 @@ module lbg_top
       .clk                      (clk),
       .rst_n                    (sync_rst_n),
       .chain_capture_tap        (chain_capture_tap),
+      .chain_capture_dac        (chain_capture_dac),
       .chain_capture_exec       (chain_capture_exec),
       .regs_capture_chain_enable(regs_chain_enable),
       .regs_capture_settle      (regs_capture_settle),
@@ -145,12 +159,32 @@ module lbg_top
       .capture_regs_win_rsp     (capture_regs_win_rsp),
       .capture_regs_event       (capture_regs_event),
       .capture_adapt_head       (capture_adapt_head),
-      .adapt_capture_head_ready (1'b0),
-      .adapt_capture_release    ('0),
-      .adapt_capture_decline    ('0)
+      .adapt_capture_head_ready (adapt_capture_head_ready),
+      .adapt_capture_release    (adapt_capture_release),
+      .adapt_capture_busy       (adapt_capture_busy),
+      .adapt_capture_decline    (adapt_capture_decline),
+      .adapt_capture_rd_req     (adapt_capture_rd_req),
+      .capture_adapt_rd_ready   (capture_adapt_rd_ready),
+      .capture_adapt_rd_rsp     (capture_adapt_rd_rsp)
   );
 
-  assign unused_adapt = ^{store_adapt_rsp, capture_adapt_head};
+  // Adaptation engine
+  lbg_adapt u_adapt (
+      .clk                     (clk),
+      .rst_n                   (sync_rst_n),
+      .capture_adapt_head      (capture_adapt_head),
+      .adapt_capture_head_ready(adapt_capture_head_ready),
+      .adapt_capture_busy      (adapt_capture_busy),
+      .adapt_capture_release   (adapt_capture_release),
+      .adapt_capture_decline   (adapt_capture_decline),
+      .adapt_capture_rd_req    (adapt_capture_rd_req),
+      .capture_adapt_rd_ready  (capture_adapt_rd_ready),
+      .capture_adapt_rd_rsp    (capture_adapt_rd_rsp),
+      .regs_adapt_win_req      (regs_adapt_win_req),
+      .adapt_regs_win_rsp      (adapt_regs_win_rsp)
+  );
+
+  assign unused_adapt = ^store_adapt_rsp;
 
   // The observation ADC cannot be stalled
   assign s_axis_obs_tready = 1'b1;

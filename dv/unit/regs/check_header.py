@@ -17,7 +17,7 @@ C_LITERAL = re.compile(r"^\(?\s*(0[xX][0-9a-fA-F]+|\d+)[uU]?\s*\)?$")
 C_SUFFIX = re.compile(r"\b(0[xX][0-9a-fA-F]+|\d+)[uUlL]+\b")
 BASES = {"h": 16, "d": 10, "b": 2, "o": 8}
 
-SPECS = ("registers", "beam", "cfr", "capture")
+SPECS = ("registers", "beam", "cfr", "capture", "adapt")
 CC_FLAGS = ["-std=c99", "-Wall", "-Wextra", "-Werror"]
 
 # Header names of the spec fields whose description is not a usable name. A pair names a
@@ -46,6 +46,16 @@ FIELD_NAMES = {
     ("CAP_QUEUE", "SLOT_S_QUEUED"): "CAP_QUEUE_QUEUED",
     ("CAP_SLOT_STATUS", "CODE_OF_THE_LAST_REJECTION_OF_THE_SLOT"): "CAP_SLOT_STATUS_REJECT",
     ("CAP_SLOT_TRIGGER_HI", "BITS_47_32_OF_T"): "CAP_SLOT_TRIGGER_HI_VALUE",
+    ("ADAPT_COUNT", "PROCESSED_SAMPLES_N"): "ADAPT_COUNT_VALUE",
+    ("SOLVE_REFINE", "REFINEMENT_STEPS"): "SOLVE_REFINE_STEPS",
+    ("ACCUM_SHIFT", "COLUMN_SHIFT_OF_ORDER_P_1"): "ACCUM_SHIFT_ORDER",
+    ("ACCUM_SHIFT", "AUTOMATIC_SHIFT"): "ACCUM_SHIFT_AUTO",
+    ("RES_GAIN_I", "REAL_MANTISSA_OF_G"): "RES_GAIN_I_VALUE",
+    ("RES_GAIN_Q", "IMAGINARY_MANTISSA_OF_G"): "RES_GAIN_Q_VALUE",
+    ("RES_GAIN_EXP", "EXPONENT_OF_G"): "RES_GAIN_EXP_VALUE",
+    ("RES_NMSE", "MAIN_LOBE_NMSE"): "RES_NMSE_VALUE",
+    ("RES_ACP", "ADJACENT_CHANNEL_POWER"): "RES_ACP_VALUE",
+    ("RES_ENERGY", "REFERENCE_ENERGY"): "RES_ENERGY_VALUE",
 }
 
 # Prefix of the value macros listed in a field description, as in "(0 IDLE, 1 ARMED)"
@@ -75,6 +85,7 @@ BLOCK_MACRO = {
     "0x01000 + c*0x1000": "LBG_CHAIN_REG({c}, {})",
     "0x01400 + c*0x1000": "LBG_BEAM_REG({c}, {})",
     "0x00400": "LBG_CAP_REG({})",
+    "0x08000": "LBG_ADAPT_REG({})",
 }
 
 # Address map rows, by their content, as header base and size
@@ -87,6 +98,18 @@ ADDRESS_MAP = {
     "chain c CFR pulse": ("LBG_PULSE_WIN({c})", "LBG_PULSE_WIN_SIZE"),
     "chain c coefficient slots": ("LBG_SLOT_WIN({c}, 0)", "LBG_SLOT_SIZE"),
     "capture buffers": ("LBG_CAPTURE_BUF_BASE", "LBG_CAPTURE_BUF_SIZE"),
+    "adaptation engine registers and windows": ("LBG_ADAPT_BASE", "LBG_ADAPT_SIZE"),
+}
+
+# Field widths of the adaptation results, by the lbg_adapt_pkg constant they carry
+ADAPT_FIELD_WIDTH = {
+    "RES_ALIGN_FRAC": "FracWidth",
+    "RES_GAIN_I_VALUE": "GainMantWidth",
+    "RES_GAIN_Q_VALUE": "GainMantWidth",
+    "RES_GAIN_EXP_VALUE": "GainExpWidth",
+    "RES_NMSE_VALUE": "LogWidth",
+    "RES_ACP_VALUE": "LogWidth",
+    "RES_ENERGY_VALUE": "LogWidth",
 }
 
 CHAINS = (0, 1, 3)
@@ -582,7 +605,7 @@ def check_windows(check, docs):
         check.expect("capture buffer holds its samples", address(i=count) <= address(b=1), True)
         check.macro("capture buffer size", "LBG_CAPTURE_BUF_SIZE",
                     address(s=build.get("CaptureSlots", 0)) - address())
-        for s, b, i in ((0, 0, 0), (0, 1, 5), (1, 0, 8191), (1, 1, 100)):
+        for s, b, i in ((0, 0, 0), (0, 1, 5), (1, 0, 8191), (1, 1, 100), (1, 2, 8191)):
             check.evaluate("capture sample address", f"LBG_CAPTURE_SAMPLE({s}, {b}, {i})",
                            address(s, b, i))
 
@@ -595,6 +618,67 @@ def check_windows(check, docs):
     for member, value in states.items():
         check.macro(f"capture package state {member}", "LBG_CAP_STATE_" + snake(member[3:]),
                     value)
+
+
+def check_adapt_windows(check, docs):
+    """Equalizer, weight and channel-filter windows and the result widths of the engine."""
+    build = check.build
+    adapt_pkg = docs["adapt_pkg"]
+    _, paragraphs = docs["adapt"]
+
+    check.macro("adapt range base in the package", "LBG_ADAPT_BASE", adapt_pkg.get("AdaptWinBase"))
+    check.macro("adapt range size in the package", "LBG_ADAPT_SIZE", adapt_pkg.get("AdaptWinSize"))
+
+    match = paragraph(check, "adapt", paragraphs,
+                      r"Tap k of the equalizer of chain c and port p is at `(?P<address>[^`]+)` "
+                      r"for k = 0\.\.(?P<last>\d+), with " + IQ)
+    if match:
+        check_iq(check, "adapt equalizer window", match)
+        taps = int(match["last"]) + 1
+        check.macro("adapt equalizer taps", "LBG_EQ_TAPS", taps)
+        check.expect("adapt equalizer taps against EqTaps", taps, adapt_pkg.get("EqTaps"))
+        for c in CHAINS:
+            for port, tap in ((0, 0), (1, 2), (3, taps - 1)):
+                check.evaluate("adapt equalizer tap address", f"LBG_EQ_TAP({c}, {port}, {tap})",
+                               eval_spec(match["address"], c=c, p=port, k=tap))
+
+    match = paragraph(check, "adapt", paragraphs,
+                      r"The weight of chain c, beam b and port p is at `(?P<address>[^`]+)`, "
+                      r"with " + IQ)
+    if match:
+        check_iq(check, "adapt weight window", match)
+        for c in CHAINS:
+            for beam, port in ((0, 0), (3, 1), (build.get("NumBeams", 16) - 1, 3)):
+                check.evaluate("adapt weight address", f"LBG_WEIGHT({c}, {beam}, {port})",
+                               eval_spec(match["address"], c=c, b=beam, p=port))
+
+    match = paragraph(check, "adapt", paragraphs,
+                      r"Coefficient k of the channel filter is at `(?P<address>[^`]+)` for "
+                      r"k = 0\.\.(?P<last>\d+), in bits (?P<hi>\d+):(?P<lo>\d+)")
+    if match:
+        coefs = int(match["last"]) + 1
+        hi, lo = int(match["hi"]), int(match["lo"])
+        check.macro("adapt filter coefficients", "LBG_QFILT_COEFS", coefs)
+        check.expect("adapt filter coefficients against QualityTaps", coefs,
+                     adapt_pkg.get("QualityTaps"))
+        check.field("adapt filter coefficient", "QFILT_VALUE", hi, lo)
+        check.expect("adapt filter coefficient width against QualityCoefWidth", hi - lo + 1,
+                     adapt_pkg.get("QualityCoefWidth"))
+        for k in (0, 1, coefs - 1):
+            check.evaluate("adapt filter address", f"LBG_QFILT_COEF({k})",
+                           eval_spec(match["address"], k=k))
+
+    # Result fields carry the widths of the package's formats
+    for field, constant in ADAPT_FIELD_WIDTH.items():
+        mask = check.defines.get(f"LBG_{field}_MASK", 0) >> check.defines.get(f"LBG_{field}_SHIFT", 0)
+        check.expect(f"adapt field {field} width against {constant}", mask.bit_length(),
+                     adapt_pkg.get(constant))
+
+    # Column shift of order p+1 repeats every stride
+    stride = check.defines.get("LBG_ACCUM_SHIFT_ORDER_STRIDE", 0)
+    for order, shift in ((0, 3), (4, 15)):
+        check.evaluate("adapt column shift field", f"LBG_ACCUM_SHIFT_ORDER({order}, {shift})",
+                       shift << (order * stride))
 
 
 def check_address_map(check, tables):
@@ -717,13 +801,16 @@ def main():
     parser.add_argument("--capture-package", type=Path,
                         default=ROOT / "rtl/capture/lbg_capture_pkg.sv")
     parser.add_argument("--build-package", type=Path, default=ROOT / "rtl/common/lbg_pkg.sv")
+    parser.add_argument("--adapt-package", type=Path,
+                        default=ROOT / "rtl/adapt/lbg_adapt_pkg.sv")
     parser.add_argument("--header", type=Path, default=ROOT / "sw/include/lbg_regs.h")
     parser.add_argument("--spec-dir", type=Path, default=ROOT / "doc/spec")
     parser.add_argument("--interface", type=Path, default=ROOT / "doc/interface.rst")
     parser.add_argument("--build-dir", type=Path, default=ROOT / "build/header")
     args = parser.parse_args()
 
-    for path in (args.package, args.capture_package, args.build_package, args.header,
+    for path in (args.package, args.capture_package, args.build_package, args.adapt_package,
+                 args.header,
                  args.interface, *(args.spec_dir / f"{spec}.rst" for spec in SPECS)):
         if not path.is_file():
             print(f"MISMATCH {path}: missing")
@@ -738,6 +825,8 @@ def main():
     docs = {spec: read_rst(args.spec_dir / f"{spec}.rst") for spec in SPECS}
     docs["capture_pkg"] = capture_pkg
     docs["capture_enums"] = read_enums(args.capture_package)
+    adapt_text = args.adapt_package.read_text()
+    docs["adapt_pkg"] = {name: sv_value(value) for name, value in LOCALPARAM.findall(adapt_text)}
     check = Checker(defines, functions, build)
 
     # Register package against the header
@@ -756,7 +845,7 @@ def main():
     # Register tables of the specification
     registers = check_register_spec(check, params, docs["registers"][0])
     spec_registers = 0
-    for spec in ("registers", "beam", "capture"):
+    for spec in ("registers", "beam", "capture", "adapt"):
         found = 0
         for _, rows, before in docs[spec][0]:
             if rows and [plain(cell) for cell in rows[0]][:2] == ["Offset", "Name"]:
@@ -808,6 +897,7 @@ def main():
 
     # Window layouts and the address map
     check_windows(check, docs)
+    check_adapt_windows(check, docs)
     check_address_map(check, read_rst(args.interface)[0])
 
     # Every header macro comes from a package or a spec table

@@ -1,0 +1,422 @@
+Adaptation engine
+-----------------
+
+The adaptation engine (``lbg_adapt``) measures completed captures. It takes them one at a time
+from the head of the capture engine's completion queue, reads their buffers through the capture
+reader, aligns the observation in time and gain (``lbg_align``), maps it onto the main lobe
+(``lbg_obs_model``) and measures the result (``lbg_quality``). The figures of every capture are
+kept per capture slot for firmware. The adaptation control (``lbg_adapt_ctrl``) is not built
+yet, so the engine measures every completed capture and leaves the slot COMPLETE, for firmware
+to read and release through ``CAP_RELEASE``. It never releases a slot itself and never declines
+a capture request. Clock numbers follow the capture section, so a flop loaded in clock c shows
+its value from clock c+1.
+
+Measuring a capture
+~~~~~~~~~~~~~~~~~~~
+
+The engine is idle after reset. It takes the queue head in the first clock T in which it is
+idle, ``ADAPT_CTRL.MEASURE`` is set and ``capture_adapt_head`` is valid, by raising
+``adapt_capture_head_ready`` for that one clock. A capture that completes while the engine is
+idle is therefore taken in its completion clock. The steps of one measurement are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Clock
+     - Step
+   * - T
+     - the head of slot s is taken, ``RES_STATUS.VALID`` of slot s clears (reads 0 from T+1)
+   * - T+1
+     - the engine takes its settings, as listed below; ``adapt_capture_busy[s]`` is high from
+       T+1
+   * - T+2
+     - the history pass is requested and the reader takes it in T+2
+   * - T+22
+     - ``lbg_align`` is started with slot s and the processed sample count N, in the clock
+       after the reader has taken in the last history sample (T+21)
+   * - D
+     - ``lbg_align`` reports done with lag, fractional delay, g, g_inv and its two low-signal
+       flags
+   * - D+1
+     - ``lbg_align`` is told to run its apply pass, whose beats go through the error stage into
+       ``lbg_quality``
+   * - R
+     - ``lbg_quality`` reports done; the results of slot s are written and ``RES_STATUS.VALID``
+       is set (both read from R+1), and ``adapt_capture_busy[s]`` falls (low from R+1)
+
+The engine is idle again from R+1 and can take the next head in R+1. While it measures, the
+capture engine ignores firmware releases of slot s, so the buffers cannot change underneath it.
+
+Settings taken in clock T+1 are used for the whole measurement: the processed sample count N
+(``ADAPT_COUNT``), the equalizer taps of the capture's chain and port, the weight of its chain,
+beam and port, and the 32 channel-filter coefficients. Each is taken with every window write
+whose request arrived in clock T or earlier, so a write that arrives later, while the capture is
+measured, is used from the next capture on.
+
+The history pass reads x of reference samples 1 to 7 (a pass with reference and observation
+start 1 and count 7). Its beats go to the observation model instead of ``lbg_align``. We start
+the alignment only when the reader is free again, so every alignment pass finds the reader idle
+and the alignment's own timing holds. The history feeds the normal-equation accumulator only,
+so it changes no figure of the measurement.
+
+Results
+~~~~~~~
+
+Every capture slot has a set of result registers. They are written together in clock R and hold
+their values until the next capture of the same slot completes its measurement. From the take of
+a new capture of the slot (T) until R, ``RES_STATUS.VALID`` reads 0 and the other result
+registers still return the figures of the previous capture of that slot (zero after reset).
+Releasing a slot does not change its results.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Result
+     - Source
+     - Format
+   * - no peak, no gain
+     - low-signal flags of ``lbg_align``
+     - set when every correlation was zero, or when the gain fit found E or G zero
+   * - lag
+     - integer delay found by ``lbg_align``
+     - 0 to 63, observation samples beyond the coarse delay
+   * - frac
+     - fractional delay
+     - 0 to 63, in 1/64 sample
+   * - g
+     - least-squares complex gain ``sum(o u*) / sum(|u|^2)``
+     - ``lbg_cgain_t``: ``(re + j*im) * 2^exp`` with 18-bit mantissas and 8-bit exponent
+   * - NMSE, ACP, reference energy
+     - ``lbg_quality``
+     - base-2 logarithms in signed Q8.8 (``lbg_quality_t``)
+
+Capture reader
+~~~~~~~~~~~~~~
+
+The reader (``lbg_adapt_reader``) serves passes over one capture slot. A pass request
+(``lbg_pass_req_t``) gives the slot, the first reference sample ``ref_first``, the first
+observation sample ``obs_first`` and the number of samples ``count`` (1 or more). The reader
+answers with ``count`` beats (``lbg_pass_beat_t``), valid and ready, where beat i carries x and u
+of reference sample ``ref_first + i`` and the equalized observation ``q(obs_first + i)``, with
+``first`` on beat 0 and ``last`` on beat ``count - 1``. Every sample index outside 0 to 8191 reads
+as zero, for x, u and the observation alike, including the neighbours that the equalizer needs.
+
+The reader fetches whole words through the capture engine's read port, four samples of x and u a
+transmit word and eight observation samples a word. It keeps at most four words of each buffer
+in flight or buffered, and issues a read only when it has room for the answer, so a low
+``capture_adapt_rd_ready`` or a stalled consumer never loses a word. The equalized beats wait in
+a 16-entry output queue, and a sample enters the equalizer only when a place in that queue is
+free for it, so every beat is kept under backpressure. The reader takes one pass at a time.
+
+With ``capture_adapt_rd_ready`` high and a consumer that takes every beat, a pass request taken
+in clock P gives beat 0 in clock P+23 and one beat in every following clock, so the last beat is
+in clock P+22+count. The reader takes its next request from clock P+12+count on. A low
+``capture_adapt_rd_ready`` or a consumer that holds ready low delays the beats and loses none.
+
+Equalizer
+~~~~~~~~~
+
+The equalizer is a 5-tap complex FIR per chain and coupler port, with its centre at tap 2. Tap k
+(``h_k``, Q2.14, so ``0x4000`` is 1.0) multiplies observation sample n+2-k, so tap 0 sees the
+latest sample and tap 4 the earliest. With ``o`` the observation buffer (zero outside 0 to
+8191), each beat's observation is, exactly in integers and per component,
+
+.. code-block:: text
+
+   T.i = sum over k = 0..4 of  floor(o.i(n+2-k) * h_k.i / 8) - floor(o.q(n+2-k) * h_k.q / 8)
+   T.q = sum over k = 0..4 of  floor(o.i(n+2-k) * h_k.q / 8) + floor(o.q(n+2-k) * h_k.i / 8)
+   q(n) = clamp(floor((T + 1024) / 2048), -32768, 32767)
+
+Each product is cut to 28 bits before the sum so that the sum fits 32 bits. The reset taps are
+the identity (``h_2 = 0x4000``, the others zero), for which ``q(n) = o(n)`` exactly.
+
+Error stage
+~~~~~~~~~~~
+
+The apply pass of ``lbg_align`` gives, for processed sample i = 0 to N-1, x and u of reference
+sample 8+i and the equalized observation delayed onto that sample, ``o_d``. The error stage
+removes the gain of the coupler path with ``g_inv = 1/g``, keeps only the distortion against u,
+weights it onto the main lobe with the weight w of the capture's chain, beam and port, and
+compares the main lobe with x:
+
+.. code-block:: text
+
+   d_p = o_d * g_inv - u
+   ml  = u + w * d_p
+   e   = ml - x
+
+No second gain fit is made on ml. The distortion ``d_p`` is orthogonal to u, so e keeps the
+actuator's own linear gain at one. Exactly in integers and per component, with ``m`` the
+mantissas and ``E`` the exponent of ``g_inv`` (``lbg_cgain_t``) and w in Q2.14:
+
+.. code-block:: text
+
+   p.i = floor(o_d.i * m.i / 4) - floor(o_d.q * m.q / 4)
+   p.q = floor(o_d.i * m.q / 4) + floor(o_d.q * m.i / 4)
+   s   = -(E + 2)
+   y   = floor((p + 2^(s-1)) / 2^s)            if s >= 1
+       = p * 2^(-s)                            if s <= 0
+   y   = clamp(y, -65536, 65535)
+   d   = clamp(y - u, -32767, 32767)
+   t.i = d.i * w.i - d.q * w.q
+   t.q = d.i * w.q + d.q * w.i
+   ml  = clamp(u + floor((t + 8192) / 16384), -32768, 32767)
+   e   = clamp(ml - x, -32768, 32767)
+
+The distortion saturates symmetrically at 32767, so every sum of two weight products fits 32
+bits. For example a gain of exactly one gives ``g_inv`` mantissas (65536, 0) with E = -16, so
+s = 14, y = o_d and d = o_d - u.
+
+The stage sends every sample to ``lbg_quality`` as an ``lbg_ml_beat_t`` (x, ml and e, first and
+last marked), never stalled, 11 clocks after it takes the beat from ``lbg_align``. It also sends
+an ``lbg_xe_beat_t`` stream, valid and ready, toward the normal-equation accumulator: the seven
+history beats (``hist`` set, x of reference samples 1 to 7, e zero) and then one beat per
+processed sample with x and e, ``last`` on sample N-1. The accumulator is not built yet, so that
+stream's ready is held high. The stage takes a beat from ``lbg_align`` only when its 16-entry
+accumulator queue has room for it, so a slow accumulator slows the apply pass and loses nothing.
+
+Clock count
+~~~~~~~~~~~
+
+One measurement takes R - T clocks, with the capture read port always ready. The alignment
+starts in T+22. Its search and gain phases take, by the formula of the alignment section with
+the reader's R = 23 clocks from a taken request to its beat 0,
+
+.. code-block:: text
+
+   D - (T+22) = 4 * (1024 + 15 + 23 + 33) + sum over six steps of (1024 + 3 + d + 23 + 23)
+                + N + 3 + 23 + 57
+              = 10,901 + N + sum of d                      (sum of d is 0 to 6)
+
+The apply pulse follows in D+1, and the apply pass sends its last beat N + 3 + 23 + 12 clocks
+later. The error stage takes that beat at once and gives its main-lobe beat 11 clocks later,
+and the quality monitor is done 25 clocks after that, in R. Altogether
+
+.. code-block:: text
+
+   R - T = 22 + (10,901 + N + sum of d) + 1 + (N + 38) + 11 + 25 = 10,998 + 2N + sum of d
+
+.. list-table::
+   :header-rows: 1
+
+   * - N
+     - R - T (clocks)
+     - at 491.52 MHz
+   * - 8,064
+     - 27,126 to 27,132
+     - 55.2 us
+   * - 1,024
+     - 13,046 to 13,052
+     - 26.5 us
+
+The search works on 1,024 samples whatever N, so a short capture costs more than half of a long
+one. A low ``capture_adapt_rd_ready`` (a firmware buffer read) adds about one clock for every
+clock it is low while a pass is being read.
+
+Registers and windows
+~~~~~~~~~~~~~~~~~~~~~
+
+The engine answers the range ``0x08000``-``0x0BFFF``. Offsets are from ``0x08000``. Every
+register is one 32-bit word. An address that is not 4-byte aligned, an unlisted offset and a
+write to a read-only register answer with an error. Reserved bits of a write are ignored and
+read as zero.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - ``0x000``
+     - ``ADAPT_CTRL``
+     - RW
+     - ``0x00000001``
+     - 0 measure (take completed captures from the queue)
+   * - ``0x004``
+     - ``ADAPT_STATUS``
+     - RO
+     - ``0``
+     - 0 busy, 4 slot (the capture slot taken last)
+   * - ``0x008``
+     - ``ADAPT_COUNT``
+     - RW
+     - ``0x00001F80``
+     - 13:0 processed samples N (1,024 to 8,064)
+   * - ``0x010``
+     - ``SOLVE_REGULARIZATION``
+     - RW
+     - ``0``
+     - 31:0 value added to the matrix diagonal (binary32)
+   * - ``0x014``
+     - ``SOLVE_STEP``
+     - RW
+     - ``0x3F800000``
+     - 31:0 step size of the update (binary32)
+   * - ``0x018``
+     - ``SOLVE_PIVOT``
+     - RW
+     - ``0``
+     - 31:0 smallest accepted Cholesky pivot (binary32)
+   * - ``0x01C``
+     - ``SOLVE_REFINE``
+     - RW
+     - ``0x00000002``
+     - 1:0 refinement steps
+   * - ``0x020``
+     - ``ACCUM_SHIFT``
+     - RW
+     - ``0``
+     - bits 4p+3:4p column shift of order p+1 (p = 0 to 4), 20 automatic shift
+   * - ``0x100 + 0x20*s``
+     - ``RES_STATUS``
+     - RO
+     - ``0``
+     - 0 valid, 1 busy, 2 no peak, 3 no gain
+   * - ``0x104 + 0x20*s``
+     - ``RES_ALIGN``
+     - RO
+     - ``0``
+     - 5:0 lag, 13:8 frac
+   * - ``0x108 + 0x20*s``
+     - ``RES_GAIN_I``
+     - RO
+     - ``0``
+     - 17:0 real mantissa of g
+   * - ``0x10C + 0x20*s``
+     - ``RES_GAIN_Q``
+     - RO
+     - ``0``
+     - 17:0 imaginary mantissa of g
+   * - ``0x110 + 0x20*s``
+     - ``RES_GAIN_EXP``
+     - RO
+     - ``0``
+     - 7:0 exponent of g
+   * - ``0x114 + 0x20*s``
+     - ``RES_NMSE``
+     - RO
+     - ``0``
+     - 15:0 main-lobe NMSE
+   * - ``0x118 + 0x20*s``
+     - ``RES_ACP``
+     - RO
+     - ``0``
+     - 15:0 adjacent-channel power
+   * - ``0x11C + 0x20*s``
+     - ``RES_ENERGY``
+     - RO
+     - ``0``
+     - 15:0 reference energy
+
+Signed fields (the gain mantissas and exponent, and the three logarithms) are two's complement
+within their bits. ``ADAPT_STATUS.BUSY`` is high from T+1 to R, and ``RES_STATUS.BUSY`` of slot s
+is ``adapt_capture_busy[s]``. A write of ``ADAPT_COUNT`` outside 1,024 to 8,064 is refused with
+an error and leaves the register as it was. Clearing ``MEASURE`` stops the engine from taking
+new captures, which then wait in the queue for firmware. A measurement under way completes.
+
+The solver and accumulator registers (``SOLVE_*`` and ``ACCUM_SHIFT``) feed the solver and the
+normal-equation accumulator. Those units are not instantiated yet, so today the registers only
+store their values. Together with N they form ``lbg_solve_cfg_t``.
+
+Tap k of the equalizer of chain c and port p is at ``0x09000 + c*0x80 + p*0x20 + 4*k`` for
+k = 0..4, with I in bits 15:0 and Q in bits 31:16. Taps 5 to 7 of every port and chains that
+the build does not have answer with an error. The taps are flops and leave reset as the
+identity, ``0x00004000`` for tap 2 and zero for the others.
+
+The weight of chain c, beam b and port p is at ``0x0A000 + c*0x100 + b*0x10 + 4*p``, with I in
+bits 15:0 and Q in bits 31:16. Beams and chains that the build does not have answer with an
+error. The weights are held in a RAM and are undefined after reset, so firmware writes every
+weight that a measured capture can use. A weight of ``0x00004000`` (1.0) maps the port
+distortion unchanged onto the main lobe.
+
+Coefficient k of the channel filter is at ``0x0B000 + 4*k`` for k = 0..31, in bits 17:0.
+Coefficient 31 is the centre. The quality section gives their meaning. They leave reset holding
+the suggested filter listed in the quality section, so coefficient 0 reads ``0x00000024`` (36)
+and coefficient 1 reads ``0x0003FFD2`` (-46).
+
+Window timing
+~~~~~~~~~~~~~
+
+A window request that arrives in clock Q is decoded in clock Q. A register, equalizer or filter
+access, and every refused access, is answered in clock Q+1. A read returns the value of clock
+Q, and a write takes effect at the end of clock Q.
+
+A weight access uses the weight RAM in clock Q, or in Q+1 when the engine reads its weight in
+clock Q (clock T+1 of a take). A write is answered in the clock after its RAM clock and a read
+two clocks after it.
+
+Collisions
+~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+   * - write of a weight, an equalizer tap, a filter coefficient or ``ADAPT_COUNT`` while a
+       capture is measured
+     - stored at once and used from the next capture taken; the current measurement keeps the
+       settings of its clock T+1
+   * - window write arriving in the take clock T
+     - used by that capture
+   * - weight access in the clock the engine reads its weight
+     - the engine reads first, and the window access uses the RAM one clock later
+   * - result read while slot s is measured
+     - ``VALID`` reads 0, the other fields the previous capture of the slot
+   * - result read in clock R
+     - returns the values before the write
+   * - ``MEASURE`` cleared by a write arriving in clock Q
+     - a head that the idle engine can take in clock Q is still taken, and none from Q+1 on
+   * - firmware release of the measured slot
+     - no effect (capture engine), the measurement completes
+   * - firmware release of a slot whose results are valid
+     - the results stay readable and valid until the slot's next capture is taken
+
+Ports
+~~~~~
+
+.. list-table:: ``lbg_adapt``
+   :header-rows: 1
+
+   * - Port
+     - Type
+     - Direction
+     - Description
+   * - ``clk``, ``rst_n``
+     - logic
+     - in
+     - clock, asynchronous reset
+   * - ``capture_adapt_head``
+     - ``lbg_capture_head_t``
+     - in
+     - completion queue head
+   * - ``adapt_capture_head_ready``
+     - logic
+     - out
+     - takes the head, one clock
+   * - ``adapt_capture_busy``
+     - logic [CaptureSlots]
+     - out
+     - the slot is being measured
+   * - ``adapt_capture_release``
+     - logic [CaptureSlots]
+     - out
+     - held low until the adaptation control exists
+   * - ``adapt_capture_decline``
+     - logic [NumChains][NumBeams]
+     - out
+     - held low until the adaptation control exists
+   * - ``adapt_capture_rd_req``, ``capture_adapt_rd_ready``
+     - ``lbg_cap_rd_req_t``, logic
+     - out, in
+     - buffer read request
+   * - ``capture_adapt_rd_rsp``
+     - ``lbg_cap_rd_rsp_t``
+     - in
+     - buffer word, ``CapReadLatency`` clocks after the request
+   * - ``regs_adapt_win_req``, ``adapt_regs_win_rsp``
+     - ``lbg_win_req_t``, ``lbg_win_rsp_t``
+     - in, out
+     - register window
