@@ -10,19 +10,22 @@ import numpy as np
 
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 
-from lbg_model import capture, chain, hb, regmap, stimulus  # noqa: E402
+from lbg_model import (adapt, capture, chain, fixed, hb, obs_model, quality,  # noqa: E402
+                       regmap, stimulus)
 from lbg_model.beam import Command  # noqa: E402
 from lbg_model.casefile import Case, counter_checks  # noqa: E402
 from lbg_model.gmp import identity_lut  # noqa: E402
-from lbg_model.params import (BEAM_AFTER_BEAM, BEAM_AFTER_TX_OFF, BEAM_TX_OFF,  # noqa: E402
-                              BUILDS, CAP_WATCHDOG_RESET, CAPTURE_COMPLETE_AFTER_WINDOW,
-                              CAPTURE_SAMPLES, DECIDE_AFTER_EXEC, EXEC_AFTER_TAP,
-                              OBS_DECIDE_DELAY, WATCHDOG_AFTER_DECIDE,
+from lbg_model.params import (ACTUATOR_INPUT_LATENCY, BEAM_AFTER_BEAM,  # noqa: E402
+                              BEAM_AFTER_TX_OFF, BEAM_TX_OFF, BUILDS, CAP_WATCHDOG_RESET,
+                              CAPTURE_COMPLETE_AFTER_WINDOW, CAPTURE_SAMPLES,
                               CAPTURE_STATE_ARMED, CAPTURE_STATE_COMPLETE,
-                              CAPTURE_STATE_FILLING, CAPTURE_STATE_IDLE, LATE_SWITCH_BEATS,
-                              REJECT_NEXT_COMMAND, REJECT_OBSERVATION_MISSING,
+                              CAPTURE_STATE_FILLING, CAPTURE_STATE_IDLE, DAC_AFTER_TAP_MAX,
+                              DAC_AFTER_TAP_MIN, DECIDE_AFTER_EXEC, EXEC_AFTER_SWITCH_BEAT,
+                              LATE_SWITCH_BEATS, OBS_DECIDE_DELAY, REJECT_CODES,
+                              REJECT_DAC_MISS, REJECT_NEXT_COMMAND, REJECT_OBSERVATION_MISSING,
                               REJECT_PORT_CHANGE, REJECT_REFERENCE_MISSING, REJECT_SATURATION,
-                              REJECT_WATCHDOG, REPO_ROOT, TAP_LATENCY, TX_OFF_AFTER_BEAM)
+                              REJECT_WATCHDOG, REPO_ROOT, TAP_AFTER_ACTUATOR_INPUT, TAP_LATENCY,
+                              TX_OFF_AFTER_BEAM, WATCHDOG_AFTER_DECIDE)
 
 DEFAULT_ROOT = REPO_ROOT / "build" / "cases"
 
@@ -35,12 +38,46 @@ CFR_OCCUPIED_EDGE = 0.1934
 PRELOAD_WAIT = 300
 
 # Capture cases: every capture interrupt enabled, the observation played this
-# many clocks after the tap, and the status fields the cases check
+# many clocks after the DAC handshake, and the status fields the cases check
 CAPTURE_IRQS = ((1 << regmap.IRQ_CAP_DONE) | (1 << regmap.IRQ_CAP_REJECT)
                 | (1 << regmap.IRQ_CAP_DECLINE))
 PLAY_DELAY = 24
-SLOT_STATUS_MASK = 0x173
+SLOT_STATUS_MASK = 0x373
+CAPTURE_BUFFERS = (regmap.CAP_BUFFER_X, regmap.CAP_BUFFER_U, regmap.CAP_BUFFER_OBS)
+CAPTURE_BUFFER_NAMES = {regmap.CAP_BUFFER_X: "x", regmap.CAP_BUFFER_U: "u",
+                        regmap.CAP_BUFFER_OBS: "obs"}
 RECORD_MASK_NO_PORT = 0xFF01F1F3
+CAP_SLOT_BUSY = 1 << 9
+
+# Firmware capture mode: the result registers a case reads back
+RESULT_NAMES = {adapt.RES_ALIGN: "lag and frac", adapt.RES_GAIN_I: "gain, real mantissa",
+                adapt.RES_GAIN_Q: "gain, imaginary mantissa", adapt.RES_GAIN_EXP: "gain exponent",
+                adapt.RES_NMSE: "NMSE", adapt.RES_ACP: "adjacent-channel power",
+                adapt.RES_ENERGY: "reference energy"}
+
+
+def q14(value):
+    """A complex Q2.14 register value."""
+    return int(round(value.real * 0x4000)), int(round(value.imag * 0x4000))
+
+
+def equalizer_for(coupler):
+    """Least-squares 5-tap inverse of a centred coupler filter, taps in Q2.14.
+
+    Tap k of the equalizer delays by k - 2 samples and tap j of the coupler by
+    j - centre, so their cascade should be a unit pulse at delay 0.
+    """
+    centre = len(coupler) // 2
+    delays = range(-2 - centre, 3 + centre)
+    matrix = np.zeros((len(delays), 5), dtype=np.complex128)
+    for row, m in enumerate(delays):
+        for k in range(5):
+            j = m - (k - 2) + centre
+            if 0 <= j < len(coupler):
+                matrix[row, k] = coupler[j]
+    target = np.array([1.0 if m == 0 else 0.0 for m in delays])
+    taps = np.linalg.lstsq(matrix, target, rcond=None)[0]
+    return tuple(q14(t) for t in taps)
 
 
 def never_late_spacing(build):
@@ -543,18 +580,28 @@ class Generator:
 
 
     # Capture engine at the top level. The observation is played against the
-    # transmit input, so what each buffer must hold follows from the model's
-    # actuator input x, the trigger rule and the shift S = Lanes*(CAP_DELAY - P).
+    # DAC handshakes, so what each buffer must hold follows from the model's
+    # actuator input x and output u, the trigger rule and the shift
+    # S = Lanes*(CAP_DELAY - P).
     def tap_inputs(self, sample, margin=16):
         """Input beats accepted by the time the tap has shown the given sample."""
         return sample // 2 + TAP_LATENCY // self.build.input_interval + margin
 
-    def capture_begin(self, case, c, settle, delay):
-        case.wr(regmap.chain_reg(c, regmap.DPD_CTRL), 1, "bypass, the tap is ahead of the LUTs")
+    def wait_complete(self, case, win, margin=16):
+        """Waits until the DAC has taken a few beats past the completion of a capture."""
+        case.op(f"waitdac {win.chain} {win.complete_beat() + margin}")
+
+    def capture_begin(self, case, c, settle, delay, bypass=True):
+        self.keep_captures(case)
+        if bypass:
+            case.wr(regmap.chain_reg(c, regmap.DPD_CTRL), 1, "bypass, u = x")
         case.wr(regmap.chain_reg(c, regmap.CAP_SETTLE), settle)
         case.wr(regmap.chain_reg(c, regmap.CAP_DELAY), delay)
         case.wr(regmap.IRQ_ENABLE, CAPTURE_IRQS)
         enable_and_commit(case, [c])
+
+    def keep_captures(self, case):
+        case.wr(adapt.ADAPT_CTRL, 0, "the engine measures nothing, captures wait for firmware")
 
     def capture_config(self, case, c, settle, delay, comment=None):
         case.wr(regmap.chain_reg(c, regmap.CAP_SETTLE), settle, comment)
@@ -565,18 +612,23 @@ class Generator:
         return capture.Window(c, beam, start, settle, delay, PLAY_DELAY, self.build.lanes)
 
     def capture_stream(self, case, c, name, commands, count, rng, faults=(), present=None,
-                       port=1, patch=None, fill=None):
-        """Model run, beam file, DAC expectation, observation play and tx feed."""
+                       port=1, patch=None, fill=None, luts=None, input_faults=()):
+        """Model run, beam file, DAC expectation, observation play and tx feed.
+
+        Without luts the chain runs in bypass, where any set stands in for the
+        LUTs. Input faults are (kind, input beat, offset) for obsfault.
+        """
         x_i, x_q = stimulus.random_samples(rng, count, 24000)
-        # bypass never reads the LUTs, so any set stands in for them
-        luts = {cmd.beam: identity_lut() for cmd in commands if cmd.beam < self.build.beams}
-        result = chain.run(x_i, x_q, self.config(commands=commands, luts=luts, dpd_bypass=True))
-        x = result.c2
-        obs_i, obs_q = capture.observation(*x)
+        bypass = luts is None
+        if bypass:
+            luts = {cmd.beam: identity_lut() for cmd in commands if cmd.beam < self.build.beams}
+        result = chain.run(x_i, x_q, self.config(commands=commands, luts=luts,
+                                                 dpd_bypass=bypass))
+        obs_i, obs_q = capture.observation(*result.a)
         if patch:
             patch(obs_i, obs_q)
-        tap_beats = 2 * count // self.build.lanes
-        lines = capture.play_lines(obs_i, obs_q, self.build.lanes, tap_beats, present)
+        dac_beats = 2 * count // self.build.lanes
+        lines = capture.play_lines(obs_i, obs_q, self.build.lanes, dac_beats, present)
         case.files[f"obs_{name}.hex"] = "".join(line + "\n" for line in lines)
         case.beams(c, name, commands)
         case.wait(PRELOAD_WAIT)
@@ -585,8 +637,10 @@ class Generator:
             case.op(f"obsfill {fill[0]} {fill[1]}", "filler beats in clocks of no window")
         fault_text = "".join(f" {kind} {beat}" for kind, beat in faults)
         case.op(f"obsplay {c} {name} {PLAY_DELAY} {port}{fault_text}")
+        for kind, beat, offset in input_faults:
+            case.op(f"obsfault {c} {kind} {beat} {offset}")
         case.tx(c, name, x_i, x_q)
-        return x, (obs_i, obs_q), result
+        return capture.Stream(result.c2, result.a, (obs_i, obs_q), result)
 
     def slot_status(self, case, slot, state, code, queued, comment=None):
         case.rd(regmap.cap_slot_status(slot), state | (code << 4) | (int(queued) << 8),
@@ -602,7 +656,7 @@ class Generator:
         rejected = rejected or {}
         case.rd(regmap.CAP_COMPLETE_COUNT, complete, comment="completed")
         case.rd(regmap.CAP_DECLINE_COUNT, declined, comment="declined")
-        for code in range(1, 7):
+        for code in REJECT_CODES:
             case.rd(regmap.cap_reject_count(code), rejected.get(code, 0),
                     comment=f"rejected with code {code}")
 
@@ -617,16 +671,17 @@ class Generator:
             case.wait(4)
             case.op("irq 0")
 
-    def spot_check(self, case, slot, reference, observation, rng, ends=64, sample=32):
+    def spot_check(self, case, slot, buffers, rng, ends=64, sample=32):
+        """Reads x, u and o of a few samples: both ends of the buffers and random ones."""
         picks = sorted(set(range(ends)) | set(range(CAPTURE_SAMPLES - ends, CAPTURE_SAMPLES))
                        | set(int(v) for v in rng.integers(0, CAPTURE_SAMPLES, sample)))
-        for buffer, words in ((0, reference), (1, observation)):
+        for buffer, words in zip(CAPTURE_BUFFERS, buffers):
             for i in picks:
                 case.rd(regmap.cap_buffer(slot, buffer, i), int(words[i]))
 
-    def full_readback(self, case, slot, name, reference, observation):
-        for buffer, words in ((0, reference), (1, observation)):
-            label = f"{name}_{'ref' if buffer == 0 else 'obs'}"
+    def full_readback(self, case, slot, name, buffers):
+        for buffer, words in zip(CAPTURE_BUFFERS, buffers):
+            label = f"{name}_{CAPTURE_BUFFER_NAMES[buffer]}"
             case.hexfile(f"mem_{label}.hex", words, 8)
             case.op(f"rdmem {regmap.cap_buffer(slot, buffer):05X} {label}",
                     "every word of the buffer")
@@ -650,43 +705,53 @@ class Generator:
         count = (wins[2].t + CAPTURE_SAMPLES + 4000) // 2
         spans = [w.beats for w in wins]
         margin = 16
+        # a real predistorter on every beam, so x and u differ
+        luts = {w.beam: stimulus.pa_inverse_lut(rng) for w in wins}
 
         def present(j):
             return any(lo - margin <= j <= hi + margin for lo, hi in spans)
 
         filler_tid = c if self.build.name == "small" else 0
-        self.capture_begin(case, c, *settings[0])
+        for beam, lut in luts.items():
+            case.load_lut(c, beam, lut)
+        self.capture_begin(case, c, *settings[0], bypass=False)
         case.rd(regmap.CAP_WATCHDOG, CAP_WATCHDOG_RESET, comment="watchdog reset value")
         case.rd(regmap.CAP_QUEUE, 0)
         case.rd(regmap.CAP_RELEASE, 0, comment="write-only reads zero")
         case.op(f"wrerr {regmap.CAP_QUEUE:05X} 00000000", "read-only")
         case.op(f"wrerr {regmap.CAP_COMPLETE_COUNT:05X} 00000000")
+        case.op(f"wrerr {regmap.cap_reject_count(REJECT_DAC_MISS):05X} 00000000")
         case.op(f"rderr {regmap.CAP_WATCHDOG + 2:05X}", "not aligned")
-        case.op(f"rderr {regmap.CAP_BASE + 0x60:05X}", "unlisted")
+        case.op(f"rderr {regmap.CAP_BASE + 0x64:05X}", "unlisted")
         case.op(f"wrerr {regmap.cap_buffer(0, 0, 3):05X} 00000000", "buffers are read-only")
+        case.op(f"wrerr {regmap.cap_buffer(1, regmap.CAP_BUFFER_U, 3):05X} 00000000")
+        for slot in range(2):
+            case.op(f"rderr {regmap.cap_buffer(slot, 3, 0):05X}", "no fourth buffer")
+            case.op(f"rderr {regmap.cap_buffer(slot, 3, CAPTURE_SAMPLES - 1):05X}")
         case.op(f"wrserr {regmap.CAP_WATCHDOG:05X} 00000123 3", "window write needs pstrb F")
         case.rd(regmap.CAP_WATCHDOG, CAP_WATCHDOG_RESET, comment="unchanged")
-        x, obs, _ = self.capture_stream(case, c, "dwell", commands, count, rng, present=present,
-                                        port=2, fill=(filler_tid, 60))
-        words = [(w.reference(*x), w.observation(*obs)) for w in wins]
+        stream = self.capture_stream(case, c, "dwell", commands, count, rng, present=present,
+                                     port=2, fill=(filler_tid, 60), luts=luts)
+        words = [w.buffers(stream) for w in wins]
 
         # first capture while it fills, later settings committed meanwhile
         case.op(f"waitin {c} {self.tap_inputs(wins[0].t + 2000)}")
         self.slot_status(case, 0, CAPTURE_STATE_FILLING, 0, False, "filling")
         case.op(f"rderr {regmap.cap_buffer(0, 0, 5):05X}", "slot being written")
-        case.op(f"rderr {regmap.cap_buffer(0, 1, 8000):05X}")
+        case.op(f"rderr {regmap.cap_buffer(0, regmap.CAP_BUFFER_U, 6000):05X}")
+        case.op(f"rderr {regmap.cap_buffer(0, regmap.CAP_BUFFER_OBS, 8000):05X}")
         case.rd(regmap.cap_slot_record(0), wins[0].record(2), comment="window open, port known")
         case.wr(regmap.CAP_RELEASE, 3, "no effect on a filling or idle slot")
         self.slot_status(case, 0, CAPTURE_STATE_FILLING, 0, False)
         self.slot_status(case, 1, CAPTURE_STATE_IDLE, 0, False)
         self.capture_config(case, c, *settings[1], "used by the next allocation only")
-        case.op(f"waitin {c} {self.tap_inputs(wins[0].last_tap_sample())}")
+        self.wait_complete(case, wins[0])
         self.slot_status(case, 0, CAPTURE_STATE_COMPLETE, 0, True, "complete and queued")
         self.slot_record(case, 0, wins[0], 2)
         case.rd(regmap.CAP_QUEUE, 0x11, comment="slot 0 queued and at the head")
         self.capture_counts(case, 1)
         self.irq_status(case, [regmap.IRQ_CAP_DONE])
-        self.spot_check(case, 0, *words[0], rng, ends=8, sample=8)
+        self.spot_check(case, 0, words[0], rng, ends=8, sample=8)
 
         # second capture into slot 1, settle rounded in the large build
         case.op(f"waitin {c} {self.tap_inputs(wins[1].start + 200)}")
@@ -697,12 +762,16 @@ class Generator:
         case.op(f"waitin {c} {self.tap_inputs(wins[1].t + 3000)}")
         self.slot_status(case, 1, CAPTURE_STATE_FILLING, 0, False)
         case.op(f"rderr {regmap.cap_buffer(1, 0, 0):05X}", "slot being written")
-        case.rd(regmap.cap_buffer(0, 1, 77), int(words[0][1][77]), comment="complete slot reads")
-        case.op(f"waitin {c} {self.tap_inputs(wins[1].last_tap_sample())}")
+        case.rd(regmap.cap_buffer(0, regmap.CAP_BUFFER_OBS, 77), int(words[0][2][77]),
+                comment="complete slot reads")
+        self.wait_complete(case, wins[1])
         self.slot_status(case, 1, CAPTURE_STATE_COMPLETE, 0, True)
         self.slot_record(case, 1, wins[1], 2)
         case.rd(regmap.CAP_QUEUE, 0x13, comment="both queued, slot 0 at the head")
-        self.spot_check(case, 1, *words[1], rng)
+        self.spot_check(case, 1, words[1], rng)
+        case.rd(0xA0014, int(words[1][0][5]), comment="x of sample 5 of slot 1")
+        case.rd(0xA8014, int(words[1][1][5]), comment="its u")
+        case.rd(0xB0014, int(words[1][2][5]), comment="its observation")
 
         # release slot 1, the third capture takes it
         case.wr(regmap.CAP_RELEASE, 2, "firmware release")
@@ -712,8 +781,8 @@ class Generator:
         self.slot_status(case, 1, CAPTURE_STATE_ARMED, 0, False, "reused, settling")
         case.rd(regmap.cap_slot_record(1), wins[2].record(0), comment="port 0 until open")
         case.op(f"rderr {regmap.cap_buffer(1, 1, 100):05X}", "armed slot is not readable")
-        self.spot_check(case, 0, *words[0], rng, ends=4, sample=16)
-        case.op(f"waitin {c} {self.tap_inputs(wins[2].last_tap_sample())}")
+        self.spot_check(case, 0, words[0], rng, ends=4, sample=16)
+        self.wait_complete(case, wins[2])
         case.op(f"drain {c}")
         self.slot_status(case, 1, CAPTURE_STATE_COMPLETE, 0, True)
         self.slot_record(case, 1, wins[2], 2)
@@ -722,8 +791,8 @@ class Generator:
         self.irq_status(case, [regmap.IRQ_CAP_DONE])
 
         # every word of the first capture, spot checks of the third
-        self.full_readback(case, 0, "first", *words[0])
-        self.spot_check(case, 1, *words[2], rng)
+        self.full_readback(case, 0, "first", words[0])
+        self.spot_check(case, 1, words[2], rng)
         case.wr(regmap.CAP_RELEASE, 1)
         case.rd(regmap.CAP_QUEUE, 0x32, comment="slot 1 left, at the head")
         case.wr(regmap.CAP_RELEASE, 2)
@@ -754,7 +823,7 @@ class Generator:
         assert capture.ends_capture(d.t, e_start)
         count = (e_start + 3000) // 2
         self.capture_begin(case, c, settle, delay)
-        x, obs, _ = self.capture_stream(case, c, "next", commands, count, rng)
+        stream = self.capture_stream(case, c, "next", commands, count, rng)
 
         case.op(f"waitin {c} {self.tap_inputs(b.t + 200)}")
         self.slot_status(case, 0, CAPTURE_STATE_FILLING, REJECT_NEXT_COMMAND, False,
@@ -763,12 +832,12 @@ class Generator:
         self.capture_counts(case, 0, rejected={REJECT_NEXT_COMMAND: 1})
         self.irq_status(case, [regmap.IRQ_CAP_REJECT])
         self.capture_config(case, c, d.settle, delay, "long settling for the last capture")
-        case.op(f"waitin {c} {self.tap_inputs(b.last_tap_sample())}")
+        self.wait_complete(case, b)
         self.slot_status(case, 0, CAPTURE_STATE_COMPLETE, REJECT_NEXT_COMMAND, True,
                          "a start on t + 8192 does not reject")
         self.slot_record(case, 0, b, 1)
         self.capture_counts(case, 1, rejected={REJECT_NEXT_COMMAND: 1})
-        self.spot_check(case, 0, b.reference(*x), b.observation(*obs), rng, ends=16, sample=16)
+        self.spot_check(case, 0, b.buffers(stream), rng, ends=16, sample=16)
         case.wr(regmap.CAP_RELEASE, 1)
         case.op(f"waitin {c} {self.tap_inputs(e_start + 100)}")
         case.op(f"drain {c}")
@@ -795,17 +864,17 @@ class Generator:
                     Command(b.start, b.beam, True)]
         count = (b.t + CAPTURE_SAMPLES + 2000) // 2
         self.capture_begin(case, c, settle, delay)
-        x, obs, _ = self.capture_stream(case, c, "tdd", commands, count, rng)
+        stream = self.capture_stream(case, c, "tdd", commands, count, rng)
         case.op(f"waitin {c} {self.tap_inputs(off + 100)}")
         self.slot_status(case, 0, CAPTURE_STATE_IDLE, REJECT_NEXT_COMMAND, False, "truncated")
         self.capture_counts(case, 0, declined=1, rejected={REJECT_NEXT_COMMAND: 1})
         self.irq_status(case, [regmap.IRQ_CAP_REJECT, regmap.IRQ_CAP_DECLINE])
-        case.op(f"waitin {c} {self.tap_inputs(b.last_tap_sample())}")
+        self.wait_complete(case, b)
         case.op(f"drain {c}")
         self.slot_status(case, 0, CAPTURE_STATE_COMPLETE, REJECT_NEXT_COMMAND, True,
                          "the dwell after TX off")
         self.slot_record(case, 0, b, 1)
-        self.spot_check(case, 0, b.reference(*x), b.observation(*obs), rng, ends=16, sample=16)
+        self.spot_check(case, 0, b.buffers(stream), rng, ends=16, sample=16)
         self.capture_counts(case, 1, declined=1, rejected={REJECT_NEXT_COMMAND: 1})
         self.irq_status(case, [regmap.IRQ_CAP_DONE])
         self.save(case, {"triggers": [a.t, b.t], "tx_off": off})
@@ -822,22 +891,22 @@ class Generator:
         count = (b.t + CAPTURE_SAMPLES + 2000) // 2
         self.capture_begin(case, c, settle, delay)
         setup(case, a, b)
-        x, obs, _ = self.capture_stream(case, c, "fault", commands, count, rng,
-                                        faults=faults(a, b) if callable(faults) else faults,
-                                        patch=patch(a, b) if patch else None)
+        stream = self.capture_stream(case, c, "fault", commands, count, rng,
+                                     faults=faults(a, b) if callable(faults) else faults,
+                                     patch=patch(a, b) if patch else None)
         case.op(f"waitin {c} {self.tap_inputs(a.t + 1000)}")
         during(case, a, b)
-        case.op(f"waitin {c} {self.tap_inputs(b.start - 200)}")
+        case.op(f"waitin {c} {self.tap_inputs(b.start - 600)}")
         self.slot_status(case, 0, CAPTURE_STATE_IDLE, code, False, "rejected")
         self.capture_counts(case, 0, rejected={code: 1})
         self.irq_status(case, [regmap.IRQ_CAP_REJECT])
         if extra_check:
             extra_check(case, a, b)
-        case.op(f"waitin {c} {self.tap_inputs(b.last_tap_sample())}")
+        self.wait_complete(case, b)
         case.op(f"drain {c}")
         self.slot_status(case, 0, CAPTURE_STATE_COMPLETE, code, True, "recovered")
         self.slot_record(case, 0, b, 1)
-        self.spot_check(case, 0, b.reference(*x), b.observation(*obs), rng, ends=16, sample=16)
+        self.spot_check(case, 0, b.buffers(stream), rng, ends=16, sample=16)
         self.capture_counts(case, 1, rejected={code: 1})
         self.irq_status(case, [regmap.IRQ_CAP_DONE])
         self.save(case, {"triggers": [a.t, b.t], "code": code})
@@ -852,7 +921,7 @@ class Generator:
                                  REJECT_REFERENCE_MISSING, lambda *_: None, during,
                                  c=self.capture_chain(1))
 
-    # DAC held for a while inside the window, the chain resumes unharmed
+    # DAC held for a while inside the window: a DAC miss, the chain resumes unharmed
     def capture_dac_stall(self):
         def during(case, a, b):
             case.op(f"bp {a.chain} 100", "DAC stalled")
@@ -861,7 +930,7 @@ class Generator:
             case.op(f"bp {a.chain} 0")
         self.reject_then_recover("capture_dac_stall",
                                  "stalled DAC rejects the capture without a hang", 1105,
-                                 REJECT_REFERENCE_MISSING, lambda *_: None, during)
+                                 REJECT_DAC_MISS, lambda *_: None, during)
 
     # observation stream dead for longer than the window, then back
     def capture_obs_stall(self):
@@ -906,19 +975,19 @@ class Generator:
             def patch(obs_i, obs_q):
                 obs_i[target] = 0x7FFF
         self.capture_begin(case, c, settle, delay)
-        x, obs, _ = self.capture_stream(case, c, "fault", commands, count, rng, faults=faults,
-                                        patch=patch, port=3)
+        stream = self.capture_stream(case, c, "fault", commands, count, rng, faults=faults,
+                                     patch=patch, port=3)
         case.op(f"waitin {c} {self.tap_inputs(b.start - 100)}")
         self.slot_status(case, 0, CAPTURE_STATE_COMPLETE, 0, True, "faults outside are ignored")
         self.slot_record(case, 0, a, 3)
-        self.spot_check(case, 0, a.reference(*x), a.observation(*obs), rng, ends=16, sample=16)
-        case.op(f"waitin {c} {self.tap_inputs(b.last_tap_sample())}")
+        self.spot_check(case, 0, a.buffers(stream), rng, ends=16, sample=16)
+        self.wait_complete(case, b)
         self.slot_status(case, 1, CAPTURE_STATE_IDLE, code, False, "fault inside rejects")
         self.slot_record(case, 1, b, 3, check_port=kind != "miss" or position != "first")
         self.slot_status(case, 0, CAPTURE_STATE_COMPLETE, 0, True, "other slot untouched")
         self.capture_counts(case, 1, rejected={code: 1})
         self.irq_status(case, [regmap.IRQ_CAP_DONE, regmap.IRQ_CAP_REJECT])
-        case.op(f"waitin {c} {self.tap_inputs(w3.last_tap_sample())}")
+        self.wait_complete(case, w3)
         case.op(f"drain {c}")
         if patch_kind:
             self.slot_status(case, 1, CAPTURE_STATE_IDLE, code, False, "0x7FFF in the data")
@@ -926,8 +995,7 @@ class Generator:
         else:
             self.slot_status(case, 1, CAPTURE_STATE_COMPLETE, code, True)
             self.slot_record(case, 1, w3, 3)
-            self.spot_check(case, 1, w3.reference(*x), w3.observation(*obs), rng, ends=8,
-                            sample=8)
+            self.spot_check(case, 1, w3.buffers(stream), rng, ends=8, sample=8)
             self.capture_counts(case, 2, rejected={code: 1})
         self.save(case, {"triggers": [a.t, b.t, w3.t], "fault": kind, "beat": inside})
 
@@ -966,7 +1034,7 @@ class Generator:
                     Command(e.start, e.beam, True)]
         count = (e.t + CAPTURE_SAMPLES + 2000) // 2
         self.capture_begin(case, c, settle, delay)
-        x, obs, _ = self.capture_stream(case, c, "decline", commands, count, rng)
+        stream = self.capture_stream(case, c, "decline", commands, count, rng)
         case.op(f"waitin {c} {self.tap_inputs(third + 100)}")
         self.capture_counts(case, 2, declined=1)
         self.irq_status(case, [regmap.IRQ_CAP_DONE, regmap.IRQ_CAP_DECLINE])
@@ -979,13 +1047,13 @@ class Generator:
         self.capture_counts(case, 2, declined=2)
         self.slot_status(case, 0, CAPTURE_STATE_IDLE, 0, False, "TX off never allocates")
         self.irq_status(case, [regmap.IRQ_CAP_DECLINE])
-        case.op(f"waitin {c} {self.tap_inputs(e.last_tap_sample())}")
+        self.wait_complete(case, e)
         case.op(f"drain {c}")
         self.slot_status(case, 0, CAPTURE_STATE_COMPLETE, 0, True)
         self.slot_record(case, 0, e, 1)
         case.rd(regmap.CAP_QUEUE, 0x33, comment="slot 1 still the oldest")
-        self.spot_check(case, 0, e.reference(*x), e.observation(*obs), rng, ends=8, sample=8)
-        self.spot_check(case, 1, b.reference(*x), b.observation(*obs), rng, ends=8, sample=8)
+        self.spot_check(case, 0, e.buffers(stream), rng, ends=8, sample=8)
+        self.spot_check(case, 1, b.buffers(stream), rng, ends=8, sample=8)
         self.capture_counts(case, 3, declined=2)
         self.irq_status(case, [regmap.IRQ_CAP_DONE])
         self.save(case, {"triggers": [a.t, b.t, e.t]})
@@ -1003,34 +1071,43 @@ class Generator:
         commands = [Command(a.start, a.beam, True), Command(b.start, b.beam, True)]
         count = (b.t + CAPTURE_SAMPLES + 2000) // 2
 
-        # The watchdog is decided in c_s + 3 + 3 + 1 + W, c_s the tap clock of
-        # the start beat, and completion one clock before COMPLETE. With a
-        # continuous tap the trigger beat comes (t - s0)/Lanes clocks after c_s.
-        def last_rejecting(win):
+        # With c_s the clock of the start beat at the actuator input, the request
+        # is decided in A = c_s + 4 + 3 and the watchdog in A + 1 + W. The
+        # completion is decided in h_t + CAP_DELAY + 8192/Lanes + 4, and h_t is
+        # (t - s0)/Lanes + D clocks after c_s with a continuous stream, D the
+        # latency from the actuator input to the DAC handshake, which the
+        # specification leaves open. The testbench measures D at the ports and
+        # adds it (wrlat).
+        def last_rejecting_without_latency(win):
             s0 = lanes * (win.start // lanes)
-            complete = ((win.t - s0) // lanes + win.cap_delay + CAPTURE_SAMPLES // lanes
-                        + CAPTURE_COMPLETE_AFTER_WINDOW)
-            return complete - 1 - EXEC_AFTER_TAP - DECIDE_AFTER_EXEC - WATCHDOG_AFTER_DECIDE
+            complete_decision = ((win.t - s0) // lanes + win.cap_delay
+                                 + CAPTURE_SAMPLES // lanes + CAPTURE_COMPLETE_AFTER_WINDOW - 1)
+            return (complete_decision - EXEC_AFTER_SWITCH_BEAT - DECIDE_AFTER_EXEC
+                    - WATCHDOG_AFTER_DECIDE)
 
         self.capture_begin(case, c, settle, delay)
-        case.wr(regmap.CAP_WATCHDOG, last_rejecting(a), "expires on the completion decision")
-        x, obs, _ = self.capture_stream(case, c, "edge", commands, count, rng)
+        stream = self.capture_stream(case, c, "edge", commands, count, rng)
+        case.op(f"waitdac {c} 4")
+        case.op(f"wrlat {regmap.CAP_WATCHDOG:05X} {last_rejecting_without_latency(a):08X} {c}",
+                "expires on the completion decision")
         case.op(f"waitin {c} {self.tap_inputs(a.start + 200)}")
-        case.wr(regmap.CAP_WATCHDOG, last_rejecting(b) + 1, "one clock later")
-        case.op(f"waitin {c} {self.tap_inputs(a.last_tap_sample() + 100)}")
+        case.op(f"wrlat {regmap.CAP_WATCHDOG:05X} {last_rejecting_without_latency(b) + 1:08X} {c}",
+                "one clock later")
+        case.op(f"waitdac {c} {a.complete_beat() + 100}")
         self.slot_status(case, 0, CAPTURE_STATE_IDLE, REJECT_WATCHDOG, False, "watchdog wins")
         self.capture_counts(case, 0, rejected={REJECT_WATCHDOG: 1})
         self.irq_status(case, [regmap.IRQ_CAP_REJECT])
-        case.op(f"waitin {c} {self.tap_inputs(b.last_tap_sample() + 100)}")
+        self.wait_complete(case, b, margin=100)
         case.op(f"drain {c}")
         self.slot_status(case, 0, CAPTURE_STATE_COMPLETE, REJECT_WATCHDOG, True,
                          "completes one clock before the watchdog")
         self.slot_record(case, 0, b, 1)
-        self.spot_check(case, 0, b.reference(*x), b.observation(*obs), rng, ends=8, sample=8)
+        self.spot_check(case, 0, b.buffers(stream), rng, ends=8, sample=8)
         self.capture_counts(case, 1, rejected={REJECT_WATCHDOG: 1})
         self.irq_status(case, [regmap.IRQ_CAP_DONE])
         self.save(case, {"triggers": [a.t, b.t],
-                         "watchdog": [last_rejecting(a), last_rejecting(b) + 1]})
+                         "watchdog_without_latency": [last_rejecting_without_latency(a),
+                                                      last_rejecting_without_latency(b) + 1]})
 
     # requests of three chains on one clock (large), a far loop delay (small)
     def capture_chains(self):
@@ -1054,6 +1131,7 @@ class Generator:
         count = (later.t + CAPTURE_SAMPLES + 2000) // 2
         margin = 0
         spans = {0: [wins[0].beats], 1: [wins[1].beats], 2: [later.beats]}
+        self.keep_captures(case)
         for c in chains:
             case.wr(regmap.chain_reg(c, regmap.DPD_CTRL), 1)
             case.wr(regmap.chain_reg(c, regmap.CAP_SETTLE), settle)
@@ -1066,20 +1144,20 @@ class Generator:
             luts = {cmd.beam: identity_lut() for cmd in commands[c]}
             result = chain.run(x_i, x_q, self.config(commands=commands[c], luts=luts,
                                                      dpd_bypass=True))
-            obs = capture.observation(*result.c2)
+            obs = capture.observation(*result.a)
             lines = capture.play_lines(
                 *obs, self.build.lanes, 2 * count // self.build.lanes,
                 lambda j, c=c: any(lo - margin <= j <= hi + margin for lo, hi in spans[c]))
             case.files[f"obs_multi{c}.hex"] = "".join(line + "\n" for line in lines)
-            streams[c] = (x_i, x_q, result, obs)
+            streams[c] = ((x_i, x_q), capture.Stream(result.c2, result.a, obs, result))
             case.beams(c, "multi", commands[c])
         case.wait(PRELOAD_WAIT)
         case.op("obsfill 3 50", "a chain with no window")
         for c in chains:
-            case.expect(c, "multi", chain.dac_beats(*streams[c][2].y, self.build.lanes))
+            case.expect(c, "multi", chain.dac_beats(*streams[c][1].result.y, self.build.lanes))
             case.op(f"obsplay {c} multi{c} {PLAY_DELAY} {c + 1}")
         for c in chains:
-            case.tx(c, "multi", streams[c][0], streams[c][1])
+            case.tx(c, "multi", *streams[c][0])
         case.op(f"waitin 0 {self.tap_inputs(wins[0].t + 100)}")
         self.slot_status(case, 0, CAPTURE_STATE_FILLING, 0, False, "chain 0 first")
         self.slot_status(case, 1, CAPTURE_STATE_FILLING, 0, False, "reference windows overlap")
@@ -1087,20 +1165,18 @@ class Generator:
         case.rd(regmap.cap_slot_record(1), wins[1].record(0), 0xFF01F1F3, "chain 1 in slot 1")
         self.capture_counts(case, 0, declined=1)
         self.irq_status(case, [regmap.IRQ_CAP_DECLINE])
-        case.op(f"waitin 0 {self.tap_inputs(wins[1].last_tap_sample())}")
+        self.wait_complete(case, wins[1])
         for slot, c in ((0, 0), (1, 1)):
             self.slot_status(case, slot, CAPTURE_STATE_COMPLETE, 0, True)
             self.slot_record(case, slot, wins[c], c + 1)
-            words = (wins[c].reference(*streams[c][2].c2), wins[c].observation(*streams[c][3]))
-            self.spot_check(case, slot, *words, rng, ends=16, sample=16)
+            self.spot_check(case, slot, wins[c].buffers(streams[c][1]), rng, ends=16, sample=16)
         case.wr(regmap.CAP_RELEASE, 3, "release both")
-        case.op(f"waitin 2 {self.tap_inputs(later.last_tap_sample())}")
+        self.wait_complete(case, later)
         for c in chains:
             case.op(f"drain {c}")
         self.slot_status(case, 0, CAPTURE_STATE_COMPLETE, 0, True, "chain 2 again")
         self.slot_record(case, 0, later, 3)
-        words = (later.reference(*streams[2][2].c2), later.observation(*streams[2][3]))
-        self.spot_check(case, 0, *words, rng, ends=16, sample=16)
+        self.spot_check(case, 0, later.buffers(streams[2][1]), rng, ends=16, sample=16)
         self.capture_counts(case, 3, declined=1)
         self.save(case, {"triggers": [wins[c].t for c in chains] + [later.t]})
 
@@ -1115,17 +1191,16 @@ class Generator:
         count = (a.t + a.shift + CAPTURE_SAMPLES + 2000) // 2
         low, high = a.beats
         self.capture_begin(case, c, settle, delay)
-        x, obs, _ = self.capture_stream(case, c, "far", commands, count, rng,
-                                        present=lambda j: low <= j <= high, port=3,
-                                        fill=(1, 100))
+        stream = self.capture_stream(case, c, "far", commands, count, rng,
+                                     present=lambda j: low <= j <= high, port=3, fill=(1, 100))
         case.op(f"waitin {c} {self.tap_inputs(a.t + CAPTURE_SAMPLES + 100)}")
         self.slot_status(case, 0, CAPTURE_STATE_FILLING, 0, False, "reference full, waiting")
         case.rd(regmap.cap_slot_record(0), a.record(0), comment="port 0 until the window opens")
-        case.op(f"waitin {c} {self.tap_inputs(a.last_tap_sample())}")
+        self.wait_complete(case, a)
         case.op(f"drain {c}")
         self.slot_status(case, 0, CAPTURE_STATE_COMPLETE, 0, True)
         self.slot_record(case, 0, a, 3)
-        self.spot_check(case, 0, a.reference(*x), a.observation(*obs), rng)
+        self.spot_check(case, 0, a.buffers(stream), rng)
         self.capture_counts(case, 1)
         self.save(case, {"trigger": a.t, "shift": a.shift})
 
@@ -1168,11 +1243,11 @@ class Generator:
         case.wr(regmap.CHAIN_ENABLE, 1 << c, "enable again")
         commands = [Command(a.start, a.beam, True), Command(b.start, b.beam, True)]
         count = (b.t + CAPTURE_SAMPLES + 2000) // 2
-        x, obs, _ = self.capture_stream(case, c, "again", commands, count, rng)
-        case.op(f"waitin {c} {self.tap_inputs(a.last_tap_sample())}")
+        stream = self.capture_stream(case, c, "again", commands, count, rng)
+        self.wait_complete(case, a)
         self.slot_status(case, 0, CAPTURE_STATE_COMPLETE, REJECT_REFERENCE_MISSING, True)
         self.slot_record(case, 0, a, 1)
-        self.spot_check(case, 0, a.reference(*x), a.observation(*obs), rng, ends=8, sample=8)
+        self.spot_check(case, 0, a.buffers(stream), rng, ends=8, sample=8)
         case.op(f"waitin {c} {self.tap_inputs(b.t + 3000)}")
         self.slot_status(case, 1, CAPTURE_STATE_FILLING, 0, False)
         case.op("reset 5")
@@ -1186,6 +1261,27 @@ class Generator:
         self.capture_counts(case, 0)
         case.rd(regmap.IRQ_STATUS, 0)
         self.save(case, {"triggers": [waiting.t, a.t, b.t]})
+
+    def request_fault(self, win, before):
+        """obsfault timing of a fault decided `before` clocks ahead of the request of win.
+
+        The switch beat j of the start reaches the actuator input 89 clocks (plus
+        one for the small build's second beat) after its input beat k is accepted,
+        the request is decided 4 + 3 clocks later, and an observation beat sent in
+        clock F is decided in F + 3. Returns (k, offset of F from the accept clock)
+        and the DAC beats whose observation can be sent in F.
+        """
+        lanes = self.build.lanes
+        per_input = 2 // lanes
+        beat = win.start // lanes
+        offset = (ACTUATOR_INPUT_LATENCY + beat % per_input + EXEC_AFTER_SWITCH_BEAT
+                  + DECIDE_AFTER_EXEC - OBS_DECIDE_DELAY - before)
+        # the beat sent in F was taken by the DAC in F - P, which is D clocks after
+        # its actuator input, D between the tap latency plus 4 and a generous bound
+        low = beat + offset - ACTUATOR_INPUT_LATENCY - (beat % per_input) - PLAY_DELAY
+        dac_first = low - TAP_AFTER_ACTUATOR_INPUT - DAC_AFTER_TAP_MAX
+        dac_last = low - TAP_AFTER_ACTUATOR_INPUT - DAC_AFTER_TAP_MIN
+        return beat // per_input, offset, (dac_first, dac_last)
 
     # a rejection one clock before a request frees the slot for it, and one on
     # the clock of the request loses to the next-command rejection
@@ -1212,18 +1308,13 @@ class Generator:
             commands.append(Command(x3.start, x3.beam, True))
             count = (z2.t + CAPTURE_SAMPLES + 2000) // 2
 
-        # A request of a start in tap beat j is decided in clock c0 + j + 6, and
-        # an observation fault sent with tap beat f in c0 + f + P + 8.
-        def fault_beat(win, before):
-            decide = win.start // lanes + EXEC_AFTER_TAP + DECIDE_AFTER_EXEC
-            return decide - before - PLAY_DELAY - OBS_DECIDE_DELAY
-
-        faults = [("ovr", fault_beat(y1, 1)), ("ovr", fault_beat(y2, 0))]
-        assert x1.beats[0] <= faults[0][1] <= x1.beats[1]
-        assert x2.beats[0] <= faults[1][1] <= x2.beats[1]
+        pairs = [(y1, 1, x1), (y2, 0, x2)] + ([(z1, 0, x3)] if others else [])
+        input_faults = []
+        for request, before, victim in pairs:
+            beat, offset, (first, last) = self.request_fault(request, before)
+            assert victim.beats[0] <= first and last <= victim.beats[1]
+            input_faults.append(("ovr", beat, offset))
         if others:
-            faults.append(("ovr", fault_beat(z1, 0)))
-            assert x3.beats[0] <= faults[2][1] <= x3.beats[1]
             for w in (z1, z2):
                 case.wr(regmap.chain_reg(w.chain, regmap.DPD_CTRL), 1)
                 case.wr(regmap.chain_reg(w.chain, regmap.CAP_DELAY), delay)
@@ -1240,7 +1331,8 @@ class Generator:
             case.wr(regmap.COMMIT, 0x7)
             for w in (z1, z2):
                 case.beams(w.chain, "clock", [Command(w.start, w.beam, True)])
-        x, obs, _ = self.capture_stream(case, c, "clock", commands, count, rng, faults=faults)
+        stream = self.capture_stream(case, c, "clock", commands, count, rng,
+                                     input_faults=input_faults)
         if others:
             for chain_index, (z_i, z_q, run) in lockstep.items():
                 case.expect(chain_index, "clock", chain.dac_beats(*run.y, lanes))
@@ -1250,20 +1342,20 @@ class Generator:
                          "rejected a clock early, so the request takes slot 0")
         self.slot_status(case, 1, CAPTURE_STATE_IDLE, 0, False)
         self.capture_counts(case, 0, rejected={REJECT_SATURATION: 1})
-        case.op(f"waitin {c} {self.tap_inputs(y1.last_tap_sample())}")
+        self.wait_complete(case, y1)
         self.slot_status(case, 0, CAPTURE_STATE_COMPLETE, REJECT_SATURATION, True)
         self.slot_record(case, 0, y1, 1)
         case.op(f"waitin {c} {self.tap_inputs(y2.t + 100)}")
         self.slot_status(case, 1, CAPTURE_STATE_FILLING, REJECT_NEXT_COMMAND, False,
                          "both on one clock, the next command wins and frees the slot")
         self.capture_counts(case, 1, rejected={REJECT_SATURATION: 1, REJECT_NEXT_COMMAND: 1})
-        case.op(f"waitin {c} {self.tap_inputs(y2.last_tap_sample())}")
+        self.wait_complete(case, y2)
         if not others:
             case.op(f"drain {c}")
         self.slot_status(case, 1, CAPTURE_STATE_COMPLETE, REJECT_NEXT_COMMAND, True)
         self.slot_record(case, 1, y2, 1)
-        self.spot_check(case, 0, y1.reference(*x), y1.observation(*obs), rng, ends=8, sample=8)
-        self.spot_check(case, 1, y2.reference(*x), y2.observation(*obs), rng, ends=8, sample=8)
+        self.spot_check(case, 0, y1.buffers(stream), rng, ends=8, sample=8)
+        self.spot_check(case, 1, y2.buffers(stream), rng, ends=8, sample=8)
         self.capture_counts(case, 2, rejected={REJECT_SATURATION: 1, REJECT_NEXT_COMMAND: 1})
         self.irq_status(case, [regmap.IRQ_CAP_DONE, regmap.IRQ_CAP_REJECT])
         if others:
@@ -1279,7 +1371,415 @@ class Generator:
                                 rejected={REJECT_SATURATION: 2, REJECT_NEXT_COMMAND: 1,
                                           REJECT_OBSERVATION_MISSING: 1})
         self.save(case, {"triggers": [w.t for w in (x1, y1, x2, y2)],
-                         "faults": [f[1] for f in faults]})
+                         "faults": input_faults})
+
+    # DAC stalls before a trigger beat and after a DAC window move the
+    # observation with the handshakes, so both captures complete aligned
+    def capture_dac_outside(self):
+        case = Case("capture_dac_outside", self.build,
+                    "DAC stalls before the trigger beat and after the DAC window, both complete")
+        rng = np.random.default_rng(1119)
+        c = self.capture_chain(1)
+        settle = 600
+        a = self.window(c, 1, 1501, settle, PLAY_DELAY + 3)
+        b = self.window(c, 2, a.t + CAPTURE_SAMPLES + 3000, settle, PLAY_DELAY)
+        commands = [Command(a.start, a.beam, True), Command(b.start, b.beam, True)]
+        count = (b.t + CAPTURE_SAMPLES + 2000) // 2
+        luts = {w.beam: stimulus.pa_inverse_lut(rng) for w in (a, b)}
+        for beam, lut in luts.items():
+            case.load_lut(c, beam, lut)
+        self.capture_begin(case, c, settle, a.cap_delay, bypass=False)
+        stream = self.capture_stream(case, c, "outside", commands, count, rng, luts=luts)
+
+        # random backpressure while the first capture is armed, then a 40-clock
+        # stall right before its trigger beat is taken
+        case.op(f"bpat {c} {a.trigger_beat} 40", "stall up to the trigger handshake")
+        case.op(f"waitin {c} {self.tap_inputs(a.start + 50)}")
+        self.slot_status(case, 0, CAPTURE_STATE_ARMED, 0, False, "armed")
+        case.op(f"bp {c} 30")
+        case.wait(100)
+        case.op(f"bp {c} 0")
+        self.slot_status(case, 0, CAPTURE_STATE_ARMED, 0, False, "armed through the backpressure")
+        self.wait_complete(case, a)
+        self.capture_config(case, c, settle, b.cap_delay, "for the second capture")
+        self.slot_status(case, 0, CAPTURE_STATE_COMPLETE, 0, True, "aligned on the handshake")
+        self.slot_record(case, 0, a, 1)
+        self.capture_counts(case, 1)
+        self.spot_check(case, 0, a.buffers(stream), rng, ends=16, sample=32)
+
+        # the second capture looks at DAC beats t..t+8191 only (S = 0), so a stall
+        # on the first beat after the DAC window rejects nothing
+        case.op(f"bpat {c} {b.last_dac_beat + 1} 20", "stall just after the DAC window")
+        self.wait_complete(case, b, margin=40)
+        case.op(f"drain {c}")
+        self.slot_status(case, 1, CAPTURE_STATE_COMPLETE, 0, True)
+        self.slot_record(case, 1, b, 1)
+        self.capture_counts(case, 2)
+        self.spot_check(case, 1, b.buffers(stream), rng, ends=16, sample=16)
+        self.irq_status(case, [regmap.IRQ_CAP_DONE])
+        self.save(case, {"triggers": [a.t, b.t], "shifts": [a.shift, b.shift]})
+
+    # single missed handshakes at both ends of the DAC window reject with code 7
+    def capture_dac_miss(self):
+        case = Case("capture_dac_miss", self.build,
+                    "one missed DAC handshake after the trigger beat and one before the last "
+                    "beat of the DAC window, then a clean capture")
+        rng = np.random.default_rng(1120)
+        c = self.capture_chain(3)
+        settle, delay = 16, PLAY_DELAY + 2
+        a = self.window(c, 1, 701, settle, delay)
+        b = self.window(c, 2, a.t + CAPTURE_SAMPLES + 3000, settle, delay)
+        d = self.window(c, 3, b.t + CAPTURE_SAMPLES + 3000, settle, delay)
+        commands = [Command(w.start, w.beam, True) for w in (a, b, d)]
+        count = (d.t + CAPTURE_SAMPLES + 2000) // 2
+        self.capture_begin(case, c, settle, delay)
+        stream = self.capture_stream(case, c, "miss", commands, count, rng)
+        case.op(f"bpat {c} {a.trigger_beat + 1} 1", "the clock after the trigger handshake")
+        case.op(f"bpat {c} {b.last_dac_beat} 1", "the last clock of the DAC window")
+        case.op(f"waitdac {c} {a.trigger_beat + 200}")
+        self.slot_status(case, 0, CAPTURE_STATE_IDLE, REJECT_DAC_MISS, False, "DAC miss")
+        self.capture_counts(case, 0, rejected={REJECT_DAC_MISS: 1})
+        self.irq_status(case, [regmap.IRQ_CAP_REJECT])
+        case.op(f"waitdac {c} {b.last_dac_beat - 100}")
+        self.slot_status(case, 0, CAPTURE_STATE_FILLING, REJECT_DAC_MISS, False)
+        case.op(f"waitdac {c} {b.last_dac_beat + 10}")
+        self.slot_status(case, 0, CAPTURE_STATE_IDLE, REJECT_DAC_MISS, False,
+                         "missed on the last clock")
+        self.capture_counts(case, 0, rejected={REJECT_DAC_MISS: 2})
+        self.irq_status(case, [regmap.IRQ_CAP_REJECT])
+        self.wait_complete(case, d)
+        case.op(f"drain {c}")
+        self.slot_status(case, 0, CAPTURE_STATE_COMPLETE, REJECT_DAC_MISS, True, "recovered")
+        self.slot_record(case, 0, d, 1)
+        self.spot_check(case, 0, d.buffers(stream), rng, ends=16, sample=16)
+        self.capture_counts(case, 1, rejected={REJECT_DAC_MISS: 2})
+        self.irq_status(case, [regmap.IRQ_CAP_DONE])
+        self.save(case, {"triggers": [a.t, b.t, d.t]})
+
+    # chain disabled with a preload done and commands queued, then enabled: the
+    # queue, the pending switch and both halves are gone, and a new command for
+    # an early sample switches on time with the coefficients written while off
+    def disable_queued(self):
+        case = Case("disable_queued", self.build,
+                    "disable with a preload done and commands queued, new command after enable")
+        rng = np.random.default_rng(1201)
+        c = self.capture_chain(1)
+        spacing = BEAM_AFTER_BEAM[self.build.name]
+        old_a = stimulus.random_lut(rng, 0)
+        new_a = stimulus.random_lut(rng, 2)
+        lut_b = stimulus.random_lut(rng, 0)
+        lut_c = stimulus.random_lut(rng, 0)
+        beam_a, beam_b, beam_c = 2, 3, 5
+        old = [Command(60, beam_a), Command(60 + 2 * spacing, beam_b),
+               Command(60 + 4 * spacing, BEAM_TX_OFF), Command(60 + 6 * spacing, beam_c)]
+        new = [Command(100, beam_a), Command(100 + 3 * spacing, beam_b)]
+        count = self.input_length(3000, 2000)
+        x_i, x_q = stimulus.random_samples(rng, count, 22000)
+        result = chain.run(x_i, x_q, self.config(luts={beam_a: new_a, beam_b: lut_b},
+                                                 commands=new))
+        for beam, lut in ((beam_a, old_a), (beam_b, lut_b), (beam_c, lut_c)):
+            case.load_lut(c, beam, lut)
+        enable_and_commit(case, [c])
+        case.beams(c, "old", old)
+        case.wait(PRELOAD_WAIT)
+        case.rd(regmap.chain_reg(c, regmap.STATUS), 0x31F, 0x1F7F,
+                "first command preloaded and pending, three queued, TX off")
+        case.op(f"beamready {c} 1")
+        case.wr(regmap.CHAIN_ENABLE, 0, "disable")
+        case.wait(4)
+        case.op(f"beamready {c} 0", "commands refused while disabled")
+        case.rd(regmap.chain_reg(c, regmap.STATUS), 0x1F, 0x1F7F, "queue empty, no active half")
+        case.op(f"cmd {c} {new[0].word():016X}", "offered while disabled, held until enable")
+        case.wait(100)
+        case.op(f"beamready {c} 0")
+        case.rd(regmap.chain_reg(c, regmap.STATUS), 0x1F, 0x1F7F, "still nothing queued")
+        case.rd(regmap.chain_reg(c, regmap.SWITCH_COUNT), 0, comment="nothing ever switched")
+        case.load_lut(c, beam_a, new_a)
+        case.read_lut(c, beam_a, new_a, entries=(0, 31, 63))
+        case.wr(regmap.CHAIN_ENABLE, 1 << c, "enable again")
+        case.op(f"cmd {c} {new[1].word():016X}")
+        case.wait(PRELOAD_WAIT)
+        case.op(f"beamready {c} 1")
+        case.rd(regmap.chain_reg(c, regmap.STATUS), 0x11F, 0x1F7F,
+                "the new command pending, the second queued behind it")
+        case.expect(c, "new", chain.dac_beats(*result.y, self.build.lanes))
+        case.tx(c, "new", x_i, x_q)
+        case.op(f"drain {c}")
+        counter_checks(case, c, result)
+        self.save(case, {"old": [(x.start, x.beam) for x in old],
+                         "new": [(x.start, x.beam) for x in new]})
+
+    # Firmware capture mode: the engine measures every completed capture and
+    # leaves its figures in the slot's result registers. The observation is u
+    # through a small PA-like distortion, an ideal fractional delay, an optional
+    # coupler filter and a complex gain, plus noise, quantized to 16 bits. With
+    # CAP_DELAY = P + k the buffer shift is S = Lanes*k, so a plant delay of
+    # lag + S samples puts the true lag at lag.
+    def plant_observation(self, u, lag, shift, gain, distortion=0.0, noise_db=None,
+                          coupler=None, rng=None):
+        u_c = (fixed.as_int(u[0]) + 1j * fixed.as_int(u[1])) / 32768.0
+        driven = u_c - distortion * u_c * np.abs(u_c) ** 2
+        delayed = stimulus.fractional_delay(driven, lag + shift)
+        if coupler is not None:
+            centre = len(coupler) // 2
+            delayed = np.convolve(delayed, coupler)[centre:centre + len(delayed)]
+        obs = gain * delayed * 32768.0
+        if noise_db is not None:
+            rms = np.sqrt(np.mean(np.abs(obs) ** 2))
+            sigma = rms * 10 ** (noise_db / 20) / np.sqrt(2)
+            obs = obs + sigma * (rng.normal(size=len(obs)) + 1j * rng.normal(size=len(obs)))
+        i = np.clip(np.round(obs.real), -32767, 32766).astype(np.int64)
+        q = np.clip(np.round(obs.imag), -32767, 32766).astype(np.int64)
+        return i, q
+
+    def adapt_stream(self, case, c, name, wins, plants, luts, rng, port):
+        """OFDM through a real predistorter, one plant per capture window."""
+        carrier = stimulus.CARRIERS[self.build.name]
+        count = (max(w.t for w in wins) + CAPTURE_SAMPLES + 2000) // 2
+        symbols = -(-count // (carrier.fft_size + carrier.cp_length))
+        signal, _, _ = stimulus.ofdm(carrier, symbols, seed=int(rng.integers(1 << 30)))
+        x_i, x_q = stimulus.quantize(signal, -14.0)
+        x_i, x_q = x_i[:count], x_q[:count]
+        commands = [Command(w.start, w.beam, True) for w in wins]
+        result = chain.run(x_i, x_q, self.config(commands=commands, luts=luts))
+        obs_i = np.zeros(len(result.a[0]), dtype=np.int64)
+        obs_q = np.zeros(len(result.a[0]), dtype=np.int64)
+        for w, plant in zip(wins, plants):
+            i, q = plant(result.a, w.shift)
+            # each capture window sees its own plant, switched between the windows
+            first = w.t + w.shift - 200
+            last = w.t + w.shift + CAPTURE_SAMPLES + 200
+            obs_i[first:last] = i[first:last]
+            obs_q[first:last] = q[first:last]
+        lines = capture.play_lines(obs_i, obs_q, self.build.lanes, 2 * count // self.build.lanes)
+        case.files[f"obs_{name}.hex"] = "".join(line + "\n" for line in lines)
+        case.beams(c, name, commands)
+        case.wait(PRELOAD_WAIT)
+        case.expect(c, name, chain.dac_beats(*result.y, self.build.lanes))
+        case.op(f"obsplay {c} {name} {PLAY_DELAY} {port}")
+        case.tx(c, name, x_i, x_q)
+        return capture.Stream(result.c2, result.a, (obs_i, obs_q), result)
+
+    def adapt_begin(self, case, c, settle, delay, luts, weights, eq=None, count=None):
+        for beam, lut in luts.items():
+            case.load_lut(c, beam, lut)
+        case.wr(regmap.chain_reg(c, regmap.CAP_SETTLE), settle)
+        case.wr(regmap.chain_reg(c, regmap.CAP_DELAY), delay)
+        case.wr(regmap.IRQ_ENABLE, CAPTURE_IRQS)
+        case.rd(adapt.ADAPT_CTRL, adapt.ADAPT_CTRL_MEASURE, comment="measuring from reset")
+        case.rd(adapt.ADAPT_COUNT, adapt.ADAPT_COUNT_RESET, comment="N = 8064")
+        for (beam, port), weight in weights.items():
+            case.wr(adapt.weight_address(c, beam, port), adapt.iq_word(weight), "weight")
+            case.rd(adapt.weight_address(c, beam, port), adapt.iq_word(weight))
+        if eq is not None:
+            port, taps = eq
+            for k, tap in enumerate(taps):
+                case.wr(adapt.eq_tap_address(c, port, k), adapt.iq_word(tap), f"equalizer tap {k}")
+        if count is not None:
+            case.wr(adapt.ADAPT_COUNT, count, "processed samples")
+        enable_and_commit(case, [c])
+
+    def expected_measurement(self, win, stream, settings):
+        x, u, o = win.buffers(stream)
+        return adapt.measure(fixed.unpack_iq(x), fixed.unpack_iq(u), fixed.unpack_iq(o),
+                             settings)
+
+    def check_results(self, case, slot, measurement, comment):
+        status = adapt.RES_VALID
+        if measurement.alignment.no_peak:
+            status |= adapt.RES_NO_PEAK
+        if measurement.alignment.no_gain:
+            status |= adapt.RES_NO_GAIN
+        case.op(f"poll {adapt.result_reg(slot, adapt.RES_STATUS):05X} {adapt.RES_VALID:08X} "
+                f"{adapt.RES_VALID:08X}", f"measured: {comment}")
+        case.rd(adapt.result_reg(slot, adapt.RES_STATUS), status, 0xF, "valid, idle, flags")
+        for offset, value in measurement.registers():
+            case.rd(adapt.result_reg(slot, offset), value, comment=RESULT_NAMES[offset])
+
+    def adapt_case(self, name, description, seed, specs, weights, eq=None, checks=None,
+                   readback=False):
+        """Captures measured by the engine, each spec (beam, start, lag, plant arguments,
+        settings) one window, with the results read back bit for bit."""
+        case = Case(name, self.build, description)
+        rng = np.random.default_rng(seed)
+        c = self.capture_chain(2)
+        port = 1
+        settle, k = 256, 3
+        delay = PLAY_DELAY + k
+        wins = []
+        start = 1001
+        for spec in specs:
+            win = self.window(c, spec["beam"], start, settle, delay)
+            wins.append(win)
+            start = win.t + CAPTURE_SAMPLES + spec.get("gap", 4000)
+        luts = {w.beam: stimulus.pa_inverse_lut(rng) for w in wins}
+        plants = []
+        for spec in specs:
+            def plant(u, shift, spec=spec):
+                return self.plant_observation(u, spec["lag"], shift, spec["gain"],
+                                              spec.get("distortion", 0.0),
+                                              spec.get("noise_db"), spec.get("coupler"), rng)
+            plants.append(plant)
+        self.adapt_begin(case, c, settle, delay, luts, weights, eq)
+        stream = self.adapt_stream(case, c, name, wins, plants, luts, rng, port)
+        measured = []
+        for slot, (win, spec) in enumerate(zip(wins, specs)):
+            settings = adapt.Settings(count=spec.get("count", adapt.ADAPT_COUNT_RESET),
+                                      eq_taps=eq[1] if eq else obs_model.IDENTITY_TAPS,
+                                      weight=spec.get("weight", weights[(win.beam, port)]))
+            measurement = self.expected_measurement(win, stream, settings)
+            if "expect_lag" in spec:
+                found = (measurement.alignment.lag, measurement.alignment.frac)
+                assert found == spec["expect_lag"], (name, slot, found)
+            measured.append(measurement)
+        for slot, win in enumerate(wins):
+            self.wait_complete(case, win)
+            if checks and slot in checks:
+                checks[slot](case, slot, win)
+        for slot, win in enumerate(wins):
+            self.check_results(case, slot, measured[slot], f"capture {slot}")
+            self.slot_status(case, slot, CAPTURE_STATE_COMPLETE, 0, False, "stays for firmware")
+            self.slot_record(case, slot, win, port)
+        case.op(f"drain {c}")
+        case.rd(adapt.ADAPT_STATUS, (len(wins) - 1) << 4, comment="idle, last slot taken")
+        case.rd(regmap.CAP_QUEUE, 0, comment="every capture taken by the engine")
+        self.capture_counts(case, len(wins))
+        if readback:
+            self.full_readback(case, 0, "lag63", wins[0].buffers(stream))
+        case.wr(regmap.CAP_RELEASE, (1 << len(wins)) - 1, "firmware release")
+        for slot in range(len(wins)):
+            self.slot_status(case, slot, CAPTURE_STATE_IDLE, 0, False)
+            case.rd(adapt.result_reg(slot, adapt.RES_STATUS), adapt.RES_VALID, adapt.RES_VALID,
+                    "results outlive the release")
+        self.save(case, {"triggers": [w.t for w in wins],
+                         "results": [[(RESULT_NAMES[o], v) for o, v in m.registers()]
+                                     for m in measured],
+                         "nmse_db": [m.quality.nmse * 10 * np.log10(2) / 256 for m in measured]})
+
+    def measuring_checks(self, case, slot, win):
+        """While the engine measures: busy everywhere, results not valid, release ignored."""
+        case.op(f"poll {adapt.result_reg(slot, adapt.RES_STATUS):05X} {adapt.RES_BUSY:08X} "
+                f"{adapt.RES_BUSY:08X}", "taken by the engine")
+        case.rd(adapt.result_reg(slot, adapt.RES_STATUS), adapt.RES_BUSY, 0x3,
+                "busy, not valid")
+        case.rd(adapt.ADAPT_STATUS, 1 | (slot << 4), comment="busy with this slot")
+        case.rd(regmap.cap_slot_status(slot), CAPTURE_STATE_COMPLETE | CAP_SLOT_BUSY,
+                SLOT_STATUS_MASK, "complete, busy, out of the queue")
+        case.wr(regmap.CAP_RELEASE, 1 << slot, "refused while measured")
+        case.rd(regmap.cap_slot_status(slot), CAPTURE_STATE_COMPLETE | CAP_SLOT_BUSY,
+                SLOT_STATUS_MASK, "still complete")
+
+    # lag 63 at the largest processed count, buffers read back whole
+    def adapt_lag63(self):
+        specs = [dict(beam=4, lag=63 + 20 / 64, gain=0.55 * np.exp(-0.9j), distortion=0.08,
+                      noise_db=-60.0, expect_lag=(63, 20))]
+        self.adapt_case("adapt_lag63", "lag 63 at N = 8064, measured, buffers read back", 1301,
+                        specs, {(4, 1): (0x4000, 0)}, checks={0: self.measuring_checks},
+                        readback=True)
+
+    # half-sample delays at the largest and the smallest count
+    def adapt_half_sample(self):
+        def count_change(case, slot, win):
+            self.measuring_checks(case, slot, win)
+            case.op(f"wrerr {adapt.ADAPT_COUNT:05X} {adapt.PROC_MIN - 1:08X}", "below 1024")
+            case.op(f"wrerr {adapt.ADAPT_COUNT:05X} {adapt.PROC_MAX + 1:08X}", "above 8064")
+            case.wr(adapt.ADAPT_COUNT, adapt.PROC_MIN, "for the next capture only")
+            case.rd(adapt.ADAPT_COUNT, adapt.PROC_MIN)
+
+        specs = [dict(beam=1, lag=17.5, gain=0.9 * np.exp(0.3j), distortion=0.05,
+                      noise_db=-55.0, expect_lag=(17, 32)),
+                 dict(beam=1, lag=40.5, gain=0.8 * np.exp(2.5j), distortion=0.05,
+                      noise_db=-55.0, count=adapt.PROC_MIN, expect_lag=(40, 32))]
+        self.adapt_case("adapt_half_sample", "half-sample delays at N = 8064 and N = 1024",
+                        1302, specs, {(1, 1): (0x4000, 0)}, checks={0: count_change})
+
+    # a coupler filter undone by the equalizer and weights that are not one
+    def adapt_eq_weight(self):
+        coupler = np.array([0.04 + 0.02j, 1.0, -0.1 + 0.05j])
+        taps = equalizer_for(coupler)
+        w1 = q14(0.75 * np.exp(0.4j))
+        w2 = q14(0.5 * np.exp(-0.7j))
+
+        def weight_change(case, slot, win):
+            self.measuring_checks(case, slot, win)
+            case.wr(adapt.weight_address(win.chain, win.beam, 1), adapt.iq_word(w2),
+                    "used from the next capture on")
+
+        specs = [dict(beam=3, lag=30.25, gain=0.7 * np.exp(1.1j), distortion=0.1,
+                      noise_db=-60.0, coupler=coupler, weight=w1),
+                 dict(beam=3, lag=30.25, gain=0.7 * np.exp(1.1j), distortion=0.1,
+                      noise_db=-60.0, coupler=coupler, weight=w2)]
+        self.adapt_case("adapt_eq_weight", "equalizer and weights loaded, weight changed while "
+                        "a capture is measured", 1303, specs, {(3, 1): w1}, eq=(1, taps),
+                        checks={0: weight_change})
+
+    # nothing observed, then almost nothing: low-signal flags and no hang
+    def adapt_low_power(self):
+        specs = [dict(beam=6, lag=10.0, gain=0.0),
+                 dict(beam=6, lag=10.0, gain=2.0 ** -11, noise_db=6.0)]
+        self.adapt_case("adapt_low_power", "silent and near-silent observations", 1304, specs,
+                        {(6, 1): (0x4000, 0)}, checks={0: self.measuring_checks})
+
+    # reset values and access rules of the adaptation engine's registers and windows
+    def adapt_reset(self):
+        case = Case("adapt_reset", self.build, "adaptation registers, equalizer and filter windows")
+        case.wait(4)
+        for address, value, name in (
+                (adapt.ADAPT_CTRL, adapt.ADAPT_CTRL_MEASURE, "ADAPT_CTRL"),
+                (adapt.ADAPT_STATUS, 0, "ADAPT_STATUS"),
+                (adapt.ADAPT_COUNT, adapt.ADAPT_COUNT_RESET, "ADAPT_COUNT"),
+                (adapt.SOLVE_REGULARIZATION, 0, "SOLVE_REGULARIZATION"),
+                (adapt.SOLVE_STEP, adapt.SOLVE_STEP_RESET, "SOLVE_STEP"),
+                (adapt.SOLVE_PIVOT, 0, "SOLVE_PIVOT"),
+                (adapt.SOLVE_REFINE, adapt.SOLVE_REFINE_RESET, "SOLVE_REFINE"),
+                (adapt.ACCUM_SHIFT, 0, "ACCUM_SHIFT")):
+            case.rd(address, value, comment=name)
+        for slot in range(2):
+            for offset in (adapt.RES_STATUS, *RESULT_NAMES):
+                case.rd(adapt.result_reg(slot, offset), 0, comment=f"result of slot {slot}")
+        case.rd(regmap.cap_reject_count(REJECT_DAC_MISS), 0, comment="CAP_REJECT_COUNT[7]")
+        for c in range(self.build.chains):
+            for port in range(4):
+                for k in range(5):
+                    identity = obs_model.IDENTITY_TAPS[k]
+                    case.rd(adapt.eq_tap_address(c, port, k), adapt.iq_word(identity))
+                for k in range(5, 8):
+                    case.op(f"rderr {adapt.eq_tap_address(c, port, k):05X}", "no tap 5 to 7")
+        missing = self.build.chains
+        case.op(f"rderr {adapt.eq_tap_address(missing, 0, 2):05X}", f"chain {missing} is not built")
+        case.op(f"rderr {adapt.weight_address(missing, 0, 0):05X}")
+        case.op(f"wrerr {adapt.weight_address(missing, 1, 3):05X} 00004000")
+        if self.build.beams < 16:
+            case.op(f"rderr {adapt.weight_address(0, self.build.beams, 0):05X}", "no such beam")
+            case.op(f"wrerr {adapt.weight_address(0, 15, 3):05X} 00004000")
+        for k, coefficient in enumerate(quality.SUGGESTED_FILTER):
+            case.rd(adapt.filter_address(k), coefficient & 0x3FFFF, comment=f"filter {k}")
+        case.op(f"rderr {adapt.filter_address(32):05X}", "no coefficient 32")
+        for offset in (0x002, 0x00C, 0x024, 0x0FC, 0x140):
+            case.op(f"rderr {adapt.ADAPT_BASE + offset:05X}", "unlisted or unaligned")
+        case.op(f"wrerr {adapt.ADAPT_STATUS:05X} 00000000", "read-only")
+        case.op(f"wrerr {adapt.result_reg(1, adapt.RES_NMSE):05X} 00000000")
+        case.op(f"wrerr {adapt.ADAPT_COUNT:05X} {adapt.PROC_MIN - 1:08X}", "below 1024")
+        case.op(f"wrerr {adapt.ADAPT_COUNT:05X} {adapt.PROC_MAX + 1:08X}", "above 8064")
+        case.rd(adapt.ADAPT_COUNT, adapt.ADAPT_COUNT_RESET, comment="unchanged")
+        case.wr(adapt.ADAPT_COUNT, adapt.PROC_MIN)
+        case.rd(adapt.ADAPT_COUNT, adapt.PROC_MIN)
+        case.wr(adapt.ADAPT_CTRL, 0xFFFFFFFF, "reserved bits ignored")
+        case.rd(adapt.ADAPT_CTRL, adapt.ADAPT_CTRL_MEASURE)
+        case.wr(adapt.SOLVE_REFINE, 0xFFFFFFFF)
+        case.rd(adapt.SOLVE_REFINE, 0x3)
+        case.wr(adapt.ACCUM_SHIFT, 0xFFFFFFFF)
+        case.rd(adapt.ACCUM_SHIFT, 0x1FFFFF)
+        case.wr(adapt.SOLVE_STEP, 0x3F000000)
+        case.rd(adapt.SOLVE_STEP, 0x3F000000)
+        case.wr(adapt.eq_tap_address(0, 3, 4), 0x8001FFFF, "equalizer taps are plain words")
+        case.rd(adapt.eq_tap_address(0, 3, 4), 0x8001FFFF)
+        case.wr(adapt.weight_address(0, 1, 2), 0x12345678)
+        case.rd(adapt.weight_address(0, 1, 2), 0x12345678, comment="weight RAM")
+        case.wr(adapt.filter_address(5), 0x2ABCD)
+        case.rd(adapt.filter_address(5), 0x2ABCD, 0xFFFFFFFF, "18-bit coefficient")
+        self.save(case)
+
 
 CASES = ["regs_reset", "hb_passthrough", "hb_tones", "cfr_ofdm", "cfr_stress", "dpd_bypass",
          "gmp_random", "gmp_random_heavy", "reset_traffic", "reenable", "commit_idle", "tx_off_edges",
@@ -1287,7 +1787,9 @@ CASES = ["regs_reset", "hb_passthrough", "hb_tones", "cfr_ofdm", "cfr_stress", "
          "capture_reject_gap", "capture_dac_stall", "capture_obs_stall", "capture_reject_watchdog",
          "capture_reject_miss", "capture_reject_tid", "capture_reject_port", "capture_reject_ovr",
          "capture_reject_fs", "capture_decline", "capture_watchdog_edge", "capture_chains",
-         "capture_disable_reset", "capture_same_clock"]
+         "capture_disable_reset", "capture_same_clock", "capture_dac_outside",
+         "capture_dac_miss", "disable_queued", "adapt_lag63", "adapt_half_sample",
+         "adapt_eq_weight", "adapt_low_power", "adapt_reset"]
 
 
 def main():

@@ -11,7 +11,8 @@ from scipy import signal
 
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 
-from lbg_model import beam, capture, cfr, chain, fixed, gmp, hb, primitives, stimulus  # noqa: E402
+from lbg_model import (adapt, align, beam, capture, cfr, chain, farrow, fixed, gmp,  # noqa: E402
+                       hb, obs_model, primitives, quality, regmap, stimulus)
 from lbg_model.beam import Command  # noqa: E402
 from lbg_model.params import BEAM_TX_OFF  # noqa: E402
 
@@ -325,16 +326,317 @@ def capture_trigger_and_windows():
     # a loop delay of 3 clocks beyond the play delay shows 3 beats later
     win = capture.Window(0, 1, 301, 0, 27, 24, 2)
     assert win.t == 302 and win.shift == 6 and win.beats == (151 + 3, 151 + 3 + 4095)
+    assert win.trigger_beat == 151 and win.last_dac_beat == 151 + 4095
+    assert win.complete_beat() == 151 + 27 + 4096 + 5
     x_i = np.arange(20000) - 10000
     x_q = 3 * np.arange(20000) % 30000 - 15000
-    ref = win.reference(x_i, x_q)
-    obs_i, obs_q = capture.observation(x_i, x_q)
-    obs = win.observation(obs_i, obs_q)
-    assert int(ref[0]) == int(fixed.pack_iq(x_i[302:303], x_q[302:303])[0])
-    assert int(obs[0]) == int(fixed.pack_iq(obs_i[308:309], obs_q[308:309])[0])
+    u_i, u_q = x_q // 2, x_i // 3
+    obs_i, obs_q = capture.observation(u_i, u_q)
+    stream = capture.Stream((x_i, x_q), (u_i, u_q), (obs_i, obs_q))
+    x_words, u_words, obs_words = win.buffers(stream)
+    assert int(x_words[0]) == int(fixed.pack_iq(x_i[302:303], x_q[302:303])[0])
+    assert int(u_words[5]) == int(fixed.pack_iq(u_i[307:308], u_q[307:308])[0])
+    assert int(obs_words[0]) == int(fixed.pack_iq(obs_i[308:309], obs_q[308:309])[0])
     assert np.max(np.abs(obs_i)) < 0x7FFF and np.max(np.abs(obs_q)) < 0x7FFF
+    assert regmap.cap_buffer(1, regmap.CAP_BUFFER_X, 5) == 0xA0014
+    assert regmap.cap_buffer(1, regmap.CAP_BUFFER_U, 5) == 0xA8014
+    assert regmap.cap_buffer(1, regmap.CAP_BUFFER_OBS, 5) == 0xB0014
+    assert regmap.cap_reject_count(7) == 0x460
     lines = capture.play_lines(obs_i, obs_q, 2, 4, present=lambda j: j != 2)
     assert lines[2] == "-" and len(lines[0]) == 16
+
+
+def band_limited(rng, count, edge=0.19, rms_dbfs=-14.0):
+    """Complex noise band-limited to |F| <= edge, quantized to 16 bits."""
+    spectrum = rng.normal(size=count) + 1j * rng.normal(size=count)
+    spectrum[np.abs(np.fft.fftfreq(count)) > edge] = 0
+    return np.fft.ifft(spectrum), stimulus.quantize(np.fft.ifft(spectrum), rms_dbfs)
+
+
+def quantize_complex(signal):
+    i = np.clip(np.round(signal.real), -32767, 32766).astype(np.int64)
+    q = np.clip(np.round(signal.imag), -32767, 32766).astype(np.int64)
+    return i, q
+
+
+@test
+def farrow_table_meets_its_stated_error():
+    taps = farrow.phase_taps()
+    assert taps[0] == (0, 65536, 0, 0)
+    assert taps[32][0] == taps[32][3] and taps[32][1] == taps[32][2]
+    stated = {1: (-72.2, -65.0), 63: (-72.2, -64.9), 8: (-55.0, -46.4), 56: (-55.0, -46.4),
+              16: (-50.1, -40.6), 48: (-50.1, -40.6), 24: (-48.0, -38.1), 40: (-48.0, -38.1),
+              32: (-47.3, -37.4)}
+    for f, (mean_db, peak_db) in stated.items():
+        mean, peak = farrow.band_error_db(f)
+        assert abs(mean - mean_db) < 0.1 and abs(peak - peak_db) < 0.1, (f, mean, peak)
+    # the gain corrections follow from the polynomial filters as the section defines them
+    assert [farrow.phase_gain_design(f) for f in range(64)] == list(farrow.PHASE_GAIN)
+    worst = max(farrow.band_error_db(f)[0] for f in range(1, 64))
+    assert worst <= -46.0, worst
+    lagrange = farrow.band_error_db(32, farrow.lagrange_taps(32))
+    assert abs(lagrange[0] + 36.2) < 0.1 and abs(lagrange[1] + 26.9) < 0.1, lagrange
+
+
+@test
+def farrow_delays_a_band_limited_signal():
+    rng = np.random.default_rng(21)
+    ideal, (o_i, o_q) = band_limited(rng, 4096, edge=0.1934)
+    for f in (0, 13, 32, 63):
+        m = np.arange(100, 3900)
+        y_i, y_q = farrow.delay(o_i, o_q, m, f)
+        exact = stimulus.fractional_delay(o_i + 1j * o_q, -f / 64)[m]
+        err = np.mean(np.abs(y_i + 1j * y_q - exact) ** 2) / np.mean(np.abs(exact) ** 2)
+        # band-averaged figure of the table plus the rounding of y
+        limit = -46.0 if f else -80.0
+        assert 10 * np.log10(err) < limit, (f, 10 * np.log10(err))
+    y_i, y_q = farrow.delay(o_i, o_q, np.arange(1, 4000), 0)
+    assert np.array_equal(y_i, o_i[1:4000]) and np.array_equal(y_q, o_q[1:4000])
+
+
+@test
+def select_rule():
+    assert align.select([(0, 0), (0, 0)]) == 0
+    assert align.select([(3, 4), (4, 3), (5, 0)]) == 0
+    assert align.select([(1, 1), (-2, 0)]) == 1
+    # after the common shift 2^20 + 1 and 2^20 compare equal, so the first wins
+    assert align.select([(1 << 20, 0), ((1 << 20) + 1, 0)]) == 0
+    assert align.select([(1 << 20, 0), ((1 << 20) + 16, 0)]) == 1
+    assert align.width(-1) == 0 and align.width(-2) == 1 and align.width(131071) == 17
+
+
+def delayed_capture(rng, delay, gain, noise_db=None, size=8192):
+    """u band-limited and an observation of g * u delayed by a real number of samples."""
+    _, (u_i, u_q) = band_limited(rng, size, rms_dbfs=-14.0)
+    obs = gain * stimulus.fractional_delay(u_i + 1j * u_q, delay)
+    if noise_db is not None:
+        scale = np.sqrt(np.mean(np.abs(obs) ** 2) / 2 * 10 ** (noise_db / 10))
+        obs = obs + scale * (rng.normal(size=size) + 1j * rng.normal(size=size))
+    return (u_i, u_q), quantize_complex(obs)
+
+
+@test
+def alignment_finds_known_delays():
+    rng = np.random.default_rng(22)
+    gain = 0.7 * np.exp(0.6j)
+    for delay in (0.0, 5.0, 20 + 37 / 64, 33.5, 62.8, 63.0, 0.25):
+        u, o = delayed_capture(rng, delay, gain, noise_db=-50)
+        found = align.align(*u, *o, 8064)
+        position = 64 * found.lag + found.frac
+        assert abs(position - 64 * delay) <= 1, (delay, found.lag, found.frac)
+        assert abs(found.gain.value / gain - 1) < 2e-3, (delay, found.gain.value)
+        assert abs(found.gain_inv.value * gain - 1) < 2e-3, (delay, found.gain_inv.value)
+        assert not found.no_peak and not found.no_gain
+
+
+@test
+def gain_fit_within_stated_error():
+    rng = np.random.default_rng(23)
+    for _ in range(3000):
+        energy = int(rng.integers(1, 2 ** 44))
+        g = (int(rng.integers(-2 ** 43, 2 ** 43)) >> int(rng.integers(0, 43)),
+             int(rng.integers(-2 ** 43, 2 ** 43)) >> int(rng.integers(0, 43)))
+        if g == (0, 0):
+            continue
+        gain, gain_inv, low = align.gain_fit(g, energy)
+        exact = complex(*g) / energy
+        assert not low
+        for value in (gain, gain_inv):
+            assert 2 ** 16 <= max(abs(value.re), abs(value.im)) < 2 ** 17
+            assert -62 <= value.exp <= 45, value
+        assert abs(gain.value / exact - 1) < 2 ** -13
+        assert abs(gain_inv.value * exact - 1) < 2 ** -13
+    gain, gain_inv, low = align.gain_fit((0, 0), 12345)
+    assert low and (gain.re, gain.im, gain.exp) == (0, 0, 0)
+    assert (gain_inv.re, gain_inv.im, gain_inv.exp) == (131071, 0, 127)
+    assert align.gain_fit((5, 5), 0)[2]
+
+
+@test
+def alignment_of_a_silent_observation():
+    rng = np.random.default_rng(24)
+    _, u = band_limited(rng, 8192)
+    zero = (np.zeros(8192, np.int64), np.zeros(8192, np.int64))
+    found = align.align(*u, *zero, 1024)
+    assert (found.lag, found.frac) == (0, 0) and found.no_peak and found.no_gain
+
+
+@test
+def equalizer_formula():
+    rng = np.random.default_rng(25)
+    o_i, o_q = stimulus.random_samples(rng, 300, 32767)
+    q_i, q_q = obs_model.equalize(o_i, o_q)
+    assert np.array_equal(q_i, o_i) and np.array_equal(q_q, o_q)
+    taps = [tuple(int(v) for v in rng.integers(-20000, 20000, 2)) for _ in range(5)]
+    q_i, q_q = obs_model.equalize(o_i, o_q, taps)
+    for n in (0, 1, 2, 150, 298, 299):
+        t_i = t_q = 0
+        for k, (h_i, h_q) in enumerate(taps):
+            m = n + 2 - k
+            a, b = (int(o_i[m]), int(o_q[m])) if 0 <= m < 300 else (0, 0)
+            t_i += (a * h_i) // 8 - (b * h_q) // 8
+            t_q += (a * h_q) // 8 + (b * h_i) // 8
+        assert q_i[n] == min(max((t_i + 1024) // 2048, -32768), 32767)
+        assert q_q[n] == min(max((t_q + 1024) // 2048, -32768), 32767)
+
+
+@test
+def error_stage_unit_gain():
+    rng = np.random.default_rng(26)
+    x = stimulus.random_samples(rng, 500, 16000)
+    u = stimulus.random_samples(rng, 500, 16000)
+    o = stimulus.random_samples(rng, 500, 16000)
+    ml, e = obs_model.error_stage(x, u, o, (65536, 0, -16), (0x4000, 0))
+    assert np.array_equal(ml[0], o[0]) and np.array_equal(ml[1], o[1])
+    assert np.array_equal(e[0], np.clip(o[0] - x[0], -32768, 32767))
+    ml, _ = obs_model.error_stage(x, u, o, (65536, 0, -16), (0, 0))
+    assert np.array_equal(ml[0], u[0]) and np.array_equal(ml[1], u[1])
+    # g_inv = 2 and w = 0.5j: d = 2o - u saturated at 32767, ml = u + floor((t + 8192)/16384)
+    ml, _ = obs_model.error_stage(x, u, o, (65536, 0, -15), (0, 0x2000))
+    d_i = np.clip(2 * o[0] - u[0], -32767, 32767)
+    d_q = np.clip(2 * o[1] - u[1], -32767, 32767)
+    assert np.array_equal(ml[0], np.clip(u[0] + ((-d_q * 0x2000 + 8192) >> 14), -32768, 32767))
+    assert np.array_equal(ml[1], np.clip(u[1] + ((d_i * 0x2000 + 8192) >> 14), -32768, 32767))
+
+
+@test
+def quality_logarithm_examples():
+    table = quality.log_table()
+    assert table[:5] == (0, 182, 358, 530, 696) and table[-4:] == (3812, 3908, 4003, 4096)
+    for energy, value in ((1, 0), (2, 256), (3, 406), (10, 850), (1000, 2551),
+                          (2 ** 48 - 1, 12288)):
+        assert quality.log2_q88(energy) == value, (energy, quality.log2_q88(energy))
+    assert quality.log2_q88(0) == -0x8000
+    rng = np.random.default_rng(27)
+    for energy in rng.integers(1, 2 ** 48, 20000):
+        assert abs(quality.log2_q88(int(energy)) - 256 * math.log2(int(energy))) < 0.58 + 0.5
+    assert quality.ratio(5, 0) == 0x7FFF and quality.ratio(0, 5) == -0x8000
+
+
+@test
+def quality_suggested_filter():
+    passband = np.linspace(0, 0.1934, 2000)
+    stopband = np.linspace(0.25, 0.5, 2000)
+    leak = quality.filter_response(quality.SUGGESTED_FILTER, passband)
+    stop = quality.filter_response(quality.SUGGESTED_FILTER, stopband)
+    # the section gives both figures to a tenth of a dB
+    assert round(20 * np.log10(np.max(np.abs(1 - leak))), 1) <= -63.5
+    assert round(20 * np.log10(np.max(np.abs(stop))), 1) <= -42.9
+    taps = quality.SUGGESTED_FILTER
+    assert (2 * sum(abs(v) for v in taps[:-1]) + abs(taps[-1])) / 2 ** 17 < 2
+
+
+@test
+def quality_figures_of_known_signals():
+    rng = np.random.default_rng(28)
+    _, x = band_limited(rng, 4000, edge=0.15)
+    e = (x[0] >> 4, x[1] >> 4)
+    result = quality.measure(x, x, e)
+    assert abs(result.nmse - 256 * math.log2(1 / 256)) < 8, result.nmse
+    assert result.acp < 256 * math.log2(10 ** -5.5), result.acp
+    tone = quantize_complex(np.exp(2j * np.pi * 0.35 * np.arange(4000)) * 8000)
+    result = quality.measure(x, tone, e)
+    assert result.acp > 256 * math.log2(10 ** 3.5), result.acp
+    zero = (np.zeros(4000, np.int64), np.zeros(4000, np.int64))
+    result = quality.measure(zero, zero, zero)
+    assert result.words() == (0x7FFF, 0x7FFF, 0x8000)
+
+
+# DR-13 example: port signal u - 0.12 u|u|^2, main lobe u - 0.09 u|u|^2, so the
+# calibrated weight is 0.75. Amplitudes are in units of full scale. Each DPD
+# keeps the actuator's linear gain at one, u = x + c (x|x|^2 - beta x) with
+# beta = <|x|^4>/<|x|^2>: the loop holds that gain through e = ml - x, and the
+# plain u = x + c x|x|^2 leaves a gain term c*beta*x in e.
+PORT_COEF = 0.12
+MAIN_LOBE_COEF = 0.09
+CALIBRATED_WEIGHT = MAIN_LOBE_COEF / PORT_COEF
+
+
+def dr13_signals(rng, count, power, coef, orthogonal=True):
+    x = (rng.normal(size=count) + 1j * rng.normal(size=count)) * np.sqrt(power / 2)
+    beta = np.mean(np.abs(x) ** 4) / np.mean(np.abs(x) ** 2)
+    u = x + coef * (x * np.abs(x) ** 2 - (beta * x if orthogonal else 0))
+    o = u - PORT_COEF * u * np.abs(u) ** 2
+    return x, u, o, beta
+
+
+def nmse_db(error, reference):
+    return 10 * np.log10(np.sum(np.abs(error) ** 2) / np.sum(np.abs(reference) ** 2))
+
+
+@test
+def dr13_error_measures_the_main_lobe_in_float():
+    rng = np.random.default_rng(31)
+    power = 0.01
+    results = {}
+    for name, coef in (("main lobe", MAIN_LOBE_COEF), ("port", PORT_COEF)):
+        x, u, o, _ = dr13_signals(rng, 200000, power, coef)
+        gain = obs_model.ls_gain(o, u)
+        _, e = obs_model.error_float(x, u, o, gain, CALIBRATED_WEIGHT)
+        old = CALIBRATED_WEIGHT * (o / gain - x)
+        results[name] = (nmse_db(e, x), nmse_db(old, x))
+    # near zero at the main-lobe DPD, only second-order terms remain
+    assert results["main lobe"][0] < -85, results
+    # at the port DPD the residual is 0.03 x|x|^2 without its linear part, whose
+    # NMSE is 0.0018 P^2, that is -27.4 dB at unit power
+    assert abs(results["port"][0] - 20 * np.log10(power) + 27.4) < 1.0, results
+    # the old rule w (o/g - x) vanishes at the port DPD instead
+    assert results["port"][1] < -85, results
+    assert results["main lobe"][1] > -75, results
+
+    # the plain first-order DPD leaves only a linear gain error in e
+    x, u, o, beta = dr13_signals(rng, 200000, power, MAIN_LOBE_COEF, orthogonal=False)
+    _, e = obs_model.error_float(x, u, o, obs_model.ls_gain(o, u), CALIBRATED_WEIGHT)
+    linear = obs_model.ls_gain(e, x)
+    assert abs(linear / (MAIN_LOBE_COEF * beta) - 1) < 0.05, (linear, beta)
+    assert nmse_db(e - linear * x, x) < -85
+
+
+@test
+def dr13_error_measures_the_main_lobe_in_fixed_point():
+    rng = np.random.default_rng(32)
+    power = 0.03
+    weight = (round(CALIBRATED_WEIGHT * obs_model.ONE_Q14), 0)
+    results = {}
+    for name, coef in (("main lobe", MAIN_LOBE_COEF), ("port", PORT_COEF)):
+        signals = dr13_signals(rng, 8064, power, coef)[:3]
+        x, u, o = (quantize_complex(v * 32768) for v in signals)
+        g_sum = (int(np.sum(o[0] * u[0] + o[1] * u[1])), int(np.sum(o[1] * u[0] - o[0] * u[1])))
+        gain, gain_inv, _ = align.gain_fit(g_sum, int(np.sum(u[0] ** 2 + u[1] ** 2)))
+        ml, e = obs_model.error_stage(x, u, o, (gain_inv.re, gain_inv.im, gain_inv.exp), weight)
+        figures = quality.measure(x, ml, e)
+        x_c, o_c = x[0] + 1j * x[1], o[0] + 1j * o[1]
+        old = CALIBRATED_WEIGHT * (o_c / gain.value - x_c)
+        results[name] = (10 * math.log10(2) * figures.nmse / 256, nmse_db(old, x_c))
+    # quantization-limited at -15 dBFS: second-order terms and 16-bit rounding
+    assert results["main lobe"][0] < -70, results
+    assert abs(results["port"][0] - 20 * np.log10(power) + 27.4) < 2.0, results
+    assert results["port"][1] < -70, results
+
+
+@test
+def measurement_of_a_clean_capture():
+    # a refinement one 1/64 step aside would cost about -39 dB on this band
+    rng = np.random.default_rng(33)
+    for k in range(12):
+        delay = float(rng.integers(1, 62)) + (rng.integers(0, 64) / 64 if k % 2 else 0.0)
+        u, o = delayed_capture(rng, delay, 0.6 * np.exp(1j * rng.uniform(0, 6)), noise_db=-75)
+        result = adapt.measure(u, u, o)
+        position = 64 * result.alignment.lag + result.alignment.frac
+        assert position == 64 * delay, (delay, position)
+        nmse = 10 * math.log10(2) * result.quality.nmse / 256
+        assert nmse < -44.0, (delay, nmse)
+        words = dict(result.registers())
+        assert words[adapt.RES_ALIGN] == result.alignment.lag | (result.alignment.frac << 8)
+        assert words[adapt.RES_GAIN_EXP] == result.alignment.gain.exp & 0xFF
+        assert 0 <= words[adapt.RES_GAIN_I] < 1 << 18
+    # the counts outside 1024..8064 are not accepted
+    for count in (1023, 8065):
+        try:
+            adapt.measure(u, u, o, adapt.Settings(count=count))
+        except ValueError:
+            continue
+        raise AssertionError(count)
 
 
 def main():

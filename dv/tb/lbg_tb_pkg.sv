@@ -8,9 +8,10 @@ package lbg_tb_pkg;
   localparam int unsigned ItemWidth = 64;
   localparam int unsigned MaxReports = 8;
   localparam int unsigned EndSettleClocks = 200;
+  localparam int unsigned PollInterval = 16;
 
-  // Clocks from an accepted input beat to its first beat on the capture tap
-  localparam int unsigned TapLatency = 90;
+  // Clocks from an accepted input beat to its first beat at the actuator input
+  localparam int unsigned ActuatorInputLatency = 89;
 
   // 491.52 MHz clock in picoseconds
   localparam int unsigned ClockHalfPeriod = 1017;
@@ -328,7 +329,21 @@ package lbg_tb_pkg;
     endtask
   endclass
 
-  // Observation beats of one chain played against that chain's transmit input
+  // Fault applied to one observation beat
+  function automatic obs_beat_t faulted(obs_fault_e kind, int unsigned chain,
+                                        logic [PortWidth-1:0] port, obs_beat_t beat);
+    case (kind)
+      FaultMissing: beat.valid = 1'b0;
+      FaultOtherTid: beat.tid = ChainIdWidth'(chain ^ 1);
+      FaultPortChange: beat.user.port = port ^ PortWidth'(1);
+      FaultOverRange: beat.user.over_range = 1'b1;
+      FaultFullScale: beat.data[DacWidth-1-:SampleWidth] = {1'b1, {(SampleWidth - 1) {1'b0}}};
+      default: ;
+    endcase
+    return beat;
+  endfunction
+
+  // Observation beats of one chain played against that chain's DAC handshakes
   class lbg_obs_play;
     int unsigned chain;
     int unsigned delay;
@@ -350,15 +365,13 @@ package lbg_tb_pkg;
       return data.size() != 0;
     endfunction
 
-    function longint unsigned send_clock(longint unsigned accept_clock, int unsigned tap_beat);
-      return accept_clock + longint'(TapLatency) + longint'(delay) + longint'(tap_beat);
-    endfunction
-
     function void start(int unsigned play_delay, logic [PortWidth-1:0] play_port,
                         ref item_t lines[$], ref bit lines_present[$]);
       if (active())
         lbg_tb_log::error(
             $sformatf("obsplay %0d: %0d beats of the previous play still due", chain, data.size()));
+      if (play_delay == 0)
+        lbg_tb_log::error($sformatf("obsplay %0d: DELAY must be at least one clock", chain));
       delay = play_delay;
       port = play_port;
       data = lines;
@@ -380,7 +393,7 @@ package lbg_tb_pkg;
       fault_beat.push_back(beat);
     endfunction
 
-    // The next tap beat's observation, with the faults that name it
+    // The next DAC beat's observation, with the faults that name it
     function obs_beat_t next_beat();
       obs_beat_t beat;
       bit line_present;
@@ -393,16 +406,7 @@ package lbg_tb_pkg;
       foreach (fault_kind[k]) begin
         if (fault_kind[k] == FaultStall && beat_index >= fault_beat[k]) beat.valid = 1'b0;
         if (fault_kind[k] == FaultResume && beat_index >= fault_beat[k]) beat.valid = line_present;
-        if (beat_index == fault_beat[k]) begin
-          case (fault_kind[k])
-            FaultMissing: beat.valid = 1'b0;
-            FaultOtherTid: beat.tid = ChainIdWidth'(chain ^ 1);
-            FaultPortChange: beat.user.port = port ^ PortWidth'(1);
-            FaultOverRange: beat.user.over_range = 1'b1;
-            FaultFullScale: beat.data[DacWidth-1-:SampleWidth] = {1'b1, {(SampleWidth - 1) {1'b0}}};
-            default: ;
-          endcase
-        end
+        if (beat_index == fault_beat[k]) beat = faulted(fault_kind[k], chain, port, beat);
       end
       beat_index++;
       return beat;
@@ -410,7 +414,10 @@ package lbg_tb_pkg;
   endclass
 
   // Observation stream: file beats one per clock, played beats of every chain
-  // at their tap clocks, and filler beats in clocks that carry neither
+  // at their DAC clocks, and filler beats in clocks that carry neither. It also
+  // keeps the clock of every input beat and DAC beat of each chain, counted from
+  // the last tx and expect of the chain, for input-timed faults and the
+  // measured chain latency.
   class lbg_obs_source;
     tb_vif_t vif;
     obs_beat_t beats[$];
@@ -419,13 +426,105 @@ package lbg_tb_pkg;
     lbg_obs_play plays[NumChains];
     logic [ChainIdWidth-1:0] fill_tid;
     int unsigned fill_percent;
+    longint unsigned accept_clock[NumChains][$];
+    longint unsigned dac_beats[NumChains];
+    longint latency[NumChains];
+    bit latency_known[NumChains];
+    int unsigned input_fault_chain[$];
+    obs_fault_e input_fault_kind[$];
+    longint unsigned input_fault_beat[$];
+    int unsigned input_fault_offset[$];
+    int unsigned clock_fault_chain[$];
+    obs_fault_e clock_fault_kind[$];
+    longint unsigned clock_fault_clock[$];
 
     function new(tb_vif_t vif_handle);
       vif = vif_handle;
       cycle = 0;
       fill_tid = 0;
       fill_percent = 0;
-      for (int c = 0; c < NumChains; c++) plays[c] = new(c);
+      for (int c = 0; c < NumChains; c++) begin
+        plays[c] = new(c);
+        dac_beats[c] = 0;
+        latency[c] = 0;
+        latency_known[c] = 1'b0;
+      end
+    endfunction
+
+    function void mark_tx(int unsigned chain);
+      accept_clock[chain].delete();
+    endfunction
+
+    function void mark_dac(int unsigned chain);
+      dac_beats[chain] = 0;
+    endfunction
+
+    // Fault on the played beat of the chain sent OFFSET clocks after the clock
+    // in which input beat BEAT is accepted
+    function void add_input_fault(int unsigned chain, obs_fault_e kind, longint unsigned beat,
+                                  int unsigned offset);
+      input_fault_chain.push_back(chain);
+      input_fault_kind.push_back(kind);
+      input_fault_beat.push_back(beat);
+      input_fault_offset.push_back(offset);
+    endfunction
+
+    function void add_clock_fault(int unsigned chain, obs_fault_e kind, longint unsigned clock);
+      bit applied;
+      applied = 1'b0;
+      foreach (scheduled[k]) begin
+        if (scheduled[k].clock == 64'(clock) && scheduled[k].beat.tid == ChainIdWidth'(chain)) begin
+          scheduled[k].beat = faulted(kind, chain, plays[chain].port, scheduled[k].beat);
+          applied = 1'b1;
+        end
+      end
+      if (!applied) begin
+        clock_fault_chain.push_back(chain);
+        clock_fault_kind.push_back(kind);
+        clock_fault_clock.push_back(clock);
+      end
+    endfunction
+
+    // Faults due on a beat that is being scheduled
+    function void clock_faults(int unsigned chain, inout obs_timed_t timed);
+      for (int k = clock_fault_clock.size() - 1; k >= 0; k--) begin
+        if (clock_fault_chain[k] == chain && 64'(clock_fault_clock[k]) == timed.clock) begin
+          timed.beat = faulted(clock_fault_kind[k], chain, plays[chain].port, timed.beat);
+          clock_fault_chain.delete(k);
+          clock_fault_kind.delete(k);
+          clock_fault_clock.delete(k);
+        end
+      end
+    endfunction
+
+    // Actuator input of DAC beat j per the chain timing: the input beat that
+    // produced it, accepted in clock a, reaches the actuator in a+89, and the
+    // small build's second beat one clock later
+    function void dac_handshake(int unsigned chain);
+      longint unsigned input_beat;
+      longint unsigned actuator_clock;
+      input_beat = dac_beats[chain] / OutBeatsPerInput;
+      if (input_beat < longint'(accept_clock[chain].size())) begin
+        actuator_clock = accept_clock[chain][input_beat] + longint'(ActuatorInputLatency)
+            + dac_beats[chain] % OutBeatsPerInput;
+        latency[chain] = longint'(cycle) - longint'(actuator_clock);
+        latency_known[chain] = 1'b1;
+      end
+      dac_beats[chain]++;
+    endfunction
+
+    function void input_accepted(int unsigned chain);
+      for (int k = input_fault_beat.size() - 1; k >= 0; k--) begin
+        if (input_fault_chain[k] == chain
+            && input_fault_beat[k] == longint'(accept_clock[chain].size())) begin
+          add_clock_fault(chain, input_fault_kind[k], cycle + input_fault_offset[k]);
+          input_fault_chain.delete(k);
+          input_fault_kind.delete(k);
+          input_fault_beat.delete(k);
+          input_fault_offset.delete(k);
+        end
+      end
+      accept_clock[chain].push_back(cycle);
     endfunction
 
     function void drive(obs_beat_t beat);
@@ -440,11 +539,24 @@ package lbg_tb_pkg;
       scheduled.delete();
       foreach (plays[c]) plays[c].stop();
       fill_percent = 0;
+      input_fault_chain.delete();
+      input_fault_kind.delete();
+      input_fault_beat.delete();
+      input_fault_offset.delete();
+      clock_fault_chain.delete();
+      clock_fault_kind.delete();
+      clock_fault_clock.delete();
+      for (int c = 0; c < NumChains; c++) begin
+        accept_clock[c].delete();
+        dac_beats[c] = 0;
+        latency_known[c] = 1'b0;
+      end
       drive('0);
     endfunction
 
     function bit idle();
-      return beats.size() == 0 && scheduled.size() == 0;
+      return beats.size() == 0 && scheduled.size() == 0 && input_fault_beat.size() == 0
+          && clock_fault_clock.size() == 0;
     endfunction
 
     function obs_beat_t filler();
@@ -476,6 +588,18 @@ package lbg_tb_pkg;
           lbg_tb_log::error($sformatf("observation beat for clock %0d missed", scheduled[0].clock));
           void'(scheduled.pop_front());
         end
+        for (int k = clock_fault_clock.size() - 1; k >= 0; k--) begin
+          if (clock_fault_clock[k] < cycle) begin
+            lbg_tb_log::error($sformatf(
+                              "obsfault: no played beat of chain %0d in clock %0d",
+                              clock_fault_chain[k],
+                              clock_fault_clock[k]
+                              ));
+            clock_fault_chain.delete(k);
+            clock_fault_kind.delete(k);
+            clock_fault_clock.delete(k);
+          end
+        end
         if (vif.rst_n !== 1'b1) drive('0);
         else if (scheduled.size() > 0 && scheduled[0].clock == 64'(cycle))
           drive(scheduled.pop_front().beat);
@@ -483,15 +607,21 @@ package lbg_tb_pkg;
         else if (chance(fill_percent)) drive(filler());
         else drive('0);
 
-        // An input beat accepted in this clock reaches the tap TapLatency
-        // clocks later, and the small build's second tap beat one clock after
+        // A DAC beat taken in this clock has its observation sent DELAY clocks
+        // later. The sink sets tready one settle step after the edge, so we look
+        // one step after it.
         #(2 * SettleDelay);
         for (int c = 0; c < NumChains; c++) begin
           if (vif.rst_n === 1'b1 && vif.s_axis_tx_tvalid[c] === 1'b1
-              && vif.s_axis_tx_tready[c] === 1'b1) begin
-            for (int unsigned b = 0; b < OutBeatsPerInput && plays[c].active(); b++) begin
-              timed.clock = 64'(plays[c].send_clock(cycle, b));
+              && vif.s_axis_tx_tready[c] === 1'b1)
+            input_accepted(c);
+          if (vif.rst_n === 1'b1 && vif.m_axis_dac_tvalid[c] === 1'b1
+              && vif.m_axis_dac_tready[c] === 1'b1) begin
+            dac_handshake(c);
+            if (plays[c].active()) begin
+              timed.clock = cycle + 64'(plays[c].delay);
               timed.beat  = plays[c].next_beat();
+              clock_faults(c, timed);
               if (timed.beat.valid) schedule(timed);
             end
           end
@@ -515,6 +645,9 @@ package lbg_tb_pkg;
     int unsigned reports;
     int dump_fd;
     longint unsigned received;
+    longint unsigned received_base;
+    longint unsigned stall_beat[$];
+    int unsigned stall_clocks[$];
 
     function new(tb_vif_t vif_handle, int unsigned chain_index);
       vif = vif_handle;
@@ -526,6 +659,32 @@ package lbg_tb_pkg;
       reports = 0;
       dump_fd = 0;
       received = 0;
+      received_base = 0;
+    endfunction
+
+    function longint unsigned taken();
+      return received - received_base;
+    endfunction
+
+    // Holds tready low for CLOCKS clocks from the clock in which beat BEAT
+    // (counted from the last expect) would be taken
+    function void add_stall(longint unsigned beat, int unsigned clocks);
+      stall_beat.push_back(beat);
+      stall_clocks.push_back(clocks);
+    endfunction
+
+    function bit stalled();
+      foreach (stall_beat[k]) begin
+        if (stall_beat[k] == taken() && stall_clocks[k] > 0) begin
+          stall_clocks[k]--;
+          if (stall_clocks[k] == 0) begin
+            stall_beat.delete(k);
+            stall_clocks.delete(k);
+          end
+          return 1'b1;
+        end
+      end
+      return 1'b0;
     endfunction
 
     function void report(string message);
@@ -544,6 +703,7 @@ package lbg_tb_pkg;
                ));
       expected = beats;
       expected_after.delete();
+      received_base = received;
       expecting = 1'b1;
       switching = 1'b0;
       index = 0;
@@ -566,6 +726,8 @@ package lbg_tb_pkg;
     endfunction
 
     function void discard();
+      stall_beat.delete();
+      stall_clocks.delete();
       expected.delete();
       expected_after.delete();
       expecting = 1'b0;
@@ -644,6 +806,7 @@ package lbg_tb_pkg;
       forever begin
         @(negedge vif.clk);
         ready = !chance(bp_percent);
+        if (vif.rst_n === 1'b1 && stalled()) ready = 1'b0;
         vif.m_axis_dac_tready[chain] = ready;
         #(SettleDelay);
         if (vif.rst_n === 1'b1 && ready && vif.m_axis_dac_tvalid[chain] === 1'b1)
@@ -912,6 +1075,44 @@ package lbg_tb_pkg;
       end
     endtask
 
+    // Reads ADDR every PollInterval clocks until (prdata & MASK) == EXP, within the
+    // operation limit
+    task poll(string where, logic [ApbAddrWidth-1:0] addr, logic [ApbDataWidth-1:0] expected,
+              logic [ApbDataWidth-1:0] mask);
+      logic [ApbDataWidth-1:0] rdata;
+      logic err;
+      bit stuck;
+      longint unsigned start;
+      start = obs.cycle;
+      forever begin
+        apb.transfer(1'b0, addr, '0, '0, rdata, err, stuck);
+        if (stuck) timed_out($sformatf("%s, APB read at %h", where, addr));
+        if (err !== 1'b0) begin
+          lbg_tb_log::error($sformatf("%s: poll of %h answered pslverr", where, addr));
+          return;
+        end
+        if ((rdata & mask) === (expected & mask)) return;
+        wait_clocks(PollInterval);
+        if (obs.cycle - start > longint'(op_timeout))
+          timed_out(
+              $sformatf(
+              "%s, %h reads %h, waiting for %h under mask %h", where, addr, rdata, expected, mask));
+      end
+    endtask
+
+    task wait_dac(string where, int chain, int unsigned count);
+      int unsigned waited;
+      waited = 0;
+      while (dac[chain].taken() < longint'(count)) begin
+        @(negedge vif.clk);
+        waited++;
+        if (waited > op_timeout)
+          timed_out(
+              $sformatf(
+              "%s, chain %0d took %0d of %0d DAC beats", where, chain, dac[chain].taken(), count));
+      end
+    endtask
+
     // Reads consecutive words from ADDR on and compares them with mem_NAME.hex
     task read_memory(string where, logic [ApbAddrWidth-1:0] addr, string name);
       item_t words[$];
@@ -1022,12 +1223,19 @@ package lbg_tb_pkg;
           apb_op(where, 1'b0, value[0][ApbAddrWidth-1:0], '0, '0, 1'b0, 1'b1, value[1][31:0],
                  value[2][31:0]);
           "rderr": apb_op(where, 1'b0, value[0][ApbAddrWidth-1:0], '0, '0, 1'b1, 1'b0, '0, '0);
+          "poll": poll(where, value[0][ApbAddrWidth-1:0], value[1][31:0], value[2][31:0]);
           "wait": wait_clocks(args[0].atoi());
           "gap": if (valid_chain(chain, where)) tx[chain].gap_percent = args[1].atoi();
           "bp": if (valid_chain(chain, where)) dac[chain].bp_percent = args[1].atoi();
           "expect": begin
-            if (valid_chain(chain, where) && read_items(data_file("dac", args[1], chain), items))
+            if (valid_chain(
+                    chain, where
+                ) && read_items(
+                    data_file("dac", args[1], chain), items
+                )) begin
               dac[chain].expect_file(items);
+              obs.mark_dac(chain);
+            end
           end
           "expectsw": begin
             if (valid_chain(
@@ -1036,9 +1244,11 @@ package lbg_tb_pkg;
                     data_file("dac", args[1], chain), items
                 ) && read_items(
                     $sformatf("%s/dac_%s_%0d.alt.hex", case_dir, args[1], chain), items_after
-                ))
+                )) begin
               dac[chain].expect_switch(items, items_after, longint'(args[2].atoi()),
                                        longint'(args[3].atoi()));
+              obs.mark_dac(chain);
+            end
           end
           "tx": begin
             if (valid_chain(
@@ -1047,10 +1257,42 @@ package lbg_tb_pkg;
                     data_file("tx", args[1], chain), items
                 )) begin
               tx[chain].mark();
+              obs.mark_tx(chain);
               tx[chain].load(items);
             end
           end
           "waitin": if (valid_chain(chain, where)) wait_inputs(where, chain, args[1].atoi());
+          "waitdac": if (valid_chain(chain, where)) wait_dac(where, chain, args[1].atoi());
+          "bpat":
+          if (valid_chain(chain, where))
+            dac[chain].add_stall(longint'(args[1].atoi()), args[2].atoi());
+          "obsfault": begin
+            if (valid_chain(chain, where)) begin
+              if (parse_fault(args[1], fault) && fault < FaultStall)
+                obs.add_input_fault(chain, fault, longint'(args[2].atoi()), args[3].atoi());
+              else lbg_tb_log::error($sformatf("%s: unknown fault %s", where, args[1]));
+            end
+          end
+          "wrlat": begin
+            chain = int'(value[2]);
+            if (valid_chain(chain, where)) begin
+              if (!obs.latency_known[chain])
+                lbg_tb_log::error($sformatf("%s: no DAC beat of chain %0d yet", where, chain));
+              apb_op(where, 1'b1, value[0][ApbAddrWidth-1:0],
+                     value[1][31:0] + 32'(obs.latency[chain]), 4'hF, 1'b0, 1'b0, '0, '0);
+            end
+          end
+          "beamready": begin
+            #(SettleDelay);
+            if (valid_chain(chain, where) && vif.s_axis_beam_tready[chain] !== value[1][0])
+              lbg_tb_log::error($sformatf(
+                                "%s: s_axis_beam_tready[%0d] %b, expected %b",
+                                where,
+                                chain,
+                                vif.s_axis_beam_tready[chain],
+                                value[1][0]
+                                ));
+          end
           "obsplay": begin
             if (valid_chain(
                     chain, where

@@ -2,8 +2,6 @@
 
 from dataclasses import dataclass
 
-import numpy as np
-
 from . import fixed
 from .params import CAPTURE_COMPLETE_AFTER_WINDOW, CAPTURE_SAMPLES, SAMPLE_MASK
 
@@ -15,36 +13,38 @@ def trigger(start, settle, lanes):
 
 
 def observation_shift(lanes, cap_delay, play_delay):
-    """Sample offset S of the observation buffer against the reference.
+    """Sample offset S of the observation buffer against the transmit buffer.
 
-    The testbench sends the observation of tap beat j in clock c_tap(j) + P, P the
-    play delay. With the tap continuous over both windows, c_tap(j) = c_t + j - t/Lanes,
-    and observation sample i sits in clock c_t + CAP_DELAY + floor(i/Lanes). So it is
-    lane i mod Lanes of tap beat t/Lanes + CAP_DELAY - P + floor(i/Lanes), which gives
-    observation buffer sample i = obs(t + S + i) with S = Lanes * (CAP_DELAY - P).
+    The testbench sends the observation of DAC beat j in clock h(j) + P, P the
+    play delay. With the DAC taking a beat on every clock of the window,
+    h(j) = h_t + j - t/Lanes, and observation sample i sits in clock
+    h_t + CAP_DELAY + floor(i/Lanes). So it is lane i mod Lanes of DAC beat
+    t/Lanes + CAP_DELAY - P + floor(i/Lanes), which gives observation buffer
+    sample i = obs(t + S + i) with S = Lanes * (CAP_DELAY - P). A DAC stall
+    before h_t moves h_t and the observation alike, so S stays.
     """
     return lanes * (cap_delay - play_delay)
 
 
 def window_beats(t, lanes, cap_delay, play_delay):
-    """First and last tap beat whose observation falls in the observation window."""
+    """First and last DAC beat whose observation falls in the observation window."""
     first = t // lanes + cap_delay - play_delay
     return first, first + CAPTURE_SAMPLES // lanes - 1
 
 
-def observation(x_i, x_q):
-    """What the testbench plays as the observation of actuator-input sample n.
+def observation(u_i, u_q):
+    """What the testbench plays as the observation of chain sample n, from u.
 
-    A rotation by -90 degrees at half scale, so it differs from the reference and
+    A rotation by -90 degrees at half scale, so it differs from x and u and
     never reaches a full-scale code.
     """
-    x_i = fixed.as_int(x_i)
-    x_q = fixed.as_int(x_q)
-    return x_q >> 1, (-x_i) >> 1
+    u_i = fixed.as_int(u_i)
+    u_q = fixed.as_int(u_q)
+    return u_q >> 1, (-u_i) >> 1
 
 
 def play_lines(obs_i, obs_q, lanes, beats, present=None):
-    """obsplay file lines, one per tap beat, '-' where no beat is sent."""
+    """obsplay file lines, one per DAC beat, '-' where no beat is sent."""
     words = fixed.pack_iq(obs_i, obs_q)
     lines = []
     for j in range(beats):
@@ -75,6 +75,15 @@ def ends_capture(t, next_start):
 
 
 @dataclass
+class Stream:
+    """What one chain sent: actuator input x, output u and the played observation."""
+    x: tuple
+    u: tuple
+    obs: tuple
+    result: object = None
+
+
+@dataclass
 class Window:
     """One capture as the testbench sets it up: trigger, shift and window beats."""
     chain: int
@@ -97,11 +106,19 @@ class Window:
     def beats(self):
         return window_beats(self.t, self.lanes, self.cap_delay, self.play_delay)
 
-    def reference(self, x_i, x_q):
-        return buffer_words(x_i, x_q, self.t)
+    @property
+    def trigger_beat(self):
+        return self.t // self.lanes
 
-    def observation(self, obs_i, obs_q):
-        return buffer_words(obs_i, obs_q, self.t + self.shift)
+    @property
+    def last_dac_beat(self):
+        """Last beat of the DAC window."""
+        return self.trigger_beat + CAPTURE_SAMPLES // self.lanes - 1
+
+    def buffers(self, stream):
+        """x, u and observation words of the three register-window buffers."""
+        return (buffer_words(*stream.x, self.t), buffer_words(*stream.u, self.t),
+                buffer_words(*stream.obs, self.t + self.shift))
 
     def record(self, port, slot=None, generation=0):
         """CAP_SLOT_RECORD after the observation window opened."""
@@ -109,7 +126,9 @@ class Window:
         return (self.chain | (port << 2) | (self.beam << 4) | (slot << 12)
                 | (generation << 24))
 
-    def last_tap_sample(self):
-        """Tap sample whose clock is the completion clock of the capture."""
-        return self.t + CAPTURE_SAMPLES + self.lanes * (self.cap_delay
-                                                        + CAPTURE_COMPLETE_AFTER_WINDOW)
+    def complete_beat(self):
+        """DAC beat whose handshake falls in the completion clock, with no DAC stall
+        from the trigger beat on."""
+        return (self.trigger_beat + self.cap_delay + CAPTURE_SAMPLES // self.lanes
+                + CAPTURE_COMPLETE_AFTER_WINDOW)
+

@@ -89,12 +89,18 @@ CAPTURE_SAMPLES = 8192
 CAPTURE_SLOTS = 2
 SAMPLE_MASK = (1 << 48) - 1
 
-# An input beat accepted in clock a shows its first beat on the capture tap in
-# clock a + 90, and the small build's second beat one clock later.
-TAP_LATENCY = 90
+# An input beat accepted in clock a reaches the actuator input in clock a + 89
+# (chain timing), and the small build's second beat one clock later. The tap
+# presents a beat 37 clocks after the actuator input (capture section). The
+# chain timing section still says a + 90 for the tap; we follow the capture
+# section.
+ACTUATOR_INPUT_LATENCY = 89
+TAP_AFTER_ACTUATOR_INPUT = 37
+TAP_LATENCY = ACTUATOR_INPUT_LATENCY + TAP_AFTER_ACTUATOR_INPUT
 
-# A slot is COMPLETE in clock c_t + CAP_DELAY + 8192/Lanes + 10.
-CAPTURE_COMPLETE_AFTER_WINDOW = 10
+# A slot is COMPLETE in clock h_t + CAP_DELAY + 8192/Lanes + 5, h_t the clock of
+# the DAC handshake of the trigger beat.
+CAPTURE_COMPLETE_AFTER_WINDOW = 5
 
 CAP_WATCHDOG_RESET = 0x00040000
 
@@ -105,18 +111,30 @@ REJECT_OBSERVATION_MISSING = 3
 REJECT_PORT_CHANGE = 4
 REJECT_SATURATION = 5
 REJECT_WATCHDOG = 6
+REJECT_DAC_MISS = 7
+REJECT_CODES = range(1, 8)
 
 CAPTURE_STATE_IDLE = 0
 CAPTURE_STATE_ARMED = 1
 CAPTURE_STATE_FILLING = 2
 CAPTURE_STATE_COMPLETE = 3
 
-# The execution record reaches the engine 3 clocks after the tap beat of its
-# start (E), a request is decided in A = E + 3, and the watchdog of a slot
-# allocated in A is decided in A + 1 + W.
-EXEC_AFTER_TAP = 3
+# The switch beat at the actuator input in clock c gives the execution record
+# in clock E = c + 4, a request is decided in A = E + 3, and the watchdog of a
+# slot allocated in A is decided in A + 1 + W.
+EXEC_AFTER_SWITCH_BEAT = 4
 DECIDE_AFTER_EXEC = 3
 WATCHDOG_AFTER_DECIDE = 1
 
-# A missing or faulty beat of a window in clock p is decided in p + 8.
-OBS_DECIDE_DELAY = 8
+# A missing or faulty observation beat, or a DAC miss, of top-level clock p is
+# decided in p + 3, and a missing tap beat of clock p in p + 2.
+OBS_DECIDE_DELAY = 3
+DAC_DECIDE_DELAY = 3
+TAP_DECIDE_DELAY = 2
+
+# The chain's output FIFO and output register take at least 4 clocks after the
+# tap. The exact latency with an unstalled DAC is not stated, so cases that
+# need it have the testbench measure it (wrlat), and other cases only assume
+# the bound below.
+DAC_AFTER_TAP_MIN = 4
+DAC_AFTER_TAP_MAX = 300

@@ -145,8 +145,11 @@ CAP_COMPLETE_COUNT = CAP_BASE + 0x040
 CAP_DECLINE_COUNT = CAP_BASE + 0x044
 
 CAP_BUFFER_BASE = 0x80000
-CAP_BUFFER_SLOT_STRIDE = 0x10000
+CAP_BUFFER_SLOT_STRIDE = 0x20000
 CAP_BUFFER_STRIDE = 0x8000
+CAP_BUFFER_X = 0
+CAP_BUFFER_U = 1
+CAP_BUFFER_OBS = 2
 
 IRQ_CAP_DONE = 16
 IRQ_CAP_REJECT = 17
@@ -174,5 +177,5 @@ def cap_reject_count(code):
 
 
 def cap_buffer(slot, buffer, sample=0):
-    """Buffer 0 is the reference, 1 the observation."""
+    """Buffer 0 is x, 1 is u and 2 the observation; 3 answers with an error."""
     return CAP_BUFFER_BASE + slot * CAP_BUFFER_SLOT_STRIDE + buffer * CAP_BUFFER_STRIDE + 4 * sample
