@@ -35,7 +35,7 @@ SIM_FLAGS ?=
 .PHONY: lint elab test sim help
 
 help:
-	@echo "make lint | elab | test | sim [SIM_BUILD=large|small] | unit-<name>[-small]"
+	@echo "make lint | elab | test | sim [SIM_BUILD=large|small] | unit-<name>[-small] | solver-accuracy"
 
 # Lint
 lint: $(addprefix lint-,$(BUILDS))
@@ -73,6 +73,13 @@ unit-%:
 # Tests
 test:
 	$(PYTHON) dv/run_tests.py -j $(JOBS)
+
+# Solver accuracy against SciPy over the whole condition sweep, with the coefficients from the
+# solver unit testbench (make test runs a shorter sweep)
+.PHONY: solver-accuracy
+solver-accuracy: unit-solver
+	$(PYTHON) dv/model/solver_accuracy.py --per-condition 10 --seed 2 \
+	  --rtl $(BUILD_DIR)/unit_solver/Vtb --out $(BUILD_DIR)/solver_accuracy
 
 # Synthesis and layout on ASAP7 with OpenROAD-flow-scripts in FLOW_HOME. SYN_TOP picks a unit
 # as the top and SYN_EXCLUDE drops sources from the list for such a run.

@@ -227,3 +227,71 @@ TESTS += [
     Test("unit_capture_small", f"{CAPTURE_UNIT['small']} +seed=2 +verilator+seed+2 {RANDOM_INIT}",
          build="make -s unit-capture-small"),
 ]
+
+# Binary32 FMA against softfloatpy, and the quality monitor against its directed model
+TESTS += [
+    Test("unit_fma",
+         "python3 dv/unit/fma/gen_fma_vectors.py --out build/unit_fma/vectors_1.hex --seed 1"
+         f" && build/unit_fma/Vtb +vectors=build/unit_fma/vectors_1.hex +seed=1 {RANDOM_SEED1}",
+         build="make -s unit-fma"),
+    Test("unit_fma_seed2",
+         "python3 dv/unit/fma/gen_fma_vectors.py --out build/unit_fma/vectors_2.hex --seed 2"
+         " --count 400000"
+         " && build/unit_fma/Vtb +vectors=build/unit_fma/vectors_2.hex +seed=2 +gap=50"
+         f" +verilator+seed+2 {RANDOM_INIT}",
+         build="make -s unit-fma"),
+    Test("unit_quality",
+         "python3 dv/unit/quality/quality_model.py --out build/unit_quality/cases --seed 1"
+         f" && build/unit_quality/Vtb +cases=build/unit_quality/cases +seed=1 {RANDOM_SEED1}",
+         build="make -s unit-quality"),
+    Test("unit_quality_seed2",
+         "python3 dv/unit/quality/quality_model.py --out build/unit_quality/cases2 --seed 2"
+         " && build/unit_quality/Vtb +cases=build/unit_quality/cases2 +seed=2"
+         f" +verilator+seed+2 {RANDOM_INIT}",
+         build="make -s unit-quality"),
+    Test("quality_filter", "python3 rtl/adapt/gen_quality_filter.py --check"),
+]
+
+# Normal-equation accumulator, solver and LUT compiler against dv/model/lbg_model/accum.py,
+# solver.py and compiler.py bit for bit, and the solver's accuracy against SciPy
+TESTS += [
+    Test("unit_accum", "python3 dv/unit/accum/run_accum.py --seed 1", build="make -s unit-accum"),
+    Test("unit_accum_seed2", "python3 dv/unit/accum/run_accum.py --seed 2 --short",
+         build="make -s unit-accum"),
+    Test("unit_solver", "python3 dv/unit/solver/run_solver.py --seed 1", build="make -s unit-solver"),
+    Test("unit_compiler", "python3 dv/unit/compiler/run_compiler.py --build large --seed 1",
+         build="make -s unit-compiler"),
+    Test("unit_compiler_seed2", "python3 dv/unit/compiler/run_compiler.py --build large --seed 2",
+         build="make -s unit-compiler"),
+    Test("unit_compiler_small", "python3 dv/unit/compiler/run_compiler.py --build small --seed 3",
+         build="make -s unit-compiler-small"),
+    Test("solver_accuracy",
+         "python3 dv/model/solver_accuracy.py --per-condition 3 --seed 1"
+         " --rtl build/unit_solver/Vtb --out build/solver_accuracy",
+         build="make -s unit-solver"),
+]
+
+# Time and gain alignment against injected delays and gains, and the Farrow table's error
+TESTS += [
+    Test("unit_align", "python3 dv/unit/align/run_align.py --build large --seed 1",
+         build="make -s unit-align"),
+    Test("unit_align_seed2", "python3 dv/unit/align/run_align.py --build large --seed 2",
+         build="make -s unit-align"),
+    Test("unit_align_small", "python3 dv/unit/align/run_align.py --build small --seed 3",
+         build="make -s unit-align-small"),
+    Test("farrow_coeffs", "python3 rtl/adapt/gen_farrow_coeffs.py --check"),
+]
+
+# Capture reader, equalizer and error stage of the adaptation engine against the testbench's own
+# model of the engine section
+TESTS += [
+    Test("unit_adapt_reader",
+         f"build/unit_adapt_reader/Vtb +seed=1 +verilator+seed+1 {RANDOM_INIT}",
+         build="make -s unit-adapt_reader"),
+    Test("unit_adapt_reader_seed2",
+         f"build/unit_adapt_reader/Vtb +seed=2 +verilator+seed+2 {RANDOM_INIT}",
+         build="make -s unit-adapt_reader"),
+    Test("unit_adapt_reader_small",
+         f"build/unit_adapt_reader_small/Vtb +seed=1 +verilator+seed+1 {RANDOM_INIT}",
+         build="make -s unit-adapt_reader-small"),
+]
