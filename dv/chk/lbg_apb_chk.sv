@@ -20,12 +20,14 @@ module lbg_apb_chk #(
     input lbg_pkg::lbg_win_req_t [   lbg_pkg::NumChains-1:0] regs_chain_win_req,
     input lbg_pkg::lbg_win_rsp_t [   lbg_pkg::NumChains-1:0] chain_regs_win_rsp,
     input lbg_pkg::lbg_win_req_t                             regs_capture_win_req,
-    input lbg_pkg::lbg_win_rsp_t                             capture_regs_win_rsp
+    input lbg_pkg::lbg_win_rsp_t                             capture_regs_win_rsp,
+    input lbg_pkg::lbg_win_req_t                             regs_adapt_win_req,
+    input lbg_pkg::lbg_win_rsp_t                             adapt_regs_win_rsp
 );
 
   import lbg_pkg::*;
 
-  localparam int unsigned NumTargets = NumChains + 1;
+  localparam int unsigned NumTargets = NumChains + 2;
   localparam int unsigned CountWidth = $clog2(MaxWaitStates + 2) + 1;
 
   lbg_win_req_t [NumTargets-1:0] req;
@@ -44,8 +46,8 @@ module lbg_apb_chk #(
   logic         [CountWidth-1:0] latency_q;
 
   always_comb begin
-    req = {regs_capture_win_req, regs_chain_win_req};
-    rsp = {capture_regs_win_rsp, chain_regs_win_rsp};
+    req = {regs_adapt_win_req, regs_capture_win_req, regs_chain_win_req};
+    rsp = {adapt_regs_win_rsp, capture_regs_win_rsp, chain_regs_win_rsp};
     req_any = '0;
     rsp_any = '0;
     for (int t = 0; t < NumTargets; t++) begin

@@ -102,7 +102,9 @@ bind lbg_regs lbg_apb_chk u_apb_chk (
     .regs_chain_win_req  (regs_chain_win_req),
     .chain_regs_win_rsp  (chain_regs_win_rsp),
     .regs_capture_win_req(regs_capture_win_req),
-    .capture_regs_win_rsp(capture_regs_win_rsp)
+    .capture_regs_win_rsp(capture_regs_win_rsp),
+    .regs_adapt_win_req  (regs_adapt_win_req),
+    .adapt_regs_win_rsp  (adapt_regs_win_rsp)
 );
 
 // Chain streams; a disable abandons the DAC beat that waits

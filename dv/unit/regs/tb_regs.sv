@@ -3,8 +3,9 @@ module tb_regs;
 
   import lbg_pkg::*;
 
-  localparam int unsigned NumTargets = NumChains + 1;
+  localparam int unsigned NumTargets = NumChains + 2;
   localparam int unsigned CaptureTarget = NumChains;
+  localparam int unsigned AdaptTarget = NumChains + 1;
   localparam int unsigned WinMaxLatency = 128;
   localparam int unsigned NumGlobalRegs = 9;
   localparam int unsigned NumChainRegs = 17;
@@ -122,6 +123,8 @@ module tb_regs;
   lbg_capture_event_t                    capture_regs_event = '0;
   lbg_win_req_t                          regs_capture_win_req;
   lbg_win_rsp_t                          capture_regs_win_rsp = '0;
+  lbg_win_req_t                          regs_adapt_win_req;
+  lbg_win_rsp_t                          adapt_regs_win_rsp = '0;
 
   lbg_regs dut (
       .clk(clk),
@@ -145,7 +148,9 @@ module tb_regs;
       .chain_regs_win_rsp(chain_regs_win_rsp),
       .capture_regs_event(capture_regs_event),
       .regs_capture_win_req(regs_capture_win_req),
-      .capture_regs_win_rsp(capture_regs_win_rsp)
+      .capture_regs_win_rsp(capture_regs_win_rsp),
+      .regs_adapt_win_req(regs_adapt_win_req),
+      .adapt_regs_win_rsp(adapt_regs_win_rsp)
   );
 
   bind lbg_regs lbg_apb_chk #(
@@ -165,7 +170,9 @@ module tb_regs;
       .regs_chain_win_req(regs_chain_win_req),
       .chain_regs_win_rsp(chain_regs_win_rsp),
       .regs_capture_win_req(regs_capture_win_req),
-      .capture_regs_win_rsp(capture_regs_win_rsp)
+      .capture_regs_win_rsp(capture_regs_win_rsp),
+      .regs_adapt_win_req(regs_adapt_win_req),
+      .adapt_regs_win_rsp(adapt_regs_win_rsp)
   );
 
   // Bookkeeping
@@ -410,11 +417,14 @@ module tb_regs;
   int unsigned         win_long_rate = 5;
 
   function automatic lbg_win_req_t target_req(int unsigned t);
-    return t == CaptureTarget ? regs_capture_win_req : regs_chain_win_req[t];
+    if (t == AdaptTarget) return regs_adapt_win_req;
+    if (t == CaptureTarget) return regs_capture_win_req;
+    return regs_chain_win_req[t];
   endfunction
 
   task automatic drive_rsp(int unsigned t, lbg_win_rsp_t rsp);
-    if (t == CaptureTarget) capture_regs_win_rsp = rsp;
+    if (t == AdaptTarget) adapt_regs_win_rsp = rsp;
+    else if (t == CaptureTarget) capture_regs_win_rsp = rsp;
     else chain_regs_win_rsp[t] = rsp;
   endtask
 
@@ -501,13 +511,16 @@ module tb_regs;
           k.target = k.chain;
         end
       end
+    end else if (word >= 'h8000 && word < 'hC000) begin
+      k.kind   = KindWindow;
+      k.target = AdaptTarget;
     end else if (word >= 'h40000 && word < 'h80000) begin
       k.chain = (word - 'h40000) / 'h10000;
       if (k.chain < NumChains) begin
         k.kind   = KindWindow;
         k.target = k.chain;
       end
-    end else if (word >= 'h80000 && word < 'hA0000) begin
+    end else if (word >= 'h80000 && word < 'hC0000) begin
       k.kind   = KindWindow;
       k.target = CaptureTarget;
     end
@@ -681,9 +694,12 @@ module tb_regs;
         20'h00800,
         20'h00FFC,
         20'h05000,
-        20'h0A000,
+        20'h07FFC,
+        20'h07FFF,
+        20'h0C000,
         20'h3FFFC,
-        20'hA0000,
+        20'hC0000,
+        20'hC0003,
         20'hFFFFC,
         20'h0110C,
         20'h01020,
@@ -695,7 +711,9 @@ module tb_regs;
       holes.push_back(chain_addr(c, 'h104));
       holes.push_back(chain_addr(c, 'h400));
       holes.push_back(chain_addr(c, 'h800));
+      holes.push_back(chain_addr(c, 'hFFC));
       holes.push_back(20'('h40000 + c * 'h10000));
+      holes.push_back(20'('h4FFFC + c * 'h10000));
     end
     foreach (holes[i]) begin
       read_reg(holes[i], d);
@@ -715,18 +733,38 @@ module tb_regs;
     int unsigned c;
     int unsigned pick;
     c = $urandom % NumChains;
-    pick = $urandom % 5;
+    pick = $urandom % 9;
     unique case (pick)
       0: return 20'('h400 + $urandom % 'h400);
-      1: return 20'('h80000 + $urandom % 'h20000);
+      1: return 20'('h80000 + $urandom % 'h40000);
       2: return chain_addr(c, 'h400 + $urandom % 'hC00);
       3: return 20'('h40000 + c * 'h10000 + $urandom % 'h10000);
+      4: return 20'('h8000 + $urandom % 'h4000);
+      5: return 20'('h8000 + $urandom % 8);
+      6: return 20'('hBFF8 + $urandom % 8);
+      7: return ($urandom % 2 == 0) ? 20'('h80000 + $urandom % 8) : 20'('hBFFF8 + $urandom % 8);
       default: return 20'('h40000 + c * 'h10000 + ($urandom % 4) * 4);
     endcase
   endfunction
 
   task automatic test_windows(int unsigned n);
     logic [31:0] d;
+    logic [19:0] edges[$];
+
+    // First and last word of every window range
+    edges = '{20'h00400, 20'h007FC, 20'h08000, 20'h0BFFC, 20'h80000, 20'hBFFFC};
+    for (int c = 0; c < NumChains; c++) begin
+      edges.push_back(chain_addr(c, 'h400));
+      edges.push_back(chain_addr(c, 'hFFC));
+      edges.push_back(20'('h40000 + c * 'h10000));
+      edges.push_back(20'('h4FFFC + c * 'h10000));
+    end
+    foreach (edges[i]) begin
+      write_reg(edges[i], $urandom, 4'hF);
+      read_reg(edges[i], d);
+      read_reg(edges[i] | 20'h3, d);
+    end
+
     for (int i = 0; i < n; i++) begin
       logic [19:0] a;
       a = window_addr();
@@ -858,6 +896,7 @@ module tb_regs;
     penable = 1'b0;
     chain_regs_win_rsp = '0;
     capture_regs_win_rsp = '0;
+    adapt_regs_win_rsp = '0;
     idle(3);
     @(negedge clk);
     rst_n = 1'b1;
@@ -915,6 +954,13 @@ module tb_regs;
     test_random(1500);
     test_reset_under_traffic();
     test_random(300);
+
+    // Every window unit must have been reached
+    for (int t = 0; t < NumTargets; t++) begin
+      checks++;
+      if (win_count[t] == 0) fail($sformatf("window unit %0d got no request", t));
+      $display("window unit %0d: %0d requests", t, win_count[t]);
+    end
 
     $display("tb_regs NumChains=%0d seed=%0d: %0d checks, %0d errors", NumChains, seed, checks,
              errors);
