@@ -1,9 +1,10 @@
 Design review
 =============
 
-The plan of the block was reviewed before design work. Each finding below is a failing case
-worked through the plan, with the change made to the plan and the test or run that covers it. A
-finding whose test does not exist yet says so, because the unit it concerns is not built yet.
+The plan of the block was reviewed before design work, and a second review of the changed plan
+added DR-13 to DR-18. Each finding below is a failing case worked through the plan, with the
+change made to the plan and the test or run that covers it. A finding whose test does not exist
+yet says so, because the unit it concerns is not built yet.
 
 .. list-table::
    :header-rows: 1
@@ -19,9 +20,11 @@ finding whose test does not exist yet says so, because the unit it concerns is n
        ``e = (w-1)x + w*d``. At w = 0.9 and 5 degrees the NMSE could not pass -17.7 dB and the
        linear taps grew on every iteration.
      - high
-     - The equalizer is placed before the gain fit and the weight multiplies the port error
-       ``e_p = o/g - x``, which has no linear part.
-     - not yet covered: the adaptation engine is not built
+     - The equalizer is placed before the gain fit. The weight of the first fix multiplied
+       ``o/g - x``, which is replaced by the fix of DR-13.
+     - the model-level DR-13 tests in ``model_selftest``, and its clean-capture test (a delayed,
+       scaled observation without distortion measures below -44 dB). The closed loop with
+       non-unity weights needs the adaptation control and is not run yet.
    * - DR-2
      - A trial was judged against the last accepted quality, which does not exist for a beam's first
        set and does not follow drift. After a 1.5 dB drive increase every trial rolled back.
@@ -52,9 +55,9 @@ finding whose test does not exist yet says so, because the unit it concerns is n
      - high
      - At most 8,064 samples are processed, from 8 samples into the reference buffer, and the
        specification states the windows.
-     - the processing windows are stated in the capture section of the interface
-       specification. The test at lag 63 and the maximum count needs the alignment unit and is
-       not written yet.
+     - top-level cases ``adapt_lag63`` of both builds (lag 63 at N = 8,064, every result
+       register against the model), and ``unit_align``, which checks every read against the
+       buffer bounds
    * - DR-6
      - Abort left the predecessors of trial beams HELD, so no spare came back and untested sets stayed
        on air.
@@ -90,18 +93,76 @@ finding whose test does not exist yet says so, because the unit it concerns is n
      - high
      - The residual is computed in double binary32 against the regularized matrix, with the
        regularization added to the high and low diagonal parts by an exact two-sum.
-     - not yet covered: the solver is not built
+     - ``unit_solver`` and ``unit_solver_seed2`` (bit for bit against the softfloatpy model of
+       the stated operation order), ``solver_accuracy`` in ``make test`` and ``make
+       solver-accuracy`` (worst error per regularized condition from 1 to 1e6 against SciPy)
    * - DR-11
      - A textbook cubic Lagrange Farrow filter has -26.9 dB error at the band edge at half-sample
        delay, which costs about -36 dB of NMSE, most of the -35 dB budget.
      - medium
      - The Farrow coefficients are a least-squares design over the occupied band (about -47 dB worst
        case with four taps), and the NMSE budget has a line for it.
-     - not yet covered: the alignment unit is not built
+     - ``farrow_coeffs`` (error of every delay over the band), ``unit_align`` (fractions 0,
+       1/64, 1/2 and 63/64) and the top-level cases ``adapt_half_sample`` of both builds. The
+       closed loop at a half-sample loop delay needs the adaptation control.
    * - DR-12
      - The slope of two 16-bit LUT entries needs 17 bits and did not fit the 64-bit working-LUT word,
        so large steps saturated or wrapped.
      - medium
      - The slope is stored halved with rounding, and the reference model does the same.
      - ``unit_gmp`` and the top-level ``gmp_random`` cases of both builds, with random LUT contents
-       that include full-scale steps
+       that include full-scale steps, and ``unit_compiler``, which checks the halved slopes of
+       every compiled slot with full-scale steps
+   * - DR-13
+     - With port signal ``u - 0.12u|u|^2``, main lobe ``u - 0.09u|u|^2`` and w = 0.75, an error
+       ``w(o/g - x)`` is zero only at the DPD that linearizes the port. The loop settled there with
+       a true main-lobe residual of about -27 dB while the monitor reported almost no error.
+     - high
+     - The gain is fitted against the actuator output u, and ``e = u + w*(o/g - u) - x``, so w
+       scales only the PA distortion. The capture's transmit buffer holds x and u.
+     - model-level DR-13 tests in ``model_selftest`` (in float and bit for bit, the error is
+       near zero at the main-lobe DPD and about -27.4 dB at unit power at the port DPD), the
+       top-level ``adapt_eq_weight`` cases (weight 0.75 at 23 degrees against the model), and
+       the capture cases, which check x, u and o of every buffer. The closed loop on a plant
+       with w far from 1 needs the adaptation control.
+   * - DR-14
+     - A 40-clock DAC stall leaves 40 more beats in the output FIFO, so every later observation
+       arrives 80 samples late, past the 64-lag search, and no rejection fires.
+     - high
+     - The observation window opens CAP_DELAY clocks after the trigger beat's DAC handshake, and
+       a capture in which ``m_axis_dac`` misses a beat is rejected with code 7.
+     - ``unit_capture``, and the top-level cases ``capture_dac_outside`` (stalls before the
+       trigger, aligned as the model says), ``capture_dac_stall`` and ``capture_dac_miss``
+       (rejected with code 7 and counted) of both builds
+   * - DR-15
+     - A spare reserved when an iteration opened stayed FREE until the solve ended, so firmware
+       could map another beam to it and the compiler then wrote a mapped slot.
+     - high
+     - Reserve moves the spare from FREE to TARGET in the same clock, and it stays TARGET until
+       MapTrial or Free. A REMAP or window write to a TARGET slot is refused.
+     - ``unit_beam`` (Reserve, refused REMAP and window write, Free, accepted REMAP). The
+       top-level test needs the adaptation control, which is the only user of Reserve.
+   * - DR-16
+     - A trial timer expired while the trial's own capture was judged, rolled the beam back, and
+       the job then accepted the set and freed the predecessor that was mapped again.
+     - high
+     - The trial timer stops while a capture of that trial is in a job, and the iteration timer
+       while a job of that iteration runs.
+     - the rule is in the specification (Adaptation jobs) and the case in the test plan. The
+       adaptation control is not built yet.
+   * - DR-17
+     - A capture of beam B queued while beam A was on trial was accumulated into the iteration
+       that A's accepted capture opened.
+     - high
+     - At dequeue, while an iteration is open, a capture of another chain or beam is discarded
+       and counted before any state changes.
+     - the rule is in the specification (Adaptation jobs) and the case in the test plan. The
+       adaptation control is not built yet.
+   * - DR-18
+     - A command queued before a chain disable waited after enable for its old sample, about 3 s
+       away, and a preload made before the disable put old coefficients on air.
+     - medium
+     - Disable clears the command queue, any pending switch and both preloaded halves, and
+       ``s_axis_beam_tready`` stays low until enable.
+     - ``unit_beam`` (commands queued and a preload done, then disable and enable) and the
+       top-level cases ``disable_queued`` of both builds

@@ -12,18 +12,25 @@ tests as known failures without failing the run.
    * - Item
      - Kind
      - Reason
-   * - adaptation engine
+   * - adaptation control
      - not built
-     - Time and gain alignment, the Farrow filter, the main-lobe observation model, the quality
-       monitor, the normal-equation accumulator, the binary32 solver, the LUT compiler and the
-       adaptation control are not written. The beam store's adaptation port and the capture
-       engine's queue are tied off in ``lbg_top``. The closed-loop NMSE and ACLR targets and the
-       solver accuracy target are therefore not measured.
+     - ``lbg_adapt_ctrl`` is not written, so the engine measures every completed capture and
+       holds it for firmware. The normal-equation accumulator, the solver and the LUT compiler
+       are built and pass their unit testbenches but are not instantiated in ``lbg_adapt``, and
+       the beam store's adaptation port is tied off in ``lbg_top``. The closed-loop NMSE and
+       ACLR targets are therefore not measured, and the tests of DR-2, DR-4, DR-6, DR-8,
+       DR-16, DR-17, the open-iteration half of DR-7, the top-level half of DR-15 and disable
+       during a compile (DR-9) are planned in the test plan and not written.
    * - formal, coverage and mutants
      - not run
      - The SymbiYosys proofs, the coverage target and the mutant table join once the adaptation
-       engine runs at the top level. The switcher's invariants already exist as one-expression
+       control runs at the top level. The switcher's invariants already exist as one-expression
        assertions in ``dv/chk/lbg_beam_formal.sv``, checked in simulation only.
+   * - synthesis figures
+     - not rerun
+     - The whole-block figures of ``doc/synthesis.rst`` predate the capture buffers of x and u,
+       the DAC record and the adaptation engine. The engine's units have been synthesized only
+       one by one (``make synth SYN_TOP=<unit>``).
    * - layout
      - not run
      - Only ``lbg_regs`` and ``lbg_gmp_branch`` have been routed (``make pnr-<unit>``). The
@@ -41,9 +48,35 @@ tests as known failures without failing the run.
        ``lbg_recip`` instance, one per CFR stage. A smaller table with a linear seed would cut it.
    * - unit testbench independence
      - weakness
-     - The beam store and capture unit testbenches were written together with their RTL, so their
-       models are not independent. Both units are also checked at the top level against the
-       reference model.
+     - The beam store, capture, alignment, quality and capture-reader unit testbenches were
+       written together with their RTL, so their models are not independent. The alignment
+       testbench checks against the injected delays and gains, and every one of these units is
+       also checked at the top level against the reference model.
+   * - alignment at low signal
+     - weakness
+     - At about 31 LSB rms of observation or 10 dB SNR the fractional delay can be 2/64 of a
+       sample off (3/64 seen once in ``unit_align``), and a 1/64 error costs about -39 dB of
+       NMSE. The integer-lag search compares at 18-bit precision with a new shift per pass, so
+       near-ties across passes are not an exact global maximum.
+   * - adjacent-channel estimate
+     - weakness
+     - The quality monitor splits the band from 0.1934 to 0.25 of the DPD rate between inside
+       and outside by its filter's transition, and the first 62 samples of a capture count
+       toward neither, so its adjacent-channel figure is an estimate for comparing trials, not
+       an ACLR measurement.
+   * - adaptation engine area
+     - weakness
+     - The accumulator holds about 83,000 flops of sums, the solver's register file 16,640
+       flops with two 520-way read ports (about 170,000 cells in all), and the quality monitor
+       64 multipliers, because each runs at the throughput that the architecture gives it.
+   * - capture read port
+     - weakness
+     - ``capture_adapt_rd_ready`` is low for every firmware buffer read, also of the other
+       slot, so firmware reads slow the engine a little more than they need to.
+   * - solver special values
+     - weakness
+     - Only pivots are checked, so a NaN or infinite step size gives unusable coefficients
+       without a flag.
    * - reset inside an APB transfer
      - not tested
      - The testbench applies reset between script operations only.

@@ -5,8 +5,11 @@ hybrid-beamforming mmWave radios, written in SystemVerilog for a single 491.52 M
 ASAP7. Each transmit chain interpolates its carrier by two, clips it with two stages of
 peak-cancellation CFR and predistorts it with a LUT-based GMP actuator whose coefficients switch
 with the beam schedule on the exact scheduled sample. A shared capture engine records a chain's
-actuator input beside a coupler observation. The adaptation engine that will learn the
-coefficients from those captures is not built yet (see [known issues](doc/known_issues.rst)).
+actuator input and output beside a coupler observation, and the adaptation engine aligns every
+capture, maps it onto the main lobe and measures its quality. The accumulator, solver and LUT
+compiler that turn those captures into new coefficients are built and tested as units, but the
+adaptation control that joins them into a loop is not built yet (see
+[known issues](doc/known_issues.rst)).
 
 ```
                  +----------------------------- lbg_chain x NumChains ------------------------------+
@@ -16,7 +19,11 @@ coefficients from those captures is not built yet (see [known issues](doc/known_
  s_axis_beam --->| beam switcher: 8-deep queue, preload, per-lane select | beam store: slots, table |
                  +--------------------------------------------+----------------------------------+
                                                               | tap and command records
- s_axis_obs ------------------------------------------> lbg_capture: 2 slots x (8,192 ref + 8,192 obs)
+ s_axis_obs ------------------------------------------> lbg_capture: 2 slots x (8,192 x,u + 8,192 obs)
+                                                              | completion queue, read port
+                                                              v
+                 lbg_adapt: reader + equalizer -> lbg_align (64 lags, Farrow) -> lbg_obs_model -> lbg_quality
+                 (built as units: lbg_neq_accum, lbg_solver on lbg_fp32_fma, lbg_lut_compiler)
  APB4 <-----> lbg_regs: shadows and commit, status, counters, irq, window bus to every unit
 ```
 
@@ -45,9 +52,20 @@ list.
 - Beam coefficient store with an indirection table and slot states, ping-pong working LUTs
   preloaded in 70 clocks, switches resolved per lane, TX-off blanking, late and invalid command
   flags, and an adaptation port for the engine to come.
-- Capture engine with two slots of paired 8,192-sample buffers, triggers aligned to the beam
-  schedule, and rejection on a beam switch, TX off, a missing beat, a port change, ADC over-range
-  or a watchdog.
+- Capture engine with two slots of paired 8,192-sample buffers holding the actuator input x and
+  output u beside the observation, triggers aligned to the beam schedule, the observation window
+  timed from the DAC handshake, and rejection on a beam switch, TX off, a missing beat, a DAC
+  miss, a port change, ADC over-range or a watchdog.
+- Adaptation front end that measures every completed capture: cross-correlation over 64 lags on
+  16 complex MACs, refinement to 1/64 sample on a least-squares cubic Farrow filter, a
+  least-squares complex gain, a per-port 5-tap equalizer and per-beam, per-port main-lobe weight
+  (`e = u + w(o/g - u) - x`), and NMSE, adjacent-channel power and reference energy as base-2
+  logarithms, in about 27,000 clocks for 8,064 samples. Results stay readable per capture slot.
+- Adaptation back end as tested units: the normal-equation accumulator (40 basis functions, 860
+  complex products a sample on 32 MACs at 27 clocks a sample, 48-bit saturating sums), a
+  pipelined binary32 FMA (13 clocks, bit exact to SoftFloat), an LDL^H solver with two
+  double-binary32 refinement steps on that FMA (175,013 clocks, 96% FMA use) and the LUT
+  compiler (about 5,100 clocks a slot).
 - APB4 register bank with shadow registers and a per-chain atomic commit, sticky interrupts, and
   memory windows for the slots, the CFR pulse and the capture buffers. The C header is
   `sw/include/lbg_regs.h`.
@@ -62,14 +80,18 @@ list.
 | CFR PAPR at 1e-4 CCDF, from unclipped OFDM (about 9.4 dB) | 8.0 dB | 7.73 dB | 7.73 dB | `make test` (`metrics_large`, `metrics_small`) |
 | CFR EVM, demodulated against the unclipped signal | 3% or less | 1.99% | 2.08% | `make test` (`metrics_large`, `metrics_small`) |
 | fixed-point actuator error against float64 GMP, -32 to -12 dBFS rms | -60 dB or less | -67.2 dB | -67.2 dB | `make test` (`metrics_model`); the top-level cases check the design against the fixed-point model bit for bit |
-
+| solver coefficients against SciPy, worst over 10 matrices per regularized condition up to 1e6 | -70 dB or less | -116.3 dB at 1e6, -150.1 dB or better up to 1e5 | the same unit | `make solver-accuracy` (`make test` runs 3 matrices per condition as `solver_accuracy`) |
+| Farrow filter, worst band-averaged error over the 64 delays (half a sample) | -46.0 dB or less (alignment section) | -47.3 dB | -47.3 dB | `make test` (`farrow_coeffs`) |
+| closed-loop main-lobe NMSE and ACLR within 6 iterations | -35 dB, -40 dBc | not measured | not measured | needs the adaptation control |
 | worst setup slack at 491.52 MHz, slow corner, before placement | 0 or more | +527.7 ps (2.74 M cells) | +592.2 ps (0.43 M cells) | `make synth`, `make synth BUILD=small` |
 | routed unit `lbg_regs`, setup and hold slack at both corners | 0 or more | not run | +1,177.4 ps, +28.9 ps | `make pnr-lbg_regs` |
 | routed unit `lbg_gmp_branch`, setup and hold slack at both corners | 0 or more | not run | +382.1 ps, +20.5 ps | `make pnr-lbg_gmp_branch` |
 
 The CFR figures come from the design's DAC output in simulation, on 15 OFDM symbols (large) and
-31 (small) of the team's own generated signals. The closed-loop NMSE and ACLR targets and the
-solver accuracy target need the adaptation engine and are not measured. Neither build has been
+31 (small) of the team's own generated signals. The solver figure comes from the solver's unit
+testbench, whose coefficients match the softfloatpy model bit for bit, on random Hermitian
+matrices of regularized conditions 1 to 1e6. The whole-block synthesis figures predate
+this version's capture and adaptation RTL (see `doc/synthesis.rst`). Neither build has been
 laid out as a whole, because at 2.74 million cells (large) and 0.43 million (small) both are far
 past what the flow routes in reasonable time. `make pnr` therefore lays out the units listed in
 its `PNR_UNITS` variable one by one on the small build, and only `lbg_regs` and
@@ -88,7 +110,8 @@ python3 dv/run_tests.py -k 'top_small_*'   # a subset of the tests
 Yosys and fails on a latch, a combinational loop, an undriven or a multiply driven net, and
 `make test` runs the unit testbenches, the top-level cases of both builds against the NumPy
 reference model, and the measurements above. It needs Verilator 5, slang, Yosys with
-`read_slang`, Python 3 with NumPy and SciPy.
+`read_slang`, Python 3 with NumPy, SciPy and softfloatpy. `make solver-accuracy` runs the full
+solver accuracy sweep.
 
 ## Layout
 
@@ -96,6 +119,6 @@ reference model, and the measurements above. It needs Verilator 5, slang, Yosys 
 | --- | --- |
 | `rtl/` | RTL by unit, file lists, macro simulation models |
 | `dv/` | reference model, top-level testbench, unit testbenches, bound checkers, test cases |
-| `doc/` | interface specification, design description, design review, known issues |
+| `doc/` | interface specification, design description, design review, test plan, known issues |
 | `syn/` | elaboration and synthesis scripts |
 | `sw/include/` | C register header |
