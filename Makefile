@@ -35,7 +35,7 @@ SIM_FLAGS ?=
 .PHONY: lint elab test sim help
 
 help:
-	@echo "make lint | elab | test | sim [SIM_BUILD=large|small] | unit-<name>[-small] | solver-accuracy"
+	@echo "make lint | elab | test | sim [SIM_BUILD=large|small] | unit-<name>[-small] | solver-accuracy | closed-loop-model"
 
 # Lint
 lint: $(addprefix lint-,$(BUILDS))
@@ -80,6 +80,13 @@ test:
 solver-accuracy: unit-solver
 	$(PYTHON) dv/model/solver_accuracy.py --per-condition 10 --seed 2 \
 	  --rtl $(BUILD_DIR)/unit_solver/Vtb --out $(BUILD_DIR)/solver_accuracy
+
+# Closed loop of the reference model against the testbench plant, both builds, outside CI. It
+# fails when a beam misses the NMSE or ACLR target after its six iterations.
+.PHONY: closed-loop-model
+closed-loop-model:
+	$(PYTHON) dv/model/closed_loop.py --build large --beams 2 --iterations 6 --seed 1
+	$(PYTHON) dv/model/closed_loop.py --build small --beams 2 --iterations 6 --seed 1
 
 # Synthesis and layout on ASAP7 with OpenROAD-flow-scripts in FLOW_HOME. SYN_TOP picks a unit
 # as the top and SYN_EXCLUDE drops sources from the list for such a run.

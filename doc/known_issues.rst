@@ -21,6 +21,22 @@ tests as known failures without failing the run.
        ACLR targets are therefore not measured, and the tests of DR-2, DR-4, DR-6, DR-8,
        DR-16, DR-17, the open-iteration half of DR-7, the top-level half of DR-15 and disable
        during a compile (DR-9) are planned in the test plan and not written.
+   * - closed-loop ACLR
+     - missed target
+     - In the reference model's closed loop (``make closed-loop-model``) the untapered beams end
+       at -39.5 dBc (large) and -37.5 dBc (small) after six iterations against -40 dBc, while
+       NMSE meets -35 dB on every beam and the tapered beams meet both targets. The Farrow filter
+       is fitted over the occupied band only, and at a half-sample loop delay its error at 0.25
+       to 0.30 of the DPD rate, where the adjacent-channel distortion lies, is -23 to -15 dB.
+       With an ideal delay or an integer loop delay the large beam meets both targets. The
+       plant's own floor with a perfect observation is near -41 dBc. The design's loop is not
+       run yet.
+   * - trial judged across ports
+     - weakness
+     - The reference quality of a beam is one figure, but the captures of one set come from
+       different coupler ports, whose adjacent-channel estimates differ by up to 10 dB. In the
+       model's loop four of five trials of one beam would roll back although the main lobe
+       improved. The control, when it is built, needs the reference per beam and port.
    * - formal, coverage and mutants
      - not run
      - The SymbiYosys proofs, the coverage target and the mutant table join once the adaptation
@@ -63,7 +79,8 @@ tests as known failures without failing the run.
      - The quality monitor splits the band from 0.1934 to 0.25 of the DPD rate between inside
        and outside by its filter's transition, and the first 62 samples of a capture count
        toward neither, so its adjacent-channel figure is an estimate for comparing trials, not
-       an ACLR measurement.
+       an ACLR measurement. In the model's closed loop it reads 3 to 5 dB below the true ACLR
+       once the loop has converged.
    * - adaptation engine area
      - weakness
      - The accumulator holds about 83,000 flops of sums, the solver's register file 16,640

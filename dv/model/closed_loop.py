@@ -1,0 +1,503 @@
+#!/usr/bin/env python3
+"""Closed-loop adaptation of the reference model against the testbench plant.
+
+Exit status: 0 when every beam meets both targets after its last iteration, 1 when a target
+is missed, 2 when the run could not complete.
+"""
+
+import argparse
+import sys
+import time
+from dataclasses import dataclass, field
+from pathlib import Path
+
+import numpy as np
+from scipy.signal import welch
+
+sys.path.insert(0, str(Path(__file__).resolve().parent))
+
+from lbg_model import (accum, adapt, align, capture, chain, compiler, fp32, gmp, hb,  # noqa: E402
+                       obs_model, plant, quality, solver, stimulus)
+from lbg_model.beam import Command  # noqa: E402
+from lbg_model.params import BUILDS, GMP_RESET_MAG_DELAY, GMP_RESET_X_DELAY  # noqa: E402
+
+# Targets of the requirements
+TARGET_NMSE_DB = -35.0
+TARGET_ACLR_DB = -40.0
+ITERATION_LIMIT = 6
+
+# Carrier: channel bandwidth (adjacent-channel offset); the measurement bandwidth is the
+# occupied one of the stimulus carrier
+CHANNEL_BANDWIDTH = {"large": 400e6, "small": 200e6}
+
+# Transmit chain setup, as the CFR case of the model
+RMS_DBFS = -14.0
+CFR_THRESHOLD_DB = (8.0, 7.7)
+CFR_EDGE = 0.1934
+
+# Capture setup
+CAP_SETTLE = 64
+FIRST_START = 1024
+CAPTURE_SPACING = 8448
+STREAM_TAIL = 512
+LOOP_DELAY = {"large": 227.5, "small": 139.5}
+# Stimulus seeds of the calibration dwells, beside the iteration numbers
+CALIBRATION_DWELL = 1000
+
+# What the control would decide on a trial, shown only: the first capture of the set's dwell
+# against the last one of its predecessor
+TRIAL_MARGIN_DB = 0.0
+TRIAL_ACP_TOLERANCE_DB = 0.5
+
+DB_PER_LOG2_Q88 = 10 * np.log10(2) / 256
+FLOAT_STAGES = ("farrow", "front", "accum", "solver", "oracle", "actuator")
+
+
+def log_db(value):
+    return DB_PER_LOG2_Q88 * value
+
+
+def threshold_code(above_db):
+    return int(round(32768 * 10 ** ((RMS_DBFS + above_db) / 20)))
+
+
+def measure_ideal_delay(x, u, o, settings):
+    """adapt.measure with the apply pass and gain fit on an ideal fractional delay instead of
+    the 4-tap Farrow filter, the lag search left bit-exact."""
+    count = settings.count
+    q = obs_model.equalize(*o, settings.eq_taps)
+    found = align.align(*u, *q, count)
+    position = found.lag + found.frac / 64
+    moved = stimulus.fractional_delay(q[0] + 1j * q[1], -position, half_width=64)
+    processed = slice(adapt.PROC_REF_START, adapt.PROC_REF_START + count)
+    o_d = tuple(np.clip(np.round(part), -32768, 32767).astype(np.int64)
+                for part in (moved.real[processed], moved.imag[processed]))
+    u_p = (u[0][processed], u[1][processed])
+    x_p = (x[0][processed], x[1][processed])
+    g_sum = (int(np.sum(o_d[0] * u_p[0] + o_d[1] * u_p[1])),
+             int(np.sum(o_d[1] * u_p[0] - o_d[0] * u_p[1])))
+    energy = int(np.sum(u_p[0] ** 2 + u_p[1] ** 2))
+    _, gain_inv, _ = align.gain_fit(g_sum, energy)
+    ml, e = obs_model.error_stage(x_p, u_p, o_d, (gain_inv.re, gain_inv.im, gain_inv.exp),
+                                  settings.weight)
+    return adapt.Measurement(found, quality.measure(x_p, ml, e, settings.filter_taps), ml, e,
+                             o_d)
+
+
+@dataclass
+class Target:
+    chain: int
+    beam: int
+    lut: np.ndarray = field(default_factory=gmp.identity_lut)
+
+
+@dataclass
+class Stream:
+    x: np.ndarray                # complex actuator input
+    u: np.ndarray                # complex actuator output
+    x_parts: tuple
+    u_parts: tuple
+    triggers: list
+    sent: object                 # plant.Transmission
+
+
+class Loop:
+    def __init__(self, args):
+        self.args = args
+        self.build = BUILDS[args.build]
+        self.carrier = stimulus.CARRIERS[args.build]
+        self.coeffs = hb.coefficients_from_spec()
+        self.pulse = stimulus.cfr_pulse(CFR_EDGE)
+        self.thresholds = tuple(threshold_code(db) for db in CFR_THRESHOLD_DB)
+        self.floats = set(args.float)
+        needed = FIRST_START + plant.PORTS * CAPTURE_SPACING + 8192 + STREAM_TAIL
+        symbol = 2 * (self.carrier.fft_size + self.carrier.cp_length)
+        self.symbols = -(-needed // symbol)
+        chains = {}
+        self.targets = []
+        for index in range(args.beams):
+            chain_index = index % self.build.chains
+            self.targets.append(Target(chain_index, index))
+            chains.setdefault(chain_index, []).append(index)
+        delay = LOOP_DELAY[args.build] if args.loop_delay is None else args.loop_delay
+        self.subarrays = {c: plant.Subarray(args.build, c, args.seed, beams, delay)
+                          for c, beams in chains.items()}
+        self.eq = {}
+        self.weight = {}
+        self.weight_float = {}
+
+    # Transmit side
+
+    def stream(self, target, tag, lut=None, captures=None):
+        """One dwell of OFDM through the chain model and the plant, with capture triggers."""
+        seed = [self.args.seed, target.chain, target.beam, tag]
+        signal, _, _ = stimulus.ofdm(self.carrier, self.symbols, seed=seed)
+        x_i, x_q = stimulus.quantize(signal, RMS_DBFS)
+        captures = self.args.captures if captures is None else captures
+        starts = [FIRST_START + c * CAPTURE_SPACING for c in range(captures)]
+        commands = [Command(1, target.beam)]
+        commands += [Command(start, target.beam, capture=True) for start in starts]
+        lut = target.lut if lut is None else lut
+        config = chain.ChainConfig(build=self.args.build, hb_coeffs=self.coeffs,
+                                   pulse=self.pulse, cfr_threshold=self.thresholds,
+                                   cfr_enable=(True, True), luts={target.beam: lut},
+                                   commands=commands)
+        result = chain.run(x_i, x_q, config)
+        x_parts = result.c2
+        if "actuator" in self.floats:
+            u_float = gmp.actuate_float(x_parts[0] + 1j * x_parts[1], lut)
+            u_parts = (np.clip(np.round(u_float.real), -32768, 32767).astype(np.int64),
+                       np.clip(np.round(u_float.imag), -32768, 32767).astype(np.int64))
+        else:
+            u_parts = result.a
+        x = x_parts[0] + 1j * x_parts[1]
+        u = u_parts[0] + 1j * u_parts[1]
+        sent = self.subarrays[target.chain].transmit(u, target.beam)
+        triggers = [capture.trigger(start, CAP_SETTLE, self.build.lanes) for start in starts]
+        return Stream(x, u, x_parts, u_parts, triggers, sent)
+
+    def buffers(self, target, stream, number, port):
+        """x, u and o of one capture, and the over-range flag of its observation window."""
+        t = stream.triggers[number]
+        window = slice(t, t + capture.CAPTURE_SAMPLES)
+        x = (stream.x_parts[0][window], stream.x_parts[1][window])
+        u = (stream.u_parts[0][window], stream.u_parts[1][window])
+        subarray = self.subarrays[target.chain]
+        o_i, o_q, over = subarray.observe(stream.sent.ports[port], target.beam, port, t)
+        return x, u, (o_i, o_q), over
+
+    # What the user receives
+
+    def figures(self, stream):
+        """Main-lobe NMSE against x after its best delay and gain, and the worse ACLR side."""
+        inner = slice(FIRST_START, len(stream.x) - STREAM_TAIL)
+        _, _, error = plant.best_delay(stream.x[inner], stream.sent.main_lobe_dpd[inner])
+        rate = plant.OVERSAMPLE * self.build.dpd_rate
+        main_lobe = stream.sent.main_lobe[plant.OVERSAMPLE * inner.start:
+                                          plant.OVERSAMPLE * inner.stop]
+        frequency, power = welch(main_lobe, fs=rate, nperseg=8192, window="hann",
+                                 return_onesided=False)
+        width = self.carrier.subcarriers * self.carrier.spacing
+        offset = CHANNEL_BANDWIDTH[self.args.build]
+        inside = np.sum(power[np.abs(frequency) <= width / 2])
+        sides = [np.sum(power[np.abs(frequency - side) <= width / 2])
+                 for side in (-offset, offset)]
+        return 10 * np.log10(error), 10 * np.log10(max(sides) / inside)
+
+    def aligned_main_lobe(self, target, stream):
+        """ML(n + d) / G with d and G the main lobe's best delay and gain against u, and d."""
+        inner = slice(FIRST_START, len(stream.u) - STREAM_TAIL)
+        delay, gain, _ = plant.best_delay(stream.u[inner], stream.sent.main_lobe_dpd[inner])
+        return plant.shift(stream.sent.main_lobe_dpd, delay) / gain, delay
+
+    # Firmware calibration
+
+    def calibrate(self):
+        print("Calibration (identity LUTs)")
+        measured = {}
+        for target in self.targets:
+            subarray = self.subarrays[target.chain]
+            stream = self.stream(target, CALIBRATION_DWELL, gmp.identity_lut(), plant.PORTS)
+            inner = slice(FIRST_START, len(stream.u) - STREAM_TAIL)
+            for port in range(plant.PORTS):
+                rms = np.sqrt(np.mean(np.abs(stream.sent.ports[port][inner]) ** 2))
+                subarray.set_receiver(target.beam, port, rms)
+            measured[target.beam] = (stream, self.aligned_main_lobe(target, stream)[0])
+
+        # equalizer of each port from every beam of its chain, at unit DC gain
+        fits = {}
+        for target in self.targets:
+            stream, aligned = measured[target.beam]
+            for port in range(plant.PORTS):
+                number = port
+                x, u, o, _ = self.buffers(target, stream, number, port)
+                found = adapt.measure(x, u, o, adapt.Settings(count=self.args.count))
+                lag = found.alignment.lag + found.alignment.frac / 64
+                t = stream.triggers[number]
+                moved = plant.shift(aligned, -lag)[t:t + capture.CAPTURE_SAMPLES]
+                taps = plant.fit_equalizer(o[0] + 1j * o[1], moved)
+                fits.setdefault((target.chain, port), []).append(taps / np.sum(taps))
+        for key, taps in fits.items():
+            mean = np.mean(taps, axis=0)
+            self.eq[key] = tuple(plant.quantize_q14(tap) for tap in mean)
+
+        # weights from new captures with the loaded equalizers
+        for target in self.targets:
+            stream = self.stream(target, CALIBRATION_DWELL + 1, gmp.identity_lut(), plant.PORTS)
+            aligned, _ = self.aligned_main_lobe(target, stream)
+            for port in range(plant.PORTS):
+                number = port
+                x, u, o, _ = self.buffers(target, stream, number, port)
+                settings = adapt.Settings(count=self.args.count,
+                                          eq_taps=self.eq[target.chain, port])
+                found = adapt.measure(x, u, o, settings)
+                processed = slice(adapt.PROC_REF_START, adapt.PROC_REF_START + self.args.count)
+                u_p = u[0][processed] + 1j * u[1][processed]
+                o_d = found.o_d[0] + 1j * found.o_d[1]
+                d_p = o_d * found.alignment.gain_inv.value - u_p
+                t = stream.triggers[number]
+                d_ml = aligned[t + processed.start:t + processed.stop] - u_p
+                weight, rest = plant.fit_weight(d_p, d_ml)
+                self.weight_float[target.beam, port] = weight
+                self.weight[target.beam, port] = plant.quantize_q14(weight)
+                level = 20 * np.log10(np.sqrt(np.mean(np.abs(o[0] + 1j * o[1]) ** 2)) / 32768)
+                print(f"  chain {target.chain} beam {target.beam} port {port}: w = "
+                      f"{abs(weight):.3f} at {np.degrees(np.angle(weight)):+6.1f} deg "
+                      f"(Q2.14 {self.weight[target.beam, port]}), model residual "
+                      f"{10 * np.log10(rest):6.1f} dB of d_ml, lag {found.alignment.lag} "
+                      f"frac {found.alignment.frac}, port at {level:.1f} dBFS")
+        for (chain_index, port), taps in sorted(self.eq.items()):
+            print(f"  chain {chain_index} port {port}: equalizer {taps}")
+        if self.args.unit_weight:
+            print("  every weight replaced by 1.0 (0x4000)")
+            for key in self.weight:
+                self.weight[key] = (obs_model.ONE_Q14, 0)
+                self.weight_float[key] = 1.0
+
+    # Adaptation engine
+
+    def regularization(self, shifts):
+        """lambda as a fraction of the expected order-1 diagonal of the iteration."""
+        x_rms = 32768 * 10 ** (RMS_DBFS / 20)
+        diagonal = self.args.captures * self.args.count * (x_rms * 2 ** shifts[0]) ** 2
+        return fp32.from_double(self.args.regularization * diagonal)
+
+    def shifts_for_peak(self, peak):
+        return [max(0, min(15, int(np.floor(p * np.log2(32767 / peak))))) for p in range(1, 6)]
+
+    def error_float(self, target, stream, number, x, u, o, port, aligned):
+        """Stand-in error in float: the plant's own main lobe (oracle), or the front end with
+        the float equalizer, the best delay and gain by least squares and the float weight."""
+        processed = slice(adapt.PROC_REF_START, adapt.PROC_REF_START + self.args.count)
+        x_p = x[0][processed] + 1j * x[1][processed]
+        if aligned is not None:
+            t = stream.triggers[number]
+            return aligned[t + processed.start:t + processed.stop] - x_p
+        u_p = u[0][processed] + 1j * u[1][processed]
+        taps = np.array([complex(*tap) for tap in self.eq[target.chain, port]]) / 2 ** 14
+        o_c = o[0] + 1j * o[1]
+        padded = np.concatenate((np.zeros(2), o_c, np.zeros(2)))
+        equalized = sum(taps[k] * padded[4 - k:4 - k + len(o_c)] for k in range(5))
+        delay, gain, _ = plant.best_delay(u[0] + 1j * u[1], equalized, margin=64, span=70)
+        o_d = plant.shift(equalized, delay)[processed]
+        ml = u_p + self.weight_float[target.beam, port] * (o_d / gain - u_p)
+        return ml - x_p
+
+    def iterate(self, target, stream):
+        """One iteration from the dwell's captures: accumulate, solve and compile."""
+        args = self.args
+        peak = max(np.max(np.abs(stream.x[t:t + capture.CAPTURE_SAMPLES]))
+                   for t in stream.triggers)
+        shifts = self.shifts_for_peak(peak)
+        float_sums = "accum" in self.floats
+        aligned = self.aligned_main_lobe(target, stream)[0] if "oracle" in self.floats else None
+        accumulator = accum.Accumulator()
+        rows = []
+        engine = []
+        rejected = 0
+        for number in range(args.captures):
+            port = number % plant.PORTS
+            x, u, o, over = self.buffers(target, stream, number, port)
+            if over:
+                rejected += 1
+                continue
+            settings = adapt.Settings(count=args.count, eq_taps=self.eq[target.chain, port],
+                                      weight=self.weight[target.beam, port])
+            found = (measure_ideal_delay(x, u, o, settings) if "farrow" in self.floats
+                     else adapt.measure(x, u, o, settings))
+            engine.append((log_db(found.quality.nmse), log_db(found.quality.acp), port))
+            if self.floats & {"front", "oracle"}:
+                e = self.error_float(target, stream, number, x, u, o, port, aligned)
+                e_parts = (np.clip(np.round(e.real), -32768, 32767).astype(np.int64),
+                           np.clip(np.round(e.imag), -32768, 32767).astype(np.int64))
+            else:
+                e_parts = found.e
+                e = found.e[0] + 1j * found.e[1]
+            if float_sums:
+                rows.append((x, e))
+            else:
+                self.feed(accumulator, x, e_parts, shifts)
+        if not engine:
+            return None, engine, rejected, shifts, "every capture rejected"
+
+        lam = self.regularization(shifts)
+        if float_sums or "solver" in self.floats:
+            coef = self.solve_float(accumulator, rows, shifts, lam)
+        else:
+            config = solver.SolveConfig(regularization=lam, step_size=fp32.from_double(args.step),
+                                        refine_steps=args.refine, shifts=accumulator.shifts())
+            result = solver.solve([int(v) for v in accumulator.acc_re],
+                                  [int(v) for v in accumulator.acc_im], config)
+            if result.pivot_fail:
+                return None, engine, rejected, shifts, f"pivot failed at {result.fail_column}"
+            coef = result.coef
+        old_words = [[(int(target.lut[b, k, 0]), int(target.lut[b, k, 1]))
+                      for b in range(gmp.NUM_BRANCHES)] for k in range(gmp.LUT_ENTRIES)]
+        words, saturated = compiler.compile_slot(old_words, coef)
+        lut = np.zeros_like(target.lut)
+        for k, word in enumerate(words):
+            for b, (i, q) in enumerate(word):
+                lut[b, k] = (i, q)
+        note = []
+        if accumulator.clipped:
+            note.append("basis clipped")
+        if accumulator.overflow:
+            note.append("accumulator overflow")
+        if saturated:
+            note.append(f"{saturated} LUT components saturated")
+        return lut, engine, rejected, shifts, ", ".join(note)
+
+    def feed(self, accumulator, x, e, shifts):
+        """The seven history beats and the processed samples of one capture."""
+        x_i, x_q = (np.asarray(v) for v in x)
+        e_i, e_q = (np.asarray(v) for v in e)
+        for n in range(1, adapt.PROC_REF_START):
+            accumulator.beat((int(x_i[n]), int(x_q[n])), (0, 0), True, GMP_RESET_X_DELAY,
+                             GMP_RESET_MAG_DELAY, shifts)
+        for i in range(self.args.count):
+            n = adapt.PROC_REF_START + i
+            accumulator.beat((int(x_i[n]), int(x_q[n])), (int(e_i[i]), int(e_q[i])), False,
+                             GMP_RESET_X_DELAY, GMP_RESET_MAG_DELAY, shifts)
+
+    def solve_float(self, accumulator, rows, shifts, lam):
+        """Stand-in normal equations (float64 basis) and solve, or only the solve."""
+        lam = fp32.to_double(lam)
+        if "accum" in self.floats:
+            blocks = []
+            errors = []
+            for x, e in rows:
+                x_c = np.asarray(x[0]) + 1j * np.asarray(x[1])
+                magnitude = np.minimum(np.abs(x_c), 32767) / 32768
+                n = adapt.PROC_REF_START + np.arange(self.args.count)
+                columns = []
+                for b in range(gmp.NUM_BRANCHES):
+                    for p in range(1, 6):
+                        columns.append(x_c[n - GMP_RESET_X_DELAY[b]]
+                                       * magnitude[n - GMP_RESET_MAG_DELAY[b]] ** (p - 1)
+                                       * 2.0 ** shifts[p - 1])
+                blocks.append(np.stack(columns, axis=1))
+                errors.append(np.asarray(e))
+            basis = np.concatenate(blocks)
+            error = np.concatenate(errors)
+            matrix = basis.conj().T @ basis
+            vector = basis.conj().T @ error
+        else:
+            matrix, vector = accumulator.matrix()
+        solution = np.linalg.solve(matrix + lam * np.eye(accum.NUM_BASIS), vector)
+        scale = self.args.step * 2.0 ** np.array([shifts[c % 5] for c in range(accum.NUM_BASIS)])
+        coef = solution * scale
+        return [(fp32.from_double(v.real), fp32.from_double(v.imag)) for v in coef]
+
+    def describe(self):
+        args = self.args
+        subarray = next(iter(self.subarrays.values()))
+        stand_ins = ", ".join(sorted(self.floats)) or "none"
+        print(f"Build {args.build}: {self.carrier.subcarriers * self.carrier.spacing / 1e6:.2f} "
+              f"MHz occupied in {CHANNEL_BANDWIDTH[args.build] / 1e6:.0f} MHz at "
+              f"{self.build.dpd_rate / 1e6:.2f} Msps, x at {RMS_DBFS} dBFS rms after CFR "
+              f"({CFR_THRESHOLD_DB[0]} and {CFR_THRESHOLD_DB[1]} dB thresholds), "
+              f"{self.symbols} OFDM symbols a dwell, seed {args.seed}")
+        print(f"Plant: 8 x 8 PAs a chain, orders {plant.PA_ORDERS}, {plant.PA_MEMORY} memory "
+              f"taps, spread +-{plant.GAIN_SPREAD_DB} dB and +-{plant.PHASE_SPREAD_DEG} deg, "
+              f"nonlinear spread +-{plant.NONLINEAR_SPREAD:.0%}; loop delay "
+              f"{subarray.loop_delay} samples (CAP_DELAY {subarray.cap_delay}), ports at "
+              f"{plant.PORT_LEVEL_DBFS} dBFS with noise at {plant.NOISE_DBFS} dBFS")
+        print(f"Engine: N = {args.count}, captures an iteration {args.captures} on ports "
+              f"{', '.join(str(n % plant.PORTS) for n in range(args.captures))}, SOLVE_STEP "
+              f"{args.step}, SOLVE_REGULARIZATION {args.regularization:g} of the order-1 "
+              f"diagonal, SOLVE_REFINE {args.refine}, shifts from the capture peak")
+        print(f"Float stand-ins: {stand_ins}; every other stage of the engine and the chain "
+              "is the bit-exact model")
+
+    def adapt_beam(self, target):
+        """Iterations of one beam; True when both targets hold after the last one."""
+        args = self.args
+        print(f"\nChain {target.chain} beam {target.beam}")
+        print("  set  ML NMSE    ACLR  engine NMSE  engine ACP  engine figures by capture (port 0, "
+              "1, 2, 3), solve of the dwell")
+        reference = None
+        met_at = None
+        for iteration in range(args.iterations + 1):
+            stream = self.stream(target, iteration)
+            nmse, aclr = self.figures(stream)
+            if nmse <= TARGET_NMSE_DB and aclr <= TARGET_ACLR_DB and met_at is None:
+                met_at = iteration
+            if iteration == args.iterations:
+                print(f"  {iteration:3d}  {nmse:7.2f}  {aclr:7.2f}")
+                break
+            lut, engine, rejected, shifts, note = self.iterate(target, stream)
+            engine_nmse = np.mean([v[0] for v in engine]) if engine else np.nan
+            engine_acp = np.mean([v[1] for v in engine]) if engine else np.nan
+            notes = ["NMSE " + "/".join(f"{v[0]:.1f}" for v in engine),
+                     "ACP " + "/".join(f"{v[1]:.1f}" for v in engine), f"shifts {shifts}",
+                     f"lambda {fp32.to_double(self.regularization(shifts)):.3g}"]
+            if reference is not None and engine:
+                better = (engine[0][0] < reference[0] - TRIAL_MARGIN_DB
+                          and engine[0][1] <= reference[1] + TRIAL_ACP_TOLERANCE_DB)
+                notes.append("trial accepted" if better else "trial would roll back")
+            if engine:
+                reference = engine[-1]
+            if rejected:
+                notes.append(f"{rejected} captures rejected")
+            if note:
+                notes.append(note)
+            print(f"  {iteration:3d}  {nmse:7.2f}  {aclr:7.2f}  {engine_nmse:11.2f}  "
+                  f"{engine_acp:10.2f}  {'; '.join(notes)}")
+            if lut is None:
+                print(f"  ERROR: no set from iteration {iteration + 1}")
+                return False
+            target.lut = lut
+        passed = nmse <= TARGET_NMSE_DB and aclr <= TARGET_ACLR_DB
+        first = "" if met_at is None else f", first met by set {met_at}"
+        print(f"  NMSE <= {TARGET_NMSE_DB} dB and ACLR <= {TARGET_ACLR_DB} dBc with set "
+              f"{args.iterations}: {'met' if passed else 'MISSED'}{first}")
+        return passed
+
+    def run(self):
+        start = time.time()
+        self.describe()
+        self.calibrate()
+        print(f"Calibrated in {time.time() - start:.0f} s")
+        results = [self.adapt_beam(target) for target in self.targets]
+        print(f"\nRun time {time.time() - start:.0f} s")
+        return all(results)
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--build", choices=sorted(BUILDS), default="large")
+    parser.add_argument("--beams", type=int, default=2)
+    parser.add_argument("--iterations", type=int, default=ITERATION_LIMIT)
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--captures", type=int, default=4, choices=range(1, 5),
+                        help="captures per iteration, on ports 0, 1, 2, 3 in turn")
+    parser.add_argument("--count", type=int, default=adapt.PROC_MAX,
+                        help="processed samples N per capture")
+    parser.add_argument("--step", type=float, default=1.0, help="SOLVE_STEP")
+    parser.add_argument("--regularization", type=float, default=1e-6,
+                        help="SOLVE_REGULARIZATION as a fraction of the order-1 diagonal")
+    parser.add_argument("--refine", type=int, default=2, help="SOLVE_REFINE")
+    parser.add_argument("--loop-delay", type=float,
+                        help="loop delay from the DAC to the ADC in samples (default "
+                        + ", ".join(f"{v} {k}" for k, v in LOOP_DELAY.items()) + ")")
+    parser.add_argument("--unit-weight", action="store_true",
+                        help="load w = 1 instead of the calibrated weights (diagnosis)")
+    parser.add_argument("--float", action="append", default=[],
+                        choices=FLOAT_STAGES,
+                        help="replace a bit-exact stage by a float stand-in (diagnosis)")
+    args = parser.parse_args()
+    if args.iterations < 1 or args.beams < 1:
+        parser.error("at least one beam and one iteration")
+    try:
+        passed = Loop(args).run()
+    except (OSError, ValueError) as failure:
+        print(f"ERROR: {failure}")
+        return 2
+    if not passed:
+        print("ERROR: closed-loop target missed")
+        return 1
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

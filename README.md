@@ -82,7 +82,8 @@ list.
 | fixed-point actuator error against float64 GMP, -32 to -12 dBFS rms | -60 dB or less | -67.2 dB | -67.2 dB | `make test` (`metrics_model`); the top-level cases check the design against the fixed-point model bit for bit |
 | solver coefficients against SciPy, worst over 10 matrices per regularized condition up to 1e6 | -70 dB or less | -116.3 dB at 1e6, -150.1 dB or better up to 1e5 | the same unit | `make solver-accuracy` (`make test` runs 3 matrices per condition as `solver_accuracy`) |
 | Farrow filter, worst band-averaged error over the 64 delays (half a sample) | -46.0 dB or less (alignment section) | -47.3 dB | -47.3 dB | `make test` (`farrow_coeffs`) |
-| closed-loop main-lobe NMSE and ACLR within 6 iterations | -35 dB, -40 dBc | not measured | not measured | needs the adaptation control |
+| closed-loop main-lobe NMSE and ACLR within 6 iterations, design | -35 dB, -40 dBc | not measured | not measured | needs the adaptation control |
+| the same, reference model with the engine's formats bit for bit on the testbench plant, beam 0 (untapered) and beam 1 (tapered) | -35 dB, -40 dBc | -39.8 dB, -39.5 dBc (missed); -44.8 dB, -46.7 dBc | -38.8 dB, -37.5 dBc (missed); -44.5 dB, -42.6 dBc | `make closed-loop-model` |
 | worst setup slack at 491.52 MHz, slow corner, before placement | 0 or more | +527.7 ps (2.74 M cells) | +592.2 ps (0.43 M cells) | `make synth`, `make synth BUILD=small` |
 | routed unit `lbg_regs`, setup and hold slack at both corners | 0 or more | not run | +1,177.4 ps, +28.9 ps | `make pnr-lbg_regs` |
 | routed unit `lbg_gmp_branch`, setup and hold slack at both corners | 0 or more | not run | +382.1 ps, +20.5 ps | `make pnr-lbg_gmp_branch` |
