@@ -26,6 +26,7 @@ rtl/gmp/lbg_gmp_actuator.sv
 rtl/beam/lbg_beam_store.sv
 rtl/beam/lbg_beam_switcher.sv
 rtl/capture/lbg_capture_slot.sv
+rtl/capture/lbg_capture_regs.sv
 rtl/capture/lbg_capture.sv
 rtl/adapt/lbg_fp32_fma_sum.sv
 rtl/adapt/lbg_fp32_fma_round.sv
@@ -44,6 +45,7 @@ rtl/adapt/lbg_neq_mac.sv
 rtl/adapt/lbg_neq_accum.sv
 rtl/adapt/lbg_lut_compiler.sv
 rtl/adapt/lbg_solver_conv.sv
+rtl/adapt/lbg_solver_decode.sv
 rtl/adapt/lbg_solver_issue.sv
 rtl/adapt/lbg_solver_seq.sv
 rtl/adapt/lbg_solver.sv

@@ -88,13 +88,14 @@ are taken as they stand in clock S, and every coefficient output reads +0 (all b
 clock S+1 until the done clock of a successful solve. ``busy`` is high from clock S+1. A start
 pulse while ``busy`` is high is ignored.
 
-The solve ends with ``done`` high for one clock E. In clock E ``busy`` is already low, every
-issued FMA operation has returned, and the coefficients show their final values, which they
-keep until the next start. ``pivot_fail`` is high in clock E when a pivot failed. A failed
-solve stops at the failing pivot, issues nothing more and leaves every coefficient at +0. An abort pulse in clock T while ``busy`` is high stops the
-solve in the same way: nothing issues from clock T+2 on, ``busy`` falls once the operations
-already issued have returned, no ``done`` follows, and the coefficients read +0. An abort while
-idle is ignored. Hard reset clears the coefficients and returns the solver to idle.
+The solve ends with ``done`` high for one clock E. In clock E ``busy`` is already low, every issued
+FMA operation has returned, and the coefficients show their final values, which they keep until the
+next start. ``pivot_fail`` is high in clock E when a pivot failed. A failed solve stops at the
+failing pivot, issues nothing more and leaves every coefficient at +0. An abort pulse in clock T
+while ``busy`` is high stops the solve in the same way: nothing issues from clock T+2 on, ``busy``
+falls once the operations already issued have returned, no ``done`` follows, and the coefficients
+read +0. An abort while idle is ignored. Hard reset clears the coefficients and returns the solver
+to idle.
 
 The FMA computes ``a*b + c`` and returns it ``FmaLatency`` clocks after the issue clock. The
 solver issues at most one operation per clock, only while ``busy`` is high, and numbers its
@@ -309,8 +310,9 @@ freely, but every operation takes exactly the operands written here.
 Here ``(Lr(i, k), Li(i, k))`` is the factor element written for row i of column k. Note that
 the residual adds the whole Hermitian matrix, the upper triangle as stored and the lower one
 conjugated, and that the diagonal enters with both ``DH`` and ``DL``. A residual against the
-unregularized matrix, or with the diagonal rounded to binary32, stalls between -9 and -59 dB.
-The factor itself starts from the high parts only, because the binary32 factor cannot hold more.
+unregularized matrix, or with the diagonal rounded to binary32, stalls between -9 and -59 dB
+(DR-10 of the design review). The factor itself starts from the high parts only, because the
+binary32 factor cannot hold more.
 
 The program issues exactly 168,640 operations for ``refine_steps`` = 2:
 
@@ -390,11 +392,11 @@ last) follow the scaling of column j. The RAM serves one read or one store a clo
 gives way to a store that falls in the same clock, and the last term of column j+1, which
 reads the column that the scaling has just stored, waits until every store has been written.
 
-The clock count depends on ``FmaLatency`` and ``refine_steps`` only, never on the data, except
-that a failed pivot ends the solve early. With the FMA of this block (``FmaLatency`` = 13) a
-solve with ``refine_steps`` = 2 takes 175,013 clocks from the start clock to the done clock,
-as the solver unit test (``make unit-solver`` and its run script) measures. It issues 168,640
-operations, so the FMA is busy in 96.4% of the clocks. The unit test runs the block's own FMA
-only, so the other latencies that the design allows are not covered by a test. Most of the idle clocks fall in the last
-columns of the factor, where fewer than eight rows remain and the two sums of each row wait
-on the FMA latency, and at the reciprocal of each column.
+The clock count depends on ``FmaLatency`` and ``refine_steps`` only, never on the data, except that
+a failed pivot ends the solve early. With the FMA of this block (``FmaLatency`` = 13) a solve with
+``refine_steps`` = 2 takes 175,013 clocks from the start clock to the done clock, as the solver
+unit test (``make unit-solver`` and its run script) measures. It issues 168,640 operations, so the
+FMA is busy in 96.4% of the clocks. The unit test runs the block's own FMA only, so the other
+latencies that the design allows are not covered by a test. Most of the idle clocks fall in the
+last columns of the factor, where fewer than eight rows remain and the two sums of each row wait on
+the FMA latency, and at the reciprocal of each column.

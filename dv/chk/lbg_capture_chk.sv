@@ -198,7 +198,7 @@ bind lbg_capture lbg_capture_chk u_capture_chk (
     .slot_free                (slot_free),
     .alloc                    (alloc),
     .alloc_q                  (alloc_q),
-    .slot_read                (slot_read),
+    .slot_read                (u_regs.slot_read),
     .queued_q                 (queued_q),
     .adapt_capture_rd_req     (adapt_capture_rd_req),
     .capture_adapt_rd_ready   (capture_adapt_rd_ready),

@@ -4,8 +4,9 @@
 // then records x and u of its chain's tap from the trigger sample on, and the observation stream
 // from the coarse loop delay after the DAC took the trigger beat. The observation waits in a
 // short delay line until the DAC record of the same clock has been compared. Completed captures
-// wait in a queue for the adaptation engine, which reads them through its own port, and stay
-// readable until the engine or firmware releases them.
+// wait in a queue for the adaptation engine and stay readable until the engine or firmware
+// releases them. The register window, both buffer readers and the counters are in
+// lbg_capture_regs.
 module lbg_capture
   import lbg_pkg::*;
   import lbg_capture_pkg::*;
@@ -49,34 +50,6 @@ module lbg_capture
   localparam logic [SampleLowWidth-1:0] LaneMask = ~LaneRound;
   localparam logic [SampleWidth-1:0] FullScalePos = 16'h7FFF;
   localparam logic [SampleWidth-1:0] FullScaleNeg = 16'h8000;
-  localparam int unsigned CounterWidth = 32;
-  localparam logic [CounterWidth-1:0] CounterMax = '1;
-  localparam int unsigned NumCounters = NumRejectReasons + 2;
-  localparam int unsigned CountAddWidth = $clog2(NumChains + 1);
-  localparam int unsigned ObsSampleSelWidth = $clog2(WordSamples);
-  localparam int unsigned TxSampleSelWidth = $clog2(TxWordSamples);
-  localparam int unsigned BufSelWidth = 2;
-
-  // Register offsets from 0x00400, in words
-  localparam int unsigned RegWordWidth = 8;
-  localparam logic [RegWordWidth-1:0] RegWatchdog = 8'h00;
-  localparam logic [RegWordWidth-1:0] RegRelease = 8'h01;
-  localparam logic [RegWordWidth-1:0] RegCounterClear = 8'h02;
-  localparam logic [RegWordWidth-1:0] RegQueue = 8'h03;
-  localparam logic [RegWordWidth-1:0] RegSlotBase = 8'h04;
-  localparam int unsigned SlotRegs = 4;
-  localparam logic [RegWordWidth-1:0] RegCounterBase = 8'h10;
-
-  // Address decode. Buffer b of a slot is 0 x, 1 u or 2 observation, and 3 is a hole.
-  localparam logic [9:0] RegBlock = 10'h001;
-  localparam logic [1:0] BufBlock = 2'b10;
-  localparam int unsigned BufSlotBit = 17;
-  localparam int unsigned BufSelLsb = 15;
-  localparam int unsigned SampleLsb = 2;
-  localparam int unsigned TxWordLsb = SampleLsb + TxSampleSelWidth;
-  localparam int unsigned ObsWordLsb = SampleLsb + ObsSampleSelWidth;
-  localparam logic [BufSelWidth-1:0] BufU = 2'd1;
-  localparam logic [BufSelWidth-1:0] BufObs = 2'd2;
 
   typedef struct packed {
     lbg_beat_t u;
@@ -100,122 +73,71 @@ module lbg_capture
   } request_t;
 
   // Input registers
-  logic               [        NumChains-1:0]                     tap_valid_q        [TapDelay];
-  tap_body_t          [        NumChains-1:0]                     tap_body_q         [TapDelay];
-  lbg_sample_num_t    [        NumChains-1:0]                     tap_number_q;
-  logic               [        NumChains-1:0]                     dac_valid_q        [DacDelay];
-  lbg_sample_num_t    [        NumChains-1:0]                     dac_number_q;
-  logic                                                           obs_valid_q        [ObsDelay];
-  obs_body_t                                                      obs_body_q         [ObsDelay];
-  obs_body_t                                                      obs_in;
-  lbg_capture_beat_t  [        NumChains-1:0]                     slot_tap;
-  lbg_capture_mark_t  [        NumChains-1:0]                     slot_tap_ahead;
-  logic               [        NumChains-1:0]                     slot_dac_valid;
-  lbg_capture_mark_t  [        NumChains-1:0]                     slot_dac_ahead;
-  lbg_capture_obs_t                                               slot_obs;
-  logic               [        NumChains-1:0]                     chain_enable_q;
+  logic               [       NumChains-1:0]                     tap_valid_q          [TapDelay];
+  tap_body_t          [       NumChains-1:0]                     tap_body_q           [TapDelay];
+  lbg_sample_num_t    [       NumChains-1:0]                     tap_number_q;
+  logic               [       NumChains-1:0]                     dac_valid_q          [DacDelay];
+  lbg_sample_num_t    [       NumChains-1:0]                     dac_number_q;
+  logic                                                          obs_valid_q          [ObsDelay];
+  obs_body_t                                                     obs_body_q           [ObsDelay];
+  obs_body_t                                                     obs_in;
+  lbg_capture_beat_t  [       NumChains-1:0]                     slot_tap;
+  lbg_capture_mark_t  [       NumChains-1:0]                     slot_tap_ahead;
+  logic               [       NumChains-1:0]                     slot_dac_valid;
+  lbg_capture_mark_t  [       NumChains-1:0]                     slot_dac_ahead;
+  lbg_capture_obs_t                                              slot_obs;
+  logic               [       NumChains-1:0]                     chain_enable_q;
 
   // Execution records
-  logic               [        NumChains-1:0]                     exec_valid_s1_q;
-  lbg_cmd_exec_t      [        NumChains-1:0]                     exec_s1_q;
-  lbg_cmd_exec_t      [        NumChains-1:0]                     exec_s1;
-  logic               [        NumChains-1:0][  SampleLowWidth:0] trigger_low_sum;
-  logic               [        NumChains-1:0]                     exec_valid_s2_q;
-  lbg_cmd_exec_t      [        NumChains-1:0]                     exec_s2_q;
-  logic               [        NumChains-1:0][SampleLowWidth-1:0] trigger_low_s2_q;
-  logic               [        NumChains-1:0]                     trigger_carry_s2_q;
-  logic               [        NumChains-1:0][    DelayWidth-1:0] delay_s2_q;
-  lbg_sample_num_t    [        NumChains-1:0]                     trigger_s2;
-  logic               [        NumChains-1:0]                     exec_valid_s3_q;
-  request_t           [        NumChains-1:0]                     request_s3_q;
+  logic               [       NumChains-1:0]                     exec_valid_s1_q;
+  lbg_cmd_exec_t      [       NumChains-1:0]                     exec_s1_q;
+  lbg_cmd_exec_t      [       NumChains-1:0]                     exec_s1;
+  logic               [       NumChains-1:0][  SampleLowWidth:0] trigger_low_sum;
+  logic               [       NumChains-1:0]                     exec_valid_s2_q;
+  lbg_cmd_exec_t      [       NumChains-1:0]                     exec_s2_q;
+  logic               [       NumChains-1:0][SampleLowWidth-1:0] trigger_low_s2_q;
+  logic               [       NumChains-1:0]                     trigger_carry_s2_q;
+  logic               [       NumChains-1:0][    DelayWidth-1:0] delay_s2_q;
+  lbg_sample_num_t    [       NumChains-1:0]                     trigger_s2;
+  logic               [       NumChains-1:0]                     exec_valid_s3_q;
+  request_t           [       NumChains-1:0]                     request_s3_q;
 
   // Allocation
-  logic               [        NumChains-1:0]                     request;
-  logic               [        NumChains-1:0]                     decline;
-  logic               [     CaptureSlots-1:0]                     slot_free;
-  logic               [     CaptureSlots-1:0]                     alloc;
-  lbg_chain_id_t      [     CaptureSlots-1:0]                     alloc_chain;
-  logic               [     CaptureSlots-1:0]                     alloc_q;
-  lbg_chain_id_t      [     CaptureSlots-1:0]                     alloc_chain_q;
-  lbg_capture_rec_t   [     CaptureSlots-1:0]                     alloc_rec;
-  lbg_sample_num_t    [     CaptureSlots-1:0]                     alloc_trigger;
-  logic               [     CaptureSlots-1:0][    DelayWidth-1:0] alloc_delay;
-  logic               [    WatchdogWidth-1:0]                     watchdog_q;
+  logic               [       NumChains-1:0]                     request;
+  logic               [       NumChains-1:0]                     decline;
+  logic               [    CaptureSlots-1:0]                     slot_free;
+  logic               [    CaptureSlots-1:0]                     alloc;
+  lbg_chain_id_t      [    CaptureSlots-1:0]                     alloc_chain;
+  logic               [    CaptureSlots-1:0]                     alloc_q;
+  lbg_chain_id_t      [    CaptureSlots-1:0]                     alloc_chain_q;
+  lbg_capture_rec_t   [    CaptureSlots-1:0]                     alloc_rec;
+  lbg_sample_num_t    [    CaptureSlots-1:0]                     alloc_trigger;
+  logic               [    CaptureSlots-1:0][    DelayWidth-1:0] alloc_delay;
+  logic               [   WatchdogWidth-1:0]                     cfg_core_watchdog;
 
   // Slots
-  lbg_capture_state_e [     CaptureSlots-1:0]                     slot_state;
-  lbg_capture_rec_t   [     CaptureSlots-1:0]                     slot_rec;
-  lbg_sample_num_t    [     CaptureSlots-1:0]                     slot_trigger;
-  lbg_reject_reason_e [     CaptureSlots-1:0]                     slot_last_reason;
-  logic               [     CaptureSlots-1:0]                     slot_reject;
-  logic               [     CaptureSlots-1:0]                     slot_next_reject;
-  lbg_reject_reason_e [     CaptureSlots-1:0]                     slot_reject_reason;
-  logic               [     CaptureSlots-1:0]                     slot_complete;
-  logic               [     CaptureSlots-1:0][     WordWidth-1:0] slot_tx_word;
-  logic               [     CaptureSlots-1:0][     WordWidth-1:0] slot_obs_word;
-  logic               [     CaptureSlots-1:0]                     slot_read;
-  logic               [     CaptureSlots-1:0]                     slot_ram_read;
-  lbg_cap_buf_e                                                   slot_read_buffer;
-  logic               [ CapReadAddrWidth-1:0]                     slot_read_word;
-  logic               [     CaptureSlots-1:0]                     slot_release;
+  lbg_capture_state_e [    CaptureSlots-1:0]                     slot_state;
+  lbg_capture_rec_t   [    CaptureSlots-1:0]                     slot_rec;
+  lbg_sample_num_t    [    CaptureSlots-1:0]                     slot_trigger;
+  lbg_reject_reason_e [    CaptureSlots-1:0]                     slot_last_reason;
+  logic               [    CaptureSlots-1:0]                     slot_reject;
+  logic               [    CaptureSlots-1:0]                     slot_next_reject;
+  lbg_reject_reason_e [    CaptureSlots-1:0]                     slot_reject_reason;
+  logic               [    CaptureSlots-1:0]                     slot_complete;
+  logic               [    CaptureSlots-1:0][     WordWidth-1:0] slot_tx_word;
+  logic               [    CaptureSlots-1:0][     WordWidth-1:0] slot_obs_word;
+  logic               [    CaptureSlots-1:0]                     cfg_slot_read;
+  lbg_cap_buf_e                                                  cfg_slot_read_buffer;
+  logic               [CapReadAddrWidth-1:0]                     cfg_slot_read_word;
+  logic               [    CaptureSlots-1:0]                     cfg_core_release;
+  logic               [    CaptureSlots-1:0]                     slot_release;
 
   // Completion queue
-  logic               [     CaptureSlots-1:0]                     queued_q;
-  logic                                                           older_q;
-  logic                                                           head_slot;
-  logic                                                           head_pop;
-  logic               [     CaptureSlots-1:0]                     queued_next;
-
-  // Window
-  logic                                                           req_reg;
-  logic                                                           req_buf;
-  logic                                                           req_aligned;
-  logic               [     RegWordWidth-1:0]                     req_word;
-  logic                                                           req_slot;
-  logic               [      BufSelWidth-1:0]                     req_buf_sel;
-  lbg_cap_buf_e                                                   req_buffer;
-  logic               [ CapReadAddrWidth-1:0]                     req_buf_word;
-  logic                                                           req_buf_ok;
-  logic                                                           reg_known;
-  logic                                                           reg_writable;
-  logic               [     ApbDataWidth-1:0]                     reg_rdata;
-  logic               [     CaptureSlots-1:0]                     release_q;
-  logic                                                           counter_clear_q;
-  logic                                                           buf_read_s1_q;
-  logic                                                           buf_read_s2_q;
-  logic                                                           buf_slot_s1_q;
-  logic                                                           buf_slot_s2_q;
-  logic               [      BufSelWidth-1:0]                     buf_sel_s1_q;
-  logic               [      BufSelWidth-1:0]                     buf_sel_s2_q;
-  logic               [ObsSampleSelWidth-1:0]                     buf_sample_s1_q;
-  logic               [ObsSampleSelWidth-1:0]                     buf_sample_s2_q;
-  logic               [        WordWidth-1:0]                     buf_word;
-  logic               [     ApbDataWidth-1:0]                     buf_rdata;
-  lbg_win_rsp_t                                                   rsp_q;
-
-  // Read port of the adaptation engine
-  logic                                                           engine_take;
-  logic               [     CaptureSlots-1:0]                     engine_read;
-  logic                                                           engine_s1_q;
-  logic                                                           engine_s2_q;
-  logic                                                           engine_data_s1_q;
-  logic                                                           engine_data_s2_q;
-  logic                                                           engine_slot_s1_q;
-  logic                                                           engine_slot_s2_q;
-  lbg_cap_buf_e                                                   engine_buffer_s1_q;
-  lbg_cap_buf_e                                                   engine_buffer_s2_q;
-  logic                                                           engine_rsp_valid_q;
-  logic               [        WordWidth-1:0]                     engine_rsp_data_q;
-
-  // Events and counters
-  logic               [    CountAddWidth-1:0]                     complete_add;
-  logic               [    CountAddWidth-1:0]                     decline_add;
-  logic               [ NumRejectReasons-1:0][ CountAddWidth-1:0] reject_add;
-  logic               [      NumCounters-1:0][ CountAddWidth-1:0] counter_add;
-  logic               [      NumCounters-1:0][ CountAddWidth-1:0] counter_add_q;
-  logic               [      NumCounters-1:0][    CounterWidth:0] counter_sum;
-  logic               [      NumCounters-1:0][  CounterWidth-1:0] counter_q;
-  lbg_capture_event_t                                             event_q;
+  logic               [    CaptureSlots-1:0]                     queued_q;
+  logic                                                          older_q;
+  logic                                                          head_slot;
+  logic                                                          head_pop;
+  logic               [    CaptureSlots-1:0]                     queued_next;
 
   // Observation input flags
   always_comb begin
@@ -487,11 +409,11 @@ module lbg_capture
         .capture_slot_alloc_rec     (alloc_rec[s]),
         .capture_slot_alloc_trigger (alloc_trigger[s]),
         .capture_slot_alloc_delay   (alloc_delay[s]),
-        .capture_slot_alloc_watchdog(watchdog_q),
+        .capture_slot_alloc_watchdog(cfg_core_watchdog),
         .capture_slot_release       (slot_release[s]),
-        .capture_slot_read          (slot_ram_read[s]),
-        .capture_slot_read_buffer   (slot_read_buffer),
-        .capture_slot_read_word     (slot_read_word),
+        .capture_slot_read          (cfg_slot_read[s]),
+        .capture_slot_read_buffer   (cfg_slot_read_buffer),
+        .capture_slot_read_word     (cfg_slot_read_word),
         .slot_capture_tx_word       (slot_tx_word[s]),
         .slot_capture_obs_word      (slot_obs_word[s]),
         .slot_capture_state         (slot_state[s]),
@@ -506,7 +428,7 @@ module lbg_capture
   end
 
   // A firmware release of a slot the engine is measuring is dropped
-  assign slot_release = (release_q & ~adapt_capture_busy) | adapt_capture_release;
+  assign slot_release = (cfg_core_release & ~adapt_capture_busy) | adapt_capture_release;
 
   // Completion queue, two entries in completion order, lower slot first on a tie
   assign head_slot = (queued_q[0] && queued_q[1]) ? older_q : queued_q[1];
@@ -549,282 +471,35 @@ module lbg_capture
     capture_adapt_head.rec   = slot_rec[head_slot];
   end
 
-  // Window decode
-  assign req_reg = regs_capture_win_req.addr[ApbAddrWidth-1:10] == RegBlock;
-  assign req_buf = regs_capture_win_req.addr[ApbAddrWidth-1:BufSlotBit+1] == BufBlock;
-  assign req_aligned = regs_capture_win_req.addr[1:0] == 2'b00;
-  assign req_word = regs_capture_win_req.addr[RegWordWidth+1:2];
-  assign req_slot = regs_capture_win_req.addr[BufSlotBit];
-  assign req_buf_sel = regs_capture_win_req.addr[BufSelLsb+:BufSelWidth];
-  assign req_buffer = (req_buf_sel == BufObs) ? CapBufObs : CapBufTx;
-  assign req_buf_word = (req_buf_sel == BufObs) ?
-      CapReadAddrWidth'(regs_capture_win_req.addr[BufSelLsb-1:ObsWordLsb]) :
-      regs_capture_win_req.addr[BufSelLsb-1:TxWordLsb];
-
-  // A buffer read needs its slot neither armed nor filling, nor loaded in this clock
-  assign req_buf_ok = req_buf && req_aligned && !regs_capture_win_req.write &&
-      (req_buf_sel != 2'd3) &&
-      ((slot_state[req_slot] == CapIdle) || (slot_state[req_slot] == CapComplete)) &&
-      !alloc_q[req_slot];
-
-  always_comb begin
-    for (int s = 0; s < CaptureSlots; s++) begin
-      slot_read[s] = regs_capture_win_req.valid && req_buf_ok && (req_slot == CaptureSlotWidth'(s));
-    end
-  end
-
-  // Engine reads, taken on any clock without a window read. A slot that is not COMPLETE is not
-  // read, and its answer is zero.
-  assign capture_adapt_rd_ready = (slot_read == '0);
-  assign engine_take = adapt_capture_rd_req.valid && capture_adapt_rd_ready;
-
-  always_comb begin
-    for (int s = 0; s < CaptureSlots; s++) begin
-      engine_read[s] = engine_take && (adapt_capture_rd_req.slot == CaptureSlotWidth'(s)) &&
-          (slot_state[s] == CapComplete);
-    end
-  end
-
-  // RAM requests of the two readers, which never meet on one clock
-  always_comb begin
-    slot_ram_read = slot_read | engine_read;
-    if (slot_read != '0) begin
-      slot_read_buffer = req_buffer;
-      slot_read_word   = req_buf_word;
-    end else begin
-      slot_read_buffer = adapt_capture_rd_req.buffer;
-      slot_read_word   = adapt_capture_rd_req.addr;
-    end
-  end
-
-  // Register read mux
-  always_comb begin
-    reg_known = 1'b1;
-    reg_writable = 1'b0;
-    reg_rdata = '0;
-    if (req_word == RegWatchdog) begin
-      reg_writable = 1'b1;
-      reg_rdata = watchdog_q;
-    end else if (req_word == RegRelease || req_word == RegCounterClear) begin
-      reg_writable = 1'b1;
-    end else if (req_word == RegQueue) begin
-      reg_rdata[1:0] = queued_q;
-      reg_rdata[4]   = (queued_q != '0);
-      reg_rdata[5]   = head_slot;
-    end else if (req_word >= RegSlotBase &&
-                 req_word < RegSlotBase + RegWordWidth'(CaptureSlots * SlotRegs)) begin
-      for (int s = 0; s < CaptureSlots; s++) begin
-        if (req_word == RegSlotBase + RegWordWidth'(s * SlotRegs)) begin
-          reg_rdata[1:0] = slot_state[s];
-          reg_rdata[6:4] = slot_last_reason[s];
-          reg_rdata[8]   = queued_q[s];
-          reg_rdata[9]   = adapt_capture_busy[s];
-        end else if (req_word == RegSlotBase + RegWordWidth'(s * SlotRegs + 1)) begin
-          reg_rdata[1:0]   = slot_rec[s].chain;
-          reg_rdata[3:2]   = slot_rec[s].port;
-          reg_rdata[8:4]   = slot_rec[s].beam;
-          reg_rdata[16:12] = slot_rec[s].beam_slot;
-          reg_rdata[31:24] = slot_rec[s].generation;
-        end else if (req_word == RegSlotBase + RegWordWidth'(s * SlotRegs + 2)) begin
-          reg_rdata = slot_trigger[s][31:0];
-        end else if (req_word == RegSlotBase + RegWordWidth'(s * SlotRegs + 3)) begin
-          reg_rdata[SampleNumWidth-33:0] = slot_trigger[s][SampleNumWidth-1:32];
-        end
-      end
-    end else if (req_word >= RegCounterBase && req_word < RegCounterBase + RegWordWidth'(NumCounters)) begin
-      for (int n = 0; n < NumCounters; n++) begin
-        if (req_word == RegCounterBase + RegWordWidth'(n)) begin
-          reg_rdata = counter_q[n];
-        end
-      end
-    end else begin
-      reg_known = 1'b0;
-    end
-  end
-
-  // Register writes
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      watchdog_q <= WatchdogReset;
-      release_q <= '0;
-      counter_clear_q <= 1'b0;
-    end else begin
-      release_q <= '0;
-      counter_clear_q <= 1'b0;
-      if (regs_capture_win_req.valid && regs_capture_win_req.write && req_reg && req_aligned) begin
-        if (req_word == RegWatchdog) begin
-          watchdog_q <= regs_capture_win_req.wdata;
-        end
-        if (req_word == RegRelease) begin
-          release_q <= regs_capture_win_req.wdata[CaptureSlots-1:0];
-        end
-        if (req_word == RegCounterClear) begin
-          counter_clear_q <= regs_capture_win_req.wdata[0];
-        end
-      end
-    end
-  end
-
-  // Window read pipeline: RAM in clock Q, collect register in Q+1, sample select in Q+2
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      buf_read_s1_q <= 1'b0;
-      buf_read_s2_q <= 1'b0;
-    end else begin
-      buf_read_s1_q <= slot_read != '0;
-      buf_read_s2_q <= buf_read_s1_q;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (slot_read != '0) begin
-      buf_slot_s1_q   <= req_slot;
-      buf_sel_s1_q    <= req_buf_sel;
-      buf_sample_s1_q <= regs_capture_win_req.addr[SampleLsb+:ObsSampleSelWidth];
-    end
-    if (buf_read_s1_q) begin
-      buf_slot_s2_q   <= buf_slot_s1_q;
-      buf_sel_s2_q    <= buf_sel_s1_q;
-      buf_sample_s2_q <= buf_sample_s1_q;
-    end
-  end
-
-  // x and u sit side by side in the transmit word, four samples a word
-  always_comb begin
-    logic [TxSampleSelWidth-1:0] tx_sample;
-    tx_sample = buf_sample_s2_q[TxSampleSelWidth-1:0];
-    if (buf_sel_s2_q == BufObs) begin
-      buf_word  = slot_obs_word[buf_slot_s2_q];
-      buf_rdata = buf_word[buf_sample_s2_q*IqWidth+:IqWidth];
-    end else begin
-      buf_word  = slot_tx_word[buf_slot_s2_q];
-      buf_rdata = buf_word[(2*tx_sample+((buf_sel_s2_q==BufU)?1 : 0))*IqWidth+:IqWidth];
-    end
-  end
-
-  // Window answer
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rsp_q <= '0;
-    end else begin
-      rsp_q <= '0;
-      if (buf_read_s2_q) begin
-        rsp_q.valid <= 1'b1;
-        rsp_q.rdata <= buf_rdata;
-      end else if (regs_capture_win_req.valid && !(slot_read != '0)) begin
-        rsp_q.valid <= 1'b1;
-        if (req_reg && req_aligned && reg_known &&
-            (!regs_capture_win_req.write || reg_writable)) begin
-          rsp_q.rdata <= regs_capture_win_req.write ? '0 : reg_rdata;
-        end else begin
-          rsp_q.err <= 1'b1;
-        end
-      end
-    end
-  end
-
-  assign capture_regs_win_rsp = rsp_q;
-
-  // Engine read pipeline, the same three clocks
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      engine_s1_q <= 1'b0;
-      engine_s2_q <= 1'b0;
-      engine_rsp_valid_q <= 1'b0;
-    end else begin
-      engine_s1_q <= engine_take;
-      engine_s2_q <= engine_s1_q;
-      engine_rsp_valid_q <= engine_s2_q;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (engine_take) begin
-      engine_data_s1_q   <= engine_read != '0;
-      engine_slot_s1_q   <= adapt_capture_rd_req.slot;
-      engine_buffer_s1_q <= adapt_capture_rd_req.buffer;
-    end
-    if (engine_s1_q) begin
-      engine_data_s2_q   <= engine_data_s1_q;
-      engine_slot_s2_q   <= engine_slot_s1_q;
-      engine_buffer_s2_q <= engine_buffer_s1_q;
-    end
-    if (engine_s2_q) begin
-      if (!engine_data_s2_q) begin
-        engine_rsp_data_q <= '0;
-      end else if (engine_buffer_s2_q == CapBufObs) begin
-        engine_rsp_data_q <= slot_obs_word[engine_slot_s2_q];
-      end else begin
-        engine_rsp_data_q <= slot_tx_word[engine_slot_s2_q];
-      end
-    end
-  end
-
-  assign capture_adapt_rd_rsp = '{valid: engine_rsp_valid_q, data: engine_rsp_data_q};
-
-  // The read port's latency is set by the pipeline above: RAM, collect register, response
-  if (CapReadLatency != 3) begin : g_read_latency
-    $error("lbg_capture: the read pipeline gives 3 clocks, not CapReadLatency");
-  end
-
-  // Events of this clock
-  always_comb begin
-    complete_add = '0;
-    decline_add  = '0;
-    reject_add   = '0;
-    for (int s = 0; s < CaptureSlots; s++) begin
-      complete_add += CountAddWidth'(slot_complete[s]);
-      for (int r = 0; r < NumRejectReasons; r++) begin
-        if (slot_reject[s] && (slot_reject_reason[s] == lbg_reject_reason_e'(r + 1))) begin
-          reject_add[r] += CountAddWidth'(1);
-        end
-      end
-    end
-    for (int c = 0; c < NumChains; c++) begin
-      decline_add += CountAddWidth'(decline[c]);
-    end
-    counter_add[0] = complete_add;
-    counter_add[1] = decline_add;
-    for (int r = 0; r < NumRejectReasons; r++) begin
-      counter_add[r+2] = reject_add[r];
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      event_q <= '0;
-      counter_add_q <= '0;
-    end else begin
-      event_q.complete <= slot_complete != '0;
-      event_q.rejected <= slot_reject != '0;
-      event_q.declined <= decline != '0;
-      counter_add_q <= counter_add;
-    end
-  end
-
-  assign capture_regs_event = event_q;
-
-  // Saturating counters, one clock behind the events
-  always_comb begin
-    for (int n = 0; n < NumCounters; n++) begin
-      counter_sum[n] = {1'b0, counter_q[n]} + (CounterWidth + 1)'(counter_add_q[n]);
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      counter_q <= '0;
-    end else begin
-      for (int n = 0; n < NumCounters; n++) begin
-        if (counter_clear_q) begin
-          counter_q[n] <= '0;
-        end else if (counter_sum[n][CounterWidth]) begin
-          counter_q[n] <= CounterMax;
-        end else begin
-          counter_q[n] <= counter_sum[n][CounterWidth-1:0];
-        end
-      end
-    end
-  end
+  // Register window, buffer reads and counters
+  lbg_capture_regs u_regs (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .regs_capture_win_req  (regs_capture_win_req),
+      .capture_regs_win_rsp  (capture_regs_win_rsp),
+      .capture_regs_event    (capture_regs_event),
+      .slot_cfg_state        (slot_state),
+      .slot_cfg_rec          (slot_rec),
+      .slot_cfg_trigger      (slot_trigger),
+      .slot_cfg_last_reason  (slot_last_reason),
+      .slot_cfg_reject       (slot_reject),
+      .slot_cfg_reject_reason(slot_reject_reason),
+      .slot_cfg_complete     (slot_complete),
+      .slot_cfg_tx_word      (slot_tx_word),
+      .slot_cfg_obs_word     (slot_obs_word),
+      .cfg_slot_read         (cfg_slot_read),
+      .cfg_slot_read_buffer  (cfg_slot_read_buffer),
+      .cfg_slot_read_word    (cfg_slot_read_word),
+      .core_cfg_alloc        (alloc_q),
+      .core_cfg_decline      (decline),
+      .core_cfg_queued       (queued_q),
+      .core_cfg_head_slot    (head_slot),
+      .cfg_core_watchdog     (cfg_core_watchdog),
+      .cfg_core_release      (cfg_core_release),
+      .adapt_capture_busy    (adapt_capture_busy),
+      .adapt_capture_rd_req  (adapt_capture_rd_req),
+      .capture_adapt_rd_ready(capture_adapt_rd_ready),
+      .capture_adapt_rd_rsp  (capture_adapt_rd_rsp)
+  );
 
 endmodule

@@ -11,6 +11,7 @@ rtl/adapt/lbg_fp32_fma_sum.sv
 rtl/adapt/lbg_fp32_fma_round.sv
 rtl/adapt/lbg_fp32_fma.sv
 rtl/adapt/lbg_solver_conv.sv
+rtl/adapt/lbg_solver_decode.sv
 rtl/adapt/lbg_solver_seq.sv
 rtl/adapt/lbg_solver_issue.sv
 rtl/adapt/lbg_solver.sv

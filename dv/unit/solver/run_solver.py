@@ -18,7 +18,7 @@ from lbg_model import accum, fp32, solver  # noqa: E402
 # FMA latency of the FMA section, and the clocks from start to done of a solve with
 # refine_steps = 2 that the solver section states
 FMA_LATENCY = 13
-SOLVE_CLOCKS_REFINE2 = 176692
+SOLVE_CLOCKS_REFINE2 = 175013
 MASK48 = (1 << 48) - 1
 
 
@@ -267,7 +267,7 @@ def build_cases(seed):
         restart_at=int(rng.integers(2, 50000)))
     add(system["re"], system["im"], system["cfg"], "abort in the first busy clock", abort_at=1)
     # about 60 clocks before the end of a solve as the design schedules it today
-    add(system["re"], system["im"], system["cfg"], "abort near the end", abort_at=176630)
+    add(system["re"], system["im"], system["cfg"], "abort near the end", abort_at=174900)
     add(system["re"], system["im"], system["cfg"], "after the late abort", gap=0)
     return cases
 
