@@ -5,6 +5,7 @@ rtl/common/lbg_recip_seed_pkg.sv
 rtl/hb/lbg_hb_coeffs_pkg.sv
 rtl/capture/lbg_capture_pkg.sv
 rtl/adapt/lbg_adapt_pkg.sv
+rtl/adapt/lbg_adapt_ctrl_pkg.sv
 rtl/adapt/lbg_farrow_coeffs_pkg.sv
 rtl/adapt/lbg_neq_pkg.sv
 rtl/adapt/lbg_solver_pkg.sv
@@ -50,6 +51,10 @@ rtl/adapt/lbg_solver_issue.sv
 rtl/adapt/lbg_solver_seq.sv
 rtl/adapt/lbg_solver.sv
 rtl/adapt/lbg_adapt_regs.sv
+rtl/adapt/lbg_adapt_ctrl_regs.sv
+rtl/adapt/lbg_adapt_store_arb.sv
+rtl/adapt/lbg_adapt_ctrl_bg.sv
+rtl/adapt/lbg_adapt_ctrl.sv
 rtl/adapt/lbg_adapt.sv
 rtl/regs/lbg_regs_chain.sv
 rtl/regs/lbg_regs.sv

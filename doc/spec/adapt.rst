@@ -5,19 +5,25 @@ The adaptation engine (``lbg_adapt``) measures completed captures. It takes them
 from the head of the capture engine's completion queue, reads their buffers through the capture
 reader, aligns the observation in time and gain (``lbg_align``), maps it onto the main lobe
 (``lbg_obs_model``) and measures the result (``lbg_quality``). The figures of every capture are
-kept per capture slot for firmware. The adaptation control (``lbg_adapt_ctrl``) is not built
-yet, so the engine measures every completed capture and leaves the slot COMPLETE, for firmware
-to read and release through ``CAP_RELEASE``. It never releases a slot itself and never declines
-a capture request. Clock numbers follow the capture section, so a flop loaded in clock c shows
-its value from clock c+1.
+kept per capture slot for firmware. Behind the measurement sit the normal-equation accumulator,
+the solver and the LUT compiler on one shared FMA, and the adaptation control
+(``lbg_adapt_ctrl``) decides what every capture is used for, as the adaptation control section
+says. With ``LOOP_CTRL.ENABLE`` clear (the reset value) the engine measures every completed
+capture and leaves the slot COMPLETE, for firmware to read and release through
+``CAP_RELEASE``, and it never releases a slot itself or declines a request. This section gives
+that measurement and its timing. Clock numbers follow the capture section, so a flop loaded in
+clock c shows its value from clock c+1.
 
 Measuring a capture
 ~~~~~~~~~~~~~~~~~~~
 
 The engine is idle after reset. It takes the queue head in the first clock T in which it is
-idle, ``ADAPT_CTRL.MEASURE`` is set and ``capture_adapt_head`` is valid, by raising
-``adapt_capture_head_ready`` for that one clock. A capture that completes while the engine is
-idle is therefore taken in its completion clock. The steps of one measurement are:
+idle, ``ADAPT_CTRL.MEASURE`` is set, ``capture_adapt_head`` is valid and the control allows a
+take, by raising ``adapt_capture_head_ready`` for that one clock. With the loop disabled the
+control always allows it, so a capture that completes while the engine is idle is taken in its
+completion clock. The steps of one measurement are listed below for a capture that is measured
+only. A capture that the control adapts from starts the same steps later, from its measurement
+start (adaptation control section), with the settings still taken in T+1.
 
 .. list-table::
    :header-rows: 1
@@ -171,9 +177,11 @@ The stage sends every sample to ``lbg_quality`` as an ``lbg_ml_beat_t`` (x, ml a
 last marked), never stalled, 11 clocks after it takes the beat from ``lbg_align``. It also sends
 an ``lbg_xe_beat_t`` stream, valid and ready, toward the normal-equation accumulator: the seven
 history beats (``hist`` set, x of reference samples 1 to 7, e zero) and then one beat per
-processed sample with x and e, ``last`` on sample N-1. The accumulator is not built yet, so that
-stream's ready is held high. The stage takes a beat from ``lbg_align`` only when its 16-entry
-accumulator queue has room for it, so a slow accumulator slows the apply pass and loses nothing.
+processed sample with x and e, ``last`` on sample N-1. For a capture that the control
+accumulates the stream goes to ``lbg_neq_accum`` with the active ``GMP_X_DELAY`` and
+``GMP_MAG_DELAY`` of the capture's chain, and otherwise its ready is held high and the beats are
+dropped. The stage takes a beat from ``lbg_align`` only when its 16-entry accumulator queue has
+room for it, so the accumulator (27 clocks a sample) slows the apply pass and loses nothing.
 
 Clock count
 ~~~~~~~~~~~
@@ -317,8 +325,9 @@ an error and leaves the register as it was. Clearing ``MEASURE`` stops the engin
 new captures, which then wait in the queue for firmware. A measurement under way completes.
 
 The solver and accumulator registers (``SOLVE_*`` and ``ACCUM_SHIFT``) feed the solver and the
-normal-equation accumulator. Those units are not instantiated yet, so today the registers only
-store their values. Together with N they form ``lbg_solve_cfg_t``.
+normal-equation accumulator. Together with N they form ``lbg_solve_cfg_t``. The control's
+registers use offsets ``0x040`` to ``0x0FF`` and ``0x800`` to ``0xFFF`` of this block and are
+listed in the adaptation control section.
 
 Tap k of the equalizer of chain c and port p is at ``0x09000 + c*0x80 + p*0x20 + 4*k`` for
 k = 0..4, with I in bits 15:0 and Q in bits 31:16. Taps 5 to 7 of every port and chains that
@@ -399,15 +408,15 @@ Ports
    * - ``adapt_capture_busy``
      - logic [CaptureSlots]
      - out
-     - the slot is being measured
+     - the slot is being measured or held by a job of the control
    * - ``adapt_capture_release``
      - logic [CaptureSlots]
      - out
-     - held low until the adaptation control exists
+     - one clock, releases the slot of a job that ended
    * - ``adapt_capture_decline``
      - logic [NumChains][NumBeams]
      - out
-     - held low until the adaptation control exists
+     - requests of that chain and beam are declined
    * - ``adapt_capture_rd_req``, ``capture_adapt_rd_ready``
      - ``lbg_cap_rd_req_t``, logic
      - out, in
@@ -420,3 +429,27 @@ Ports
      - ``lbg_win_req_t``, ``lbg_win_rsp_t``
      - in, out
      - register window
+   * - ``regs_adapt_chain_cfg``, ``regs_adapt_chain_enable``
+     - ``lbg_chain_cfg_t [NumChains]``, logic [NumChains]
+     - in
+     - active chain settings (branch delays) and ``CHAIN_ENABLE``
+   * - ``adapt_regs_irq``
+     - ``lbg_loop_irq_t``
+     - out
+     - one-clock events of ``IRQ_STATUS`` bits 19 to 23
+   * - ``adapt_store_req``, ``store_adapt_rsp``
+     - ``lbg_store_req_t [NumChains]``, ``lbg_store_rsp_t [NumChains]``
+     - out, in
+     - beam-store port of every chain, one request outstanding each
+   * - ``adapt_store_beam_busy``, ``adapt_store_job_idle``
+     - logic [NumChains][NumBeams], logic [NumChains]
+     - out
+     - REMAP and FORCE gates of every store
+   * - ``regs_store_win_req``, ``store_regs_win_rsp``
+     - ``lbg_win_req_t [NumChains]``, ``lbg_win_rsp_t [NumChains]``
+     - in
+     - the chain windows as the stores see them, to follow REMAP and FORCE
+   * - ``adapt_chain_hold``
+     - logic [NumChains]
+     - out
+     - holds the chain's window requests while a disabled chain still has engine work

@@ -109,8 +109,24 @@ the large build and ``0x000A0811`` in the small build.
    * - 18
      - ``CAP_DECLINE``
      - a capture request was declined
+   * - 19
+     - ``LOOP_ROLLBACK``
+     - the adaptation control rolled a trial back by judgment
+   * - 20
+     - ``LOOP_TIMEOUT``
+     - an iteration or a trial timer of the adaptation control expired
+   * - 21
+     - ``LOOP_PIVOT``
+     - a solve ended with a pivot failure
+   * - 22
+     - ``LOOP_SATURATION``
+     - the accumulator or the LUT compiler saturated in an iteration
+   * - 23
+     - ``LOOP_TRIAL``
+     - a new coefficient set was put on trial
 
-Bits 31:19 are reserved.
+The control bits (19 to 23) are set from clock d+3 for an event decided in clock d, one clock
+after the counters of the adaptation control. Bits 31:24 are reserved.
 
 Chain registers
 ~~~~~~~~~~~~~~~

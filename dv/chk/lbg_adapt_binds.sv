@@ -27,8 +27,11 @@ bind lbg_adapt lbg_adapt_chk u_adapt_chk (
     .model_quality_beat      (model_quality_beat),
     .quality_adapt_done      (quality_adapt_done),
     .model_accum_beat        (model_accum_beat),
+    .accum_ready             (!ctrl_engine_accumulate || accum_adapt_xe_ready),
     .hist_owner              (hist_owner_q),
     .measuring               (state_q != EngineIdle),
+    .loop_enable             (cfg_ctrl_loop.enable),
+    .ctrl_busy               (ctrl_capture_busy),
     .aligning                (state_q == EngineAlign),
     .applying                (state_q == EngineApply)
 );

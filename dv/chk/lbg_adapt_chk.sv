@@ -34,8 +34,11 @@ module lbg_adapt_chk
     input lbg_ml_beat_t                                       model_quality_beat,
     input logic                                               quality_adapt_done,
     input lbg_xe_beat_t                                       model_accum_beat,
+    input logic                                               accum_ready,
     input logic                                               hist_owner,
     input logic                                               measuring,
+    input logic                                               loop_enable,
+    input logic              [CaptureSlots-1:0]               ctrl_busy,
     input logic                                               aligning,
     input logic                                               applying
 );
@@ -89,8 +92,13 @@ module lbg_adapt_chk
 
     busy_while_measuring :
     assert property (@(posedge clk) disable iff (!rst_n || !active_q)
-        adapt_capture_busy[s] |-> measuring)
+        adapt_capture_busy[s] |-> measuring || ctrl_busy[s])
     else $error("lbg_adapt: slot %0d busy while the engine is idle", s);
+
+    release_busy_slot :
+    assert property (@(posedge clk) disable iff (!rst_n || !active_q)
+        adapt_capture_release[s] |-> ctrl_busy[s])
+    else $error("lbg_adapt: release of slot %0d that no job holds", s);
 
   end
 
@@ -99,11 +107,13 @@ module lbg_adapt_chk
       adapt_capture_head_ready |-> !measuring && adapt_capture_busy == '0)
   else $error("lbg_adapt: head taken during a measurement");
 
-  // Measurement only, so the engine neither releases nor declines
-  no_release_decline :
-  assert property (@(posedge clk) disable iff (!rst_n || !active_q)
-      adapt_capture_release == '0 && adapt_capture_decline == '0)
-  else $error("lbg_adapt: release or decline raised");
+  // With the loop disabled the engine declines nothing, and it releases only the slot of a job
+  // that the disable ended
+  no_decline :
+  assert property (@(posedge clk) disable iff (!rst_n || !active_q) !loop_enable && !$past(
+      loop_enable
+  ) |-> adapt_capture_decline == '0)
+  else $error("lbg_adapt: decline raised with the loop disabled");
 
   // Capture read port
   rd_req_held :
@@ -271,9 +281,9 @@ module lbg_adapt_chk
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       xe_hist_q <= '0;
-    end else if (model_accum_beat.valid && model_accum_beat.hist) begin
+    end else if (model_accum_beat.valid && accum_ready && model_accum_beat.hist) begin
       xe_hist_q <= xe_hist_q + 1'b1;
-    end else if (model_accum_beat.valid && model_accum_beat.last) begin
+    end else if (model_accum_beat.valid && accum_ready && model_accum_beat.last) begin
       xe_hist_q <= '0;
     end
   end
@@ -283,6 +293,13 @@ module lbg_adapt_chk
       model_accum_beat.valid |->
       model_accum_beat.hist == (xe_hist_q != HistCountWidth'(HistSamples)))
   else $error("lbg_obs_model: accumulator beat out of its history order");
+
+  xe_held :
+  assert property (@(posedge clk) disable iff (!rst_n || !active_q)
+      model_accum_beat.valid && !accum_ready |=> model_accum_beat.valid && $stable(
+      model_accum_beat
+  ))
+  else $error("lbg_obs_model: accumulator beat changed before it was taken");
 
   xe_hist_no_last :
   assert property (@(posedge clk) disable iff (!rst_n || !active_q)

@@ -116,6 +116,19 @@ package lbg_reg_pkg;
   localparam int unsigned IrqCapRejectWidth = 1;
   localparam int unsigned IrqCapDeclineLsb = 18;
   localparam int unsigned IrqCapDeclineWidth = 1;
+  // Adaptation control bits 19 to 23: rollback, timeout, pivot failure, saturation, trial
+  localparam int unsigned IrqLoopLsb = 19;
+  localparam int unsigned IrqLoopWidth = 5;
+  localparam int unsigned IrqLoopRollbackLsb = 19;
+  localparam int unsigned IrqLoopRollbackWidth = 1;
+  localparam int unsigned IrqLoopTimeoutLsb = 20;
+  localparam int unsigned IrqLoopTimeoutWidth = 1;
+  localparam int unsigned IrqLoopPivotLsb = 21;
+  localparam int unsigned IrqLoopPivotWidth = 1;
+  localparam int unsigned IrqLoopSaturationLsb = 22;
+  localparam int unsigned IrqLoopSaturationWidth = 1;
+  localparam int unsigned IrqLoopTrialLsb = 23;
+  localparam int unsigned IrqLoopTrialWidth = 1;
 
   // Chain configuration fields
   localparam int unsigned CfrCtrlEnableLsb = 0;

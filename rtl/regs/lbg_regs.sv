@@ -27,7 +27,8 @@ module lbg_regs (
     output lbg_pkg::lbg_win_req_t                                   regs_capture_win_req,
     input  lbg_pkg::lbg_win_rsp_t                                   capture_regs_win_rsp,
     output lbg_pkg::lbg_win_req_t                                   regs_adapt_win_req,
-    input  lbg_pkg::lbg_win_rsp_t                                   adapt_regs_win_rsp
+    input  lbg_pkg::lbg_win_rsp_t                                   adapt_regs_win_rsp,
+    input  logic                        [lbg_reg_pkg::IrqLoopWidth-1:0] adapt_regs_irq
 );
 
   import lbg_pkg::*;
@@ -69,6 +70,7 @@ module lbg_regs (
     mask[IrqCapDoneLsb] = 1'b1;
     mask[IrqCapRejectLsb] = 1'b1;
     mask[IrqCapDeclineLsb] = 1'b1;
+    mask[IrqLoopLsb+:IrqLoopWidth] = '1;
     return mask;
   endfunction
 
@@ -201,6 +203,7 @@ module lbg_regs (
   logic               [      DataWidth-1:0] irq_status_q;
   logic               [      DataWidth-1:0] irq_set;
   lbg_capture_event_t                       capture_event_q;
+  logic               [   IrqLoopWidth-1:0] adapt_irq_q;
   logic                                     irq_q;
 
   logic               [      DataWidth-1:0] prdata_q;
@@ -468,8 +471,10 @@ module lbg_regs (
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       capture_event_q <= '0;
+      adapt_irq_q <= '0;
     end else begin
       capture_event_q <= capture_regs_event;
+      adapt_irq_q <= adapt_regs_irq;
     end
   end
 
@@ -481,6 +486,7 @@ module lbg_regs (
     irq_set[IrqCapDoneLsb] = capture_event_q.complete;
     irq_set[IrqCapRejectLsb] = capture_event_q.rejected;
     irq_set[IrqCapDeclineLsb] = capture_event_q.declined;
+    irq_set[IrqLoopLsb+:IrqLoopWidth] = adapt_irq_q;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin

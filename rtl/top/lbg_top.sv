@@ -41,37 +41,43 @@ module lbg_top
     output logic irq
 );
 
-  logic                                                     sync_rst_n;
+  logic                                                             sync_rst_n;
 
-  lbg_chain_cfg_t                     [NumChains-1:0]       regs_chain_cfg;
-  logic                               [NumChains-1:0]       regs_chain_enable;
-  lbg_chain_status_t                  [NumChains-1:0]       chain_regs_status;
-  lbg_chain_event_t                   [NumChains-1:0]       chain_regs_event;
-  lbg_win_req_t                       [NumChains-1:0]       regs_chain_win_req;
-  lbg_win_rsp_t                       [NumChains-1:0]       chain_regs_win_rsp;
-  lbg_tap_t                           [NumChains-1:0]       chain_capture_tap;
-  lbg_dac_tap_t                       [NumChains-1:0]       chain_capture_dac;
-  lbg_cmd_exec_t                      [NumChains-1:0]       chain_capture_exec;
-  lbg_store_rsp_t                     [NumChains-1:0]       store_adapt_rsp;
-  logic                               [NumChains-1:0][15:0] regs_capture_settle;
-  logic                               [NumChains-1:0][15:0] regs_capture_delay;
+  lbg_chain_cfg_t                     [NumChains-1:0]               regs_chain_cfg;
+  logic                               [NumChains-1:0]               regs_chain_enable;
+  lbg_chain_status_t                  [NumChains-1:0]               chain_regs_status;
+  lbg_chain_event_t                   [NumChains-1:0]               chain_regs_event;
+  lbg_win_req_t                       [NumChains-1:0]               regs_chain_win_req;
+  lbg_win_rsp_t                       [NumChains-1:0]               chain_regs_win_rsp;
+  lbg_tap_t                           [NumChains-1:0]               chain_capture_tap;
+  lbg_dac_tap_t                       [NumChains-1:0]               chain_capture_dac;
+  lbg_cmd_exec_t                      [NumChains-1:0]               chain_capture_exec;
+  lbg_store_rsp_t                     [NumChains-1:0]               store_adapt_rsp;
+  logic                               [NumChains-1:0][        15:0] regs_capture_settle;
+  logic                               [NumChains-1:0][        15:0] regs_capture_delay;
 
-  lbg_capture_event_t                                       capture_regs_event;
-  lbg_capture_pkg::lbg_capture_head_t                       capture_adapt_head;
-  logic                                                     capture_adapt_rd_ready;
-  lbg_capture_pkg::lbg_cap_rd_rsp_t                         capture_adapt_rd_rsp;
-  logic                                                     adapt_capture_head_ready;
-  lbg_adapt_pkg::lbg_slot_mask_t                            adapt_capture_release;
-  lbg_adapt_pkg::lbg_slot_mask_t                            adapt_capture_busy;
-  lbg_adapt_pkg::lbg_beam_mask_t                            adapt_capture_decline;
-  lbg_capture_pkg::lbg_cap_rd_req_t                         adapt_capture_rd_req;
-  lbg_win_req_t                                             regs_adapt_win_req;
-  lbg_win_rsp_t                                             adapt_regs_win_rsp;
+  lbg_capture_event_t                                               capture_regs_event;
+  lbg_capture_pkg::lbg_capture_head_t                               capture_adapt_head;
+  logic                                                             capture_adapt_rd_ready;
+  lbg_capture_pkg::lbg_cap_rd_rsp_t                                 capture_adapt_rd_rsp;
+  logic                                                             adapt_capture_head_ready;
+  lbg_adapt_pkg::lbg_slot_mask_t                                    adapt_capture_release;
+  lbg_adapt_pkg::lbg_slot_mask_t                                    adapt_capture_busy;
+  lbg_adapt_pkg::lbg_beam_mask_t                                    adapt_capture_decline;
+  lbg_capture_pkg::lbg_cap_rd_req_t                                 adapt_capture_rd_req;
+  lbg_win_req_t                                                     regs_adapt_win_req;
+  lbg_win_rsp_t                                                     adapt_regs_win_rsp;
 
-  // The adaptation control is not built, so the engine's beam-store port is idle
-  logic                                                     unused_adapt;
-  lbg_win_req_t                                             regs_capture_win_req;
-  lbg_win_rsp_t                                             capture_regs_win_rsp;
+  // Beam-store ports of the adaptation engine, and the window requests that reach the chains
+  lbg_store_req_t                     [NumChains-1:0]               adapt_store_req;
+  logic                               [NumChains-1:0][NumBeams-1:0] adapt_store_beam_busy;
+  logic                               [NumChains-1:0]               adapt_store_job_idle;
+  logic                               [NumChains-1:0]               adapt_chain_hold;
+  lbg_win_req_t                       [NumChains-1:0]               chain_win_req;
+  lbg_win_req_t                       [NumChains-1:0]               chain_win_held_q;
+  lbg_adapt_ctrl_pkg::lbg_loop_irq_t                                adapt_regs_irq;
+  lbg_win_req_t                                                     regs_capture_win_req;
+  lbg_win_rsp_t                                                     capture_regs_win_rsp;
 
   // Reset synchronizer
   lbg_reset_sync u_reset_sync (
@@ -105,8 +111,33 @@ module lbg_top
       .regs_capture_win_req(regs_capture_win_req),
       .capture_regs_win_rsp(capture_regs_win_rsp),
       .regs_adapt_win_req  (regs_adapt_win_req),
-      .adapt_regs_win_rsp  (adapt_regs_win_rsp)
+      .adapt_regs_win_rsp  (adapt_regs_win_rsp),
+      .adapt_regs_irq      (adapt_regs_irq)
   );
+
+  // A disabled chain's window makes every slot writable, so we hold its window requests while
+  // the adaptation engine still owns work on that chain, and pass them on once it has let go.
+  for (genvar chain = 0; chain < NumChains; chain++) begin : g_hold
+    always_ff @(posedge clk or negedge sync_rst_n) begin
+      if (!sync_rst_n) begin
+        chain_win_held_q[chain] <= '0;
+      end else if (regs_chain_win_req[chain].valid && adapt_chain_hold[chain]) begin
+        chain_win_held_q[chain] <= regs_chain_win_req[chain];
+      end else if (!adapt_chain_hold[chain]) begin
+        chain_win_held_q[chain].valid <= 1'b0;
+      end
+    end
+
+    always_comb begin
+      if (adapt_chain_hold[chain]) begin
+        chain_win_req[chain] = '0;
+      end else if (chain_win_held_q[chain].valid) begin
+        chain_win_req[chain] = chain_win_held_q[chain];
+      end else begin
+        chain_win_req[chain] = regs_chain_win_req[chain];
+      end
+    end
+  end
 
   // Transmit chains
   for (genvar chain = 0; chain < NumChains; chain++) begin : g_chain
@@ -126,15 +157,15 @@ module lbg_top
         .regs_chain_enable    (regs_chain_enable[chain]),
         .chain_regs_status    (chain_regs_status[chain]),
         .chain_regs_event     (chain_regs_event[chain]),
-        .regs_chain_win_req   (regs_chain_win_req[chain]),
+        .regs_chain_win_req   (chain_win_req[chain]),
         .chain_regs_win_rsp   (chain_regs_win_rsp[chain]),
         .chain_capture_tap    (chain_capture_tap[chain]),
         .chain_capture_dac    (chain_capture_dac[chain]),
         .chain_capture_exec   (chain_capture_exec[chain]),
-        .adapt_store_req      ('0),
+        .adapt_store_req      (adapt_store_req[chain]),
         .store_adapt_rsp      (store_adapt_rsp[chain]),
-        .adapt_store_beam_busy('0),
-        .adapt_store_job_idle (1'b1)
+        .adapt_store_beam_busy(adapt_store_beam_busy[chain]),
+        .adapt_store_job_idle (adapt_store_job_idle[chain])
     );
 
     assign regs_capture_settle[chain] = regs_chain_cfg[chain].capture_settle;
@@ -181,10 +212,18 @@ module lbg_top
       .capture_adapt_rd_ready  (capture_adapt_rd_ready),
       .capture_adapt_rd_rsp    (capture_adapt_rd_rsp),
       .regs_adapt_win_req      (regs_adapt_win_req),
-      .adapt_regs_win_rsp      (adapt_regs_win_rsp)
+      .adapt_regs_win_rsp      (adapt_regs_win_rsp),
+      .regs_adapt_chain_cfg    (regs_chain_cfg),
+      .regs_adapt_chain_enable (regs_chain_enable),
+      .adapt_regs_irq          (adapt_regs_irq),
+      .adapt_store_req         (adapt_store_req),
+      .store_adapt_rsp         (store_adapt_rsp),
+      .adapt_store_beam_busy   (adapt_store_beam_busy),
+      .adapt_store_job_idle    (adapt_store_job_idle),
+      .regs_store_win_req      (chain_win_req),
+      .store_regs_win_rsp      (chain_regs_win_rsp),
+      .adapt_chain_hold        (adapt_chain_hold)
   );
-
-  assign unused_adapt = ^store_adapt_rsp;
 
   // The observation ADC cannot be stalled
   assign s_axis_obs_tready = 1'b1;

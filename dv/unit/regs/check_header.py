@@ -17,7 +17,7 @@ C_LITERAL = re.compile(r"^\(?\s*(0[xX][0-9a-fA-F]+|\d+)[uU]?\s*\)?$")
 C_SUFFIX = re.compile(r"\b(0[xX][0-9a-fA-F]+|\d+)[uUlL]+\b")
 BASES = {"h": 16, "d": 10, "b": 2, "o": 8}
 
-SPECS = ("registers", "beam", "cfr", "capture", "adapt")
+SPECS = ("registers", "beam", "cfr", "capture", "adapt", "job_flow")
 CC_FLAGS = ["-std=c99", "-Wall", "-Wextra", "-Werror"]
 
 # Header names of the spec fields whose description is not a usable name. A pair names a
@@ -845,7 +845,7 @@ def main():
     # Register tables of the specification
     registers = check_register_spec(check, params, docs["registers"][0])
     spec_registers = 0
-    for spec in ("registers", "beam", "capture", "adapt"):
+    for spec in ("registers", "beam", "capture", "adapt", "job_flow"):
         found = 0
         for _, rows, before in docs[spec][0]:
             if rows and [plain(cell) for cell in rows[0]][:2] == ["Offset", "Name"]:

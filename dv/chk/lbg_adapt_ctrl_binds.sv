@@ -1,0 +1,29 @@
+// Checker binds of the adaptation control and of its writes into the beam stores
+bind lbg_adapt lbg_adapt_ctrl_chk u_adapt_ctrl_chk (
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .ctrl_regs_view      (ctrl_regs_view),
+    .ctrl_regs_status    (ctrl_regs_status),
+    .ctrl_capture_busy   (ctrl_capture_busy),
+    .ctrl_capture_release(ctrl_capture_release),
+    .ctrl_capture_decline(ctrl_capture_decline),
+    .adapt_store_req     (adapt_store_req),
+    .store_adapt_rsp     (store_adapt_rsp),
+    .solver_fma_req      (solver_fma_req),
+    .compiler_fma_req    (compiler_fma_req),
+    .solver_busy         (solver_adapt_busy),
+    .compiler_busy       (compiler_adapt_busy),
+    .solver_start        (ctrl_solver_start),
+    .compiler_start      (ctrl_compiler_start)
+);
+
+bind lbg_beam_store lbg_adapt_write_chk #(
+    .slot_state_t(slot_state_e)
+) u_adapt_write_chk (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .adapt_write (adapt_ram_grant && (adapt_state_q == AdaptWrite)),
+    .adapt_req   (adapt_req_q),
+    .slot_state_q(slot_state_q),
+    .slot_locked (slot_locked)
+);

@@ -1,0 +1,158 @@
+// Adaptation control: one iteration, one capture slot per job, store ports answered once,
+// exclusive FMA issue and flags that follow the beam states
+module lbg_adapt_ctrl_chk
+  import lbg_pkg::*;
+  import lbg_capture_pkg::*;
+  import lbg_adapt_pkg::*;
+  import lbg_adapt_ctrl_pkg::*;
+(
+    input logic                                           clk,
+    input logic                                           rst_n,
+    input lbg_beam_view_t   [NumChains-1:0][NumBeams-1:0] ctrl_regs_view,
+    input lbg_loop_status_t                               ctrl_regs_status,
+    input lbg_slot_mask_t                                 ctrl_capture_busy,
+    input lbg_slot_mask_t                                 ctrl_capture_release,
+    input lbg_beam_mask_t                                 ctrl_capture_decline,
+    input lbg_store_req_t   [NumChains-1:0]               adapt_store_req,
+    input lbg_store_rsp_t   [NumChains-1:0]               store_adapt_rsp,
+    input lbg_fma_req_t                                   solver_fma_req,
+    input lbg_fma_req_t                                   compiler_fma_req,
+    input logic                                           solver_busy,
+    input logic                                           compiler_busy,
+    input logic                                           solver_start,
+    input logic                                           compiler_start
+);
+
+  logic active_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      active_q <= 1'b0;
+    end else begin
+      active_q <= 1'b1;
+    end
+  end
+
+  // Beams that own an iteration, and beams on trial per chain
+  int unsigned owners;
+  int unsigned trials[NumChains];
+  logic owner_is_open_beam;
+
+  always_comb begin
+    owners = 0;
+    owner_is_open_beam = 1'b1;
+    for (int c = 0; c < NumChains; c++) begin
+      trials[c] = 0;
+      for (int b = 0; b < NumBeams; b++) begin
+        if (ctrl_regs_view[c][b].state == BeamCollecting
+            || ctrl_regs_view[c][b].state == BeamSolving) begin
+          owners++;
+          if (ctrl_regs_status.chain != lbg_chain_id_t'(c)
+              || ctrl_regs_status.beam != lbg_beam_id_t'(b)) begin
+            owner_is_open_beam = 1'b0;
+          end
+        end
+        if (ctrl_regs_view[c][b].state == BeamTrial) begin
+          trials[c]++;
+        end
+      end
+    end
+  end
+
+  one_iteration :
+  assert property (@(posedge clk) disable iff (!rst_n || !active_q)
+      owners <= 1 && (owners == 1) == ctrl_regs_status.open && owner_is_open_beam)
+  else
+    $error(
+        "lbg_adapt_ctrl: %0d beams own an iteration, open flag %0d", owners, ctrl_regs_status.open
+    );
+
+  for (genvar c = 0; c < NumChains; c++) begin : g_chain
+
+    trials_per_chain :
+    assert property (@(posedge clk) disable iff (!rst_n || !active_q) trials[c] <= NumSpares)
+    else $error("lbg_adapt_ctrl: chain %0d has %0d beams on trial", c, trials[c]);
+
+    // One store request outstanding, each answered once
+    logic outstanding_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        outstanding_q <= 1'b0;
+      end else if (adapt_store_req[c].valid) begin
+        outstanding_q <= 1'b1;
+      end else if (store_adapt_rsp[c].valid) begin
+        outstanding_q <= 1'b0;
+      end
+    end
+
+    store_one_outstanding :
+    assert property (@(posedge clk) disable iff (!rst_n || !active_q)
+        adapt_store_req[c].valid |-> !outstanding_q)
+    else $error("lbg_adapt: chain %0d store request while one is outstanding", c);
+
+    store_answer_expected :
+    assert property (@(posedge clk) disable iff (!rst_n || !active_q)
+        store_adapt_rsp[c].valid |-> outstanding_q)
+    else $error("lbg_adapt: chain %0d store answer without a request", c);
+
+    store_no_op7 :
+    assert property (@(posedge clk) disable iff (!rst_n || !active_q)
+        adapt_store_req[c].valid |-> adapt_store_req[c].op != lbg_store_op_e'(3'd7))
+    else $error("lbg_adapt: chain %0d store request with the unused op code", c);
+
+    // The open iteration's beam is served unless its set is being solved
+    for (genvar b = 0; b < NumBeams; b++) begin : g_beam
+      open_beam_served :
+      assert property (@(posedge clk) disable iff (!rst_n || !active_q) $past(
+          ctrl_regs_view[c][b].state == BeamCollecting
+      ) && $past(
+          ctrl_regs_view[c][b].state
+      ) == ctrl_regs_view[c][b].state |-> !ctrl_capture_decline[c][b])
+      else $error("lbg_adapt_ctrl: chain %0d beam %0d declined while collecting", c, b);
+    end
+
+  end
+
+  // A job holds at most one capture slot and releases only that one
+  one_capture_slot :
+  assert property (@(posedge clk) disable iff (!rst_n || !active_q) $onehot0(ctrl_capture_busy))
+  else $error("lbg_adapt_ctrl: a job holds two capture slots");
+
+  busy_slot_stable :
+  assert property (@(posedge clk) disable iff (!rst_n || !active_q)
+      ctrl_capture_busy != '0 && $past(
+      ctrl_capture_busy
+  ) != '0 |-> ctrl_capture_busy == $past(
+      ctrl_capture_busy
+  ))
+  else $error("lbg_adapt_ctrl: the job's capture slot changed");
+
+  release_held_slot :
+  assert property (@(posedge clk) disable iff (!rst_n || !active_q)
+      (ctrl_capture_release & ~ctrl_capture_busy) == '0)
+  else $error("lbg_adapt_ctrl: release of a slot the job does not hold");
+
+  // FMA issuers never overlap and issue only while running
+  fma_exclusive :
+  assert property (@(posedge clk) disable iff (!rst_n || !active_q)
+      !(solver_fma_req.valid && compiler_fma_req.valid))
+  else $error("lbg_adapt: solver and compiler issue to the FMA on one clock");
+
+  fma_solver_busy :
+  assert property (@(posedge clk) disable iff (!rst_n || !active_q)
+      solver_fma_req.valid |-> solver_busy)
+  else $error("lbg_adapt: solver FMA issue while idle");
+
+  fma_compiler_busy :
+  assert property (@(posedge clk) disable iff (!rst_n || !active_q)
+      compiler_fma_req.valid |-> compiler_busy && !solver_busy)
+  else $error("lbg_adapt: compiler FMA issue outside its compile");
+
+  solve_compile_apart :
+  assert property (@(posedge clk) disable iff (!rst_n || !active_q)
+      !(solver_busy && compiler_busy) && !(solver_start && compiler_busy)
+      && !(compiler_start && solver_busy))
+  else $error("lbg_adapt: solver and compiler run together");
+
+endmodule

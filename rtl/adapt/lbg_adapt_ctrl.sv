@@ -1,0 +1,844 @@
+// Adaptation control
+//
+// The job machine decides what happens to every capture the engine takes: it classifies the
+// record, reserves a spare when the capture opens an iteration, waits for the measurement and
+// the accumulator, judges trials, and runs the solver, the compiler and MapTrial. A second
+// machine handles what happens between jobs (timer expiries, abort and chain disable cleanup)
+// and shares the one table-op port with the job machine. Per (chain, beam) state, predecessor,
+// tracked generation and reference quality are flops, and window REMAP and FORCE answers of the
+// beam stores are followed so that the tracked state matches the stores.
+module lbg_adapt_ctrl
+  import lbg_pkg::*;
+  import lbg_capture_pkg::*;
+  import lbg_adapt_pkg::*;
+  import lbg_adapt_ctrl_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // Settings
+    input lbg_loop_cfg_t                 regs_ctrl_cfg,
+    input logic                          regs_ctrl_abort,
+    input logic          [NumChains-1:0] regs_ctrl_chain_enable,
+
+    // Engine sequencer
+    input  lbg_capture_head_t capture_ctrl_head,
+    input  logic              engine_ctrl_take,
+    output logic              ctrl_engine_take_allow,
+    output logic              ctrl_engine_go,
+    output logic              ctrl_engine_drop,
+    output logic              ctrl_engine_accumulate,
+    input  logic              engine_ctrl_quality_done,
+    input  lbg_quality_t      engine_ctrl_quality,
+
+    // Capture engine
+    output lbg_slot_mask_t ctrl_capture_release,
+    output lbg_slot_mask_t ctrl_capture_busy,
+    output lbg_beam_mask_t ctrl_capture_decline,
+
+    // Accumulator, solver and compiler
+    output logic          ctrl_accum_clear,
+    input  logic          accum_ctrl_done,
+    input  logic          accum_ctrl_saturated,
+    output lbg_chain_id_t ctrl_accum_chain,
+    output logic          ctrl_solver_start,
+    output logic          ctrl_solver_abort,
+    input  logic          solver_ctrl_done,
+    input  logic          solver_ctrl_pivot_fail,
+    input  logic          solver_ctrl_busy,
+    output logic          ctrl_compiler_start,
+    output logic          ctrl_compiler_abort,
+    output lbg_chain_id_t ctrl_compiler_chain,
+    output lbg_slot_id_t  ctrl_compiler_source,
+    output lbg_slot_id_t  ctrl_compiler_target,
+    input  logic          compiler_ctrl_done,
+    input  logic          compiler_ctrl_error,
+    input  logic          compiler_ctrl_saturated,
+    input  logic          compiler_ctrl_busy,
+
+    // Table ops toward the store ports
+    output lbg_ctrl_op_t   ctrl_store_op,
+    input  logic           store_ctrl_op_taken,
+    input  lbg_store_rsp_t store_ctrl_rsp,
+
+    // Beam-store windows and flags
+    input  lbg_win_req_t [NumChains-1:0]               regs_store_win_req,
+    input  lbg_win_rsp_t [NumChains-1:0]               store_regs_win_rsp,
+    output logic         [NumChains-1:0][NumBeams-1:0] ctrl_store_beam_busy,
+    output logic         [NumChains-1:0]               ctrl_store_job_idle,
+    output logic         [NumChains-1:0]               ctrl_chain_hold,
+
+    // Readback and events
+    output lbg_beam_view_t   [NumChains-1:0][NumBeams-1:0] ctrl_regs_view,
+    output lbg_loop_status_t                               ctrl_regs_status,
+    output lbg_loop_event_t                                ctrl_regs_event
+);
+
+  localparam int unsigned ChainBits = (NumChains > 1) ? $clog2(NumChains) : 1;
+  localparam int unsigned BeamBits = $clog2(NumBeams);
+  localparam int unsigned JudgeWidth = LogWidth + 2;
+
+  // Store registers followed through the window, offsets inside a chain's 4 KiB block
+  localparam logic [11:0] RemapOffset = 12'h500;
+  localparam logic [11:0] ForceOffset = 12'h504;
+  localparam int unsigned SlotWindowBit = 18;
+  localparam int unsigned ForceAcceptBit = 8;
+
+  typedef enum logic [3:0] {
+    JobIdle,
+    JobClassify,
+    JobWait,
+    JobStart,
+    JobMeasure,
+    JobDecide,
+    JobSolve,
+    JobCompile,
+    JobEnd
+  } job_state_e;
+
+  // What a table op of the job machine is for
+  typedef enum logic [2:0] {
+    PurposeOpen,
+    PurposeAccept,
+    PurposeReopen,
+    PurposeRollback,
+    PurposeDrop,
+    PurposeMap
+  } op_purpose_e;
+
+  typedef struct packed {
+    logic       valid;
+    logic       force_op;
+    logic [4:0] beam;
+    logic       accept;
+  } snoop_t;
+
+  // Per (chain, beam) records
+  lbg_beam_state_e                         state_q             [NumChains] [ NumBeams];
+  lbg_slot_id_t                            pred_q              [NumChains] [ NumBeams];
+  lbg_gen_t                                gen_q               [NumChains] [ NumBeams];
+  logic                                    ref_valid_q         [NumChains] [ NumBeams];
+  lbg_log2_t                               ref_nmse_q          [NumChains] [ NumBeams];
+  lbg_log2_t                               ref_acp_q           [NumChains] [ NumBeams];
+  lbg_trial_timer_t                        trial_q             [NumChains] [NumSpares];
+
+  // Open iteration
+  logic                                    iter_open_q;
+  lbg_chain_id_t                           iter_chain_q;
+  lbg_beam_id_t                            iter_beam_q;
+  lbg_slot_id_t                            iter_target_q;
+  logic             [   CapturesWidth-1:0] iter_captures_q;
+  logic             [   CapturesWidth-1:0] iter_need_q;
+  logic             [      TimerWidth-1:0] iter_count_q;
+
+  // Job
+  job_state_e                              job_state_q;
+  logic                                    job_active_q;
+  logic                                    job_kill_q;
+  logic                                    job_started_q;
+  logic                                    job_loop_q;
+  logic                                    job_clear_q;
+  logic             [CaptureSlotWidth-1:0] job_slot_q;
+  lbg_capture_rec_t                        job_rec_q;
+  logic                                    job_quality_done_q;
+  logic                                    job_accum_done_q;
+  lbg_quality_t                            job_quality_q;
+  op_purpose_e                             job_purpose_q;
+  lbg_ctrl_op_t                            job_op_q;
+  logic                                    solver_start_q;
+  logic                                    solver_abort_sent_q;
+  logic                                    compiler_start_q;
+  logic                                    accumulate_q;
+  logic                                    accum_clear_q;
+  logic                                    release_q;
+
+  // Window followers
+  snoop_t                                  snoop_q             [NumChains];
+  logic             [       NumChains-1:0] snoop_apply;
+
+  // Background ops
+  logic                                    job_op_taken;
+  logic                                    job_rsp;
+  logic                                    op_busy;
+  logic                                    bg_want;
+  logic                                    bg_idle;
+  logic                                    bg_rsp;
+  lbg_bg_purpose_e                         bg_purpose;
+  lbg_chain_id_t                           bg_chain;
+  lbg_beam_id_t                            bg_beam;
+  logic                                    cleanup;
+  logic                                    iter_counting;
+  logic                                    iter_expired;
+  logic                                    trial_held          [NumChains] [NumSpares];
+  logic                                    trial_expired       [NumChains] [NumSpares];
+
+  // Flag flops
+  lbg_beam_mask_t                          decline_q;
+  lbg_beam_mask_t                          beam_busy_q;
+  logic                                    job_idle_q;
+  logic             [       NumChains-1:0] chain_work_q;
+  lbg_loop_event_t                         event_q;
+  lbg_loop_event_t                         event_next;
+
+  // Current record of the job
+  lbg_chain_id_t                           job_chain;
+  lbg_beam_id_t                            job_beam;
+  logic             [       ChainBits-1:0] jc;
+  logic             [        BeamBits-1:0] jb;
+  lbg_beam_state_e                         job_beam_state;
+  logic                                    job_stale;
+  logic                                    job_low_power;
+  logic                                    job_accept;
+  logic signed      [      JudgeWidth-1:0] judge_nmse_limit;
+  logic signed      [      JudgeWidth-1:0] judge_acp_limit;
+  logic                                    job_on_iteration;
+  logic             [   CapturesWidth-1:0] captures_next;
+
+  assign job_chain = job_rec_q.chain;
+  assign job_beam = job_rec_q.beam;
+  assign jc = ChainBits'(job_chain);
+  assign jb = BeamBits'(job_beam);
+  assign job_beam_state = state_q[jc][jb];
+  assign job_on_iteration = iter_open_q && iter_chain_q == job_chain && iter_beam_q == job_beam;
+  assign job_stale = job_rec_q.generation != gen_q[jc][jb];
+  assign job_low_power = $signed(job_quality_q.ref_energy) < $signed(regs_ctrl_cfg.energy_floor);
+  assign captures_next = iter_captures_q + CapturesWidth'(1);
+
+  // Judgment, in 18 bits so that neither limit wraps
+  assign judge_nmse_limit = JudgeWidth'($signed(
+      ref_nmse_q[jc][jb]
+  )) - JudgeWidth'($signed(
+      regs_ctrl_cfg.margin
+  ));
+  assign judge_acp_limit = JudgeWidth'($signed(
+      ref_acp_q[jc][jb]
+  )) + JudgeWidth'($signed(
+      regs_ctrl_cfg.acp_tolerance
+  ));
+  assign job_accept = !ref_valid_q[jc][jb] || (JudgeWidth'($signed(
+      job_quality_q.nmse
+  )) <= judge_nmse_limit && JudgeWidth'($signed(
+      job_quality_q.acp
+  )) <= judge_acp_limit);
+
+  // Background ops and the op port
+  lbg_adapt_ctrl_bg u_bg (
+      .clk(clk),
+      .rst_n(rst_n),
+      .regs_ctrl_cfg(regs_ctrl_cfg),
+      .regs_ctrl_abort(regs_ctrl_abort),
+      .regs_ctrl_chain_enable(regs_ctrl_chain_enable),
+      .iter_open(iter_open_q),
+      .iter_chain(iter_chain_q),
+      .iter_beam(iter_beam_q),
+      .iter_target(iter_target_q),
+      .iter_count(iter_count_q),
+      .iter_collecting(state_q[ChainBits'(iter_chain_q)][BeamBits'(iter_beam_q)] == BeamCollecting),
+      .trial(trial_q),
+      .job_active(job_active_q),
+      .job_loop(job_loop_q),
+      .job_chain(job_chain),
+      .job_beam(job_beam),
+      .job_op(job_op_q),
+      .job_op_taken(job_op_taken),
+      .job_rsp(job_rsp),
+      .ctrl_store_op(ctrl_store_op),
+      .store_ctrl_op_taken(store_ctrl_op_taken),
+      .store_ctrl_rsp_valid(store_ctrl_rsp.valid),
+      .op_busy(op_busy),
+      .bg_want(bg_want),
+      .bg_idle(bg_idle),
+      .bg_rsp(bg_rsp),
+      .bg_purpose(bg_purpose),
+      .bg_chain(bg_chain),
+      .bg_beam(bg_beam),
+      .cleanup(cleanup),
+      .iter_counting(iter_counting),
+      .iter_expired(iter_expired),
+      .trial_held(trial_held),
+      .trial_expired(trial_expired)
+  );
+
+  // Take gate
+  assign ctrl_engine_take_allow = job_state_q == JobIdle && !release_q && bg_idle
+      && !bg_want && !cleanup;
+
+  // Engine controls
+  assign ctrl_engine_go = (job_state_q == JobClassify
+      && (!regs_ctrl_cfg.enable || !regs_ctrl_cfg.beam_enable[jc][jb]))
+      || job_state_q == JobStart;
+  assign ctrl_engine_drop = job_state_q == JobEnd && !job_started_q;
+  assign ctrl_engine_accumulate = accumulate_q;
+  assign ctrl_accum_clear = accum_clear_q;
+  assign ctrl_accum_chain = job_chain;
+  assign ctrl_solver_start = solver_start_q;
+  assign ctrl_solver_abort = job_state_q == JobSolve && job_kill_q && solver_ctrl_busy
+      && !solver_abort_sent_q;
+  assign ctrl_compiler_start = compiler_start_q;
+  assign ctrl_compiler_abort = job_state_q == JobCompile && job_kill_q && compiler_ctrl_busy;
+  assign ctrl_compiler_chain = job_chain;
+  assign ctrl_compiler_source = job_rec_q.beam_slot;
+  assign ctrl_compiler_target = iter_target_q;
+
+  always_comb begin
+    ctrl_capture_release = '0;
+    ctrl_capture_release[job_slot_q] = release_q;
+    ctrl_capture_busy = '0;
+    ctrl_capture_busy[job_slot_q] = (job_active_q && job_loop_q) || release_q;
+  end
+
+  // Job machine
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      job_state_q <= JobIdle;
+      job_active_q <= 1'b0;
+      job_kill_q <= 1'b0;
+      job_started_q <= 1'b0;
+      job_loop_q <= 1'b0;
+      job_clear_q <= 1'b0;
+      job_slot_q <= '0;
+      job_rec_q <= '0;
+      job_quality_done_q <= 1'b0;
+      job_accum_done_q <= 1'b0;
+      job_quality_q <= '0;
+      job_purpose_q <= PurposeOpen;
+      job_op_q <= '0;
+      solver_start_q <= 1'b0;
+      solver_abort_sent_q <= 1'b0;
+      compiler_start_q <= 1'b0;
+      accumulate_q <= 1'b0;
+      accum_clear_q <= 1'b0;
+      release_q <= 1'b0;
+    end else begin
+      if (ctrl_solver_abort) begin
+        solver_abort_sent_q <= 1'b1;
+      end else if (solver_start_q) begin
+        solver_abort_sent_q <= 1'b0;
+      end
+      solver_start_q <= 1'b0;
+      compiler_start_q <= 1'b0;
+      accum_clear_q <= 1'b0;
+      release_q <= 1'b0;
+      if (job_op_taken) begin
+        job_op_q.valid <= 1'b0;
+      end
+
+      if (job_active_q && job_loop_q && !job_kill_q
+          && (cleanup || regs_ctrl_abort || !regs_ctrl_cfg.enable
+              || !regs_ctrl_chain_enable[jc])) begin
+        job_kill_q <= 1'b1;
+        if (accumulate_q) begin
+          accumulate_q  <= 1'b0;
+          accum_clear_q <= 1'b1;
+        end
+      end
+
+      if (engine_ctrl_quality_done) begin
+        job_quality_done_q <= 1'b1;
+        job_quality_q <= engine_ctrl_quality;
+      end
+      if (accum_ctrl_done && accumulate_q) begin
+        job_accum_done_q <= 1'b1;
+      end
+
+      unique case (job_state_q)
+        JobIdle: begin
+          if (engine_ctrl_take) begin
+            job_state_q <= JobClassify;
+            job_active_q <= 1'b1;
+            job_loop_q <= regs_ctrl_cfg.enable;
+            job_kill_q <= 1'b0;
+            job_started_q <= 1'b0;
+            job_clear_q <= 1'b0;
+            job_slot_q <= capture_ctrl_head.slot;
+            job_rec_q <= capture_ctrl_head.rec;
+            job_quality_done_q <= 1'b0;
+            job_accum_done_q <= 1'b0;
+          end
+        end
+
+        JobClassify: begin
+          if (!regs_ctrl_cfg.enable || !regs_ctrl_cfg.beam_enable[jc][jb]) begin
+            job_state_q  <= JobIdle;
+            job_active_q <= 1'b0;
+            job_loop_q   <= 1'b0;
+          end else if (!regs_ctrl_chain_enable[jc] || job_stale
+                       || (iter_open_q && !job_on_iteration)
+                       || job_beam_state == BeamSolving) begin
+            job_state_q <= JobEnd;
+          end else if (job_beam_state == BeamIdle) begin
+            job_state_q <= JobWait;
+            job_purpose_q <= PurposeOpen;
+            job_op_q <= '{
+                valid: 1'b1,
+                chain: job_chain,
+                op: StoreOpReserve,
+                beam: job_beam,
+                slot: '0
+            };
+          end else begin
+            job_state_q <= JobStart;
+            job_clear_q <= job_beam_state == BeamTrial;
+          end
+        end
+
+        JobWait: begin
+          if (job_rsp) begin
+            unique case (job_purpose_q)
+              PurposeOpen: begin
+                if (store_ctrl_rsp.ok && !job_kill_q) begin
+                  job_state_q <= JobStart;
+                  job_clear_q <= 1'b1;
+                end else begin
+                  job_state_q <= JobEnd;
+                end
+              end
+              PurposeAccept: begin
+                if (store_ctrl_rsp.ok && !job_kill_q) begin
+                  job_purpose_q <= PurposeReopen;
+                  job_op_q <= '{
+                      valid: 1'b1,
+                      chain: job_chain,
+                      op: StoreOpReserve,
+                      beam: job_beam,
+                      slot: '0
+                  };
+                end else begin
+                  job_state_q <= JobEnd;
+                end
+              end
+              PurposeReopen: begin
+                if (store_ctrl_rsp.ok && !job_kill_q && regs_ctrl_cfg.captures == CapturesWidth'(1)) begin
+                  job_state_q <= JobSolve;
+                  solver_start_q <= 1'b1;
+                end else begin
+                  job_state_q <= JobEnd;
+                end
+              end
+              PurposeMap: begin
+                if (!store_ctrl_rsp.ok && !job_kill_q) begin
+                  job_purpose_q <= PurposeDrop;
+                  job_op_q <= '{
+                      valid: 1'b1,
+                      chain: job_chain,
+                      op: StoreOpFree,
+                      beam: job_beam,
+                      slot: iter_target_q
+                  };
+                end else begin
+                  job_state_q <= JobEnd;
+                end
+              end
+              default: job_state_q <= JobEnd;
+            endcase
+          end
+        end
+
+        JobStart: begin
+          job_state_q   <= JobMeasure;
+          job_started_q <= 1'b1;
+          accumulate_q  <= !job_kill_q;
+          accum_clear_q <= job_clear_q;
+        end
+
+        JobMeasure: begin
+          if (job_quality_done_q && (job_accum_done_q || !accumulate_q)) begin
+            job_state_q  <= job_kill_q ? JobEnd : JobDecide;
+            accumulate_q <= 1'b0;
+          end
+        end
+
+        JobDecide: begin
+          if (job_kill_q) begin
+            job_state_q <= JobEnd;
+          end else if (job_stale || job_low_power) begin
+            if (job_on_iteration) begin
+              job_state_q <= JobWait;
+              job_purpose_q <= PurposeDrop;
+              job_op_q <= '{
+                  valid: 1'b1,
+                  chain: job_chain,
+                  op: StoreOpFree,
+                  beam: job_beam,
+                  slot: iter_target_q
+              };
+            end else begin
+              job_state_q <= JobEnd;
+            end
+          end else if (job_beam_state == BeamTrial) begin
+            job_state_q <= JobWait;
+            job_purpose_q <= job_accept ? PurposeAccept : PurposeRollback;
+            job_op_q <= '{
+                valid: 1'b1,
+                chain: job_chain,
+                op: job_accept ? StoreOpAccept : StoreOpRollback,
+                beam: job_beam,
+                slot: '0
+            };
+          end else if (captures_next >= iter_need_q) begin
+            job_state_q <= JobSolve;
+            solver_start_q <= 1'b1;
+          end else begin
+            job_state_q <= JobEnd;
+          end
+        end
+
+        JobSolve: begin
+          if (job_kill_q) begin
+            if (!solver_ctrl_busy && !solver_start_q) begin
+              job_state_q <= JobEnd;
+            end
+          end else if (solver_ctrl_done) begin
+            if (solver_ctrl_pivot_fail) begin
+              job_state_q <= JobWait;
+              job_purpose_q <= PurposeDrop;
+              job_op_q <= '{
+                  valid: 1'b1,
+                  chain: job_chain,
+                  op: StoreOpFree,
+                  beam: job_beam,
+                  slot: iter_target_q
+              };
+            end else begin
+              job_state_q <= JobCompile;
+              compiler_start_q <= 1'b1;
+            end
+          end
+        end
+
+        JobCompile: begin
+          if (job_kill_q) begin
+            if (!compiler_ctrl_busy && !compiler_start_q) begin
+              job_state_q <= JobEnd;
+            end
+          end else if (compiler_ctrl_done) begin
+            job_state_q <= JobWait;
+            job_purpose_q <= compiler_ctrl_error ? PurposeDrop : PurposeMap;
+            job_op_q <= '{
+                valid: 1'b1,
+                chain: job_chain,
+                op: compiler_ctrl_error ? StoreOpFree : StoreOpMapTrial,
+                beam: job_beam,
+                slot: iter_target_q
+            };
+          end
+        end
+
+        JobEnd: begin
+          job_state_q  <= JobIdle;
+          job_active_q <= 1'b0;
+          job_loop_q   <= 1'b0;
+          release_q    <= 1'b1;
+          accumulate_q <= 1'b0;
+        end
+
+        default: job_state_q <= JobIdle;
+      endcase
+    end
+  end
+
+  // Window followers: REMAP and FORCE requests are kept until their answer
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int c = 0; c < NumChains; c++) begin
+        snoop_q[c] <= '0;
+      end
+    end else begin
+      for (int c = 0; c < NumChains; c++) begin
+        if (regs_store_win_req[c].valid) begin
+          snoop_q[c].valid <= regs_store_win_req[c].write
+              && !regs_store_win_req[c].addr[SlotWindowBit]
+              && (regs_store_win_req[c].addr[11:0] == RemapOffset
+                  || regs_store_win_req[c].addr[11:0] == ForceOffset);
+          snoop_q[c].force_op <= regs_store_win_req[c].addr[11:0] == ForceOffset;
+          snoop_q[c].beam <= regs_store_win_req[c].wdata[4:0];
+          snoop_q[c].accept <= regs_store_win_req[c].wdata[ForceAcceptBit];
+        end else if (store_regs_win_rsp[c].valid) begin
+          snoop_q[c].valid <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int c = 0; c < NumChains; c++) begin
+      snoop_apply[c] = snoop_q[c].valid && store_regs_win_rsp[c].valid
+          && !store_regs_win_rsp[c].err && 32'(snoop_q[c].beam) < NumBeams;
+    end
+  end
+
+  // Beam records, iteration and trial timers
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int c = 0; c < NumChains; c++) begin
+        for (int b = 0; b < NumBeams; b++) begin
+          state_q[c][b] <= BeamIdle;
+          pred_q[c][b] <= '0;
+          gen_q[c][b] <= '0;
+          ref_valid_q[c][b] <= 1'b0;
+          ref_nmse_q[c][b] <= '0;
+          ref_acp_q[c][b] <= '0;
+        end
+        for (int k = 0; k < NumSpares; k++) begin
+          trial_q[c][k] <= '0;
+        end
+      end
+      iter_open_q <= 1'b0;
+      iter_chain_q <= '0;
+      iter_beam_q <= '0;
+      iter_target_q <= '0;
+      iter_captures_q <= '0;
+      iter_need_q <= '0;
+      iter_count_q <= '0;
+    end else begin
+      // Timers count
+      if (iter_counting && !iter_expired) begin
+        iter_count_q <= iter_count_q + TimerWidth'(1);
+      end
+      for (int c = 0; c < NumChains; c++) begin
+        for (int k = 0; k < NumSpares; k++) begin
+          if (trial_q[c][k].valid && !trial_held[c][k] && !trial_expired[c][k]) begin
+            trial_q[c][k].count <= trial_q[c][k].count + TimerWidth'(1);
+          end
+        end
+      end
+
+      // Window REMAP and FORCE
+      for (int c = 0; c < NumChains; c++) begin
+        if (snoop_apply[c]) begin
+          if (!snoop_q[c].force_op || !snoop_q[c].accept) begin
+            gen_q[c][BeamBits'(snoop_q[c].beam)] <= gen_q[c][BeamBits'(snoop_q[c].beam)] + 1'b1;
+          end
+          if (snoop_q[c].force_op) begin
+            state_q[c][BeamBits'(snoop_q[c].beam)] <= BeamIdle;
+            pred_q[c][BeamBits'(snoop_q[c].beam)]  <= '0;
+            for (int k = 0; k < NumSpares; k++) begin
+              if (trial_q[c][k].beam == lbg_beam_id_t'(snoop_q[c].beam)) begin
+                trial_q[c][k].valid <= 1'b0;
+              end
+            end
+          end
+        end
+      end
+
+      // Job steps
+      if (job_state_q == JobWait && job_rsp) begin
+        unique case (job_purpose_q)
+          PurposeOpen, PurposeReopen: begin
+            if (store_ctrl_rsp.ok) begin
+              iter_open_q <= 1'b1;
+              iter_chain_q <= job_chain;
+              iter_beam_q <= job_beam;
+              iter_target_q <= store_ctrl_rsp.slot;
+              iter_captures_q <= (job_purpose_q == PurposeReopen) ? CapturesWidth'(1) : '0;
+              iter_need_q <= regs_ctrl_cfg.captures;
+              iter_count_q <= '0;
+              state_q[jc][jb] <= (job_purpose_q == PurposeReopen
+                                  && regs_ctrl_cfg.captures == CapturesWidth'(1)
+                                  && !job_kill_q) ? BeamSolving : BeamCollecting;
+            end else if (job_purpose_q == PurposeReopen) begin
+              state_q[jc][jb] <= BeamIdle;
+              pred_q[jc][jb]  <= '0;
+            end
+          end
+          PurposeAccept: begin
+            state_q[jc][jb] <= BeamIdle;
+            pred_q[jc][jb] <= '0;
+            ref_valid_q[jc][jb] <= 1'b1;
+            ref_nmse_q[jc][jb] <= job_quality_q.nmse;
+            ref_acp_q[jc][jb] <= job_quality_q.acp;
+            for (int c = 0; c < NumChains; c++) begin
+              for (int k = 0; k < NumSpares; k++) begin
+                if (jc == ChainBits'(c) && trial_q[c][k].beam == job_beam) begin
+                  trial_q[c][k].valid <= 1'b0;
+                end
+              end
+            end
+          end
+          PurposeRollback: begin
+            state_q[jc][jb] <= BeamIdle;
+            pred_q[jc][jb]  <= '0;
+            if (store_ctrl_rsp.ok) begin
+              gen_q[jc][jb] <= store_ctrl_rsp.generation;
+            end
+            for (int c = 0; c < NumChains; c++) begin
+              for (int k = 0; k < NumSpares; k++) begin
+                if (jc == ChainBits'(c) && trial_q[c][k].beam == job_beam) begin
+                  trial_q[c][k].valid <= 1'b0;
+                end
+              end
+            end
+          end
+          PurposeDrop: begin
+            if (job_on_iteration) begin
+              iter_open_q <= 1'b0;
+              state_q[jc][jb] <= BeamIdle;
+              pred_q[jc][jb] <= '0;
+            end
+          end
+          PurposeMap: begin
+            if (store_ctrl_rsp.ok) begin
+              iter_open_q <= 1'b0;
+              state_q[jc][jb] <= BeamTrial;
+              pred_q[jc][jb] <= job_rec_q.beam_slot;
+              gen_q[jc][jb] <= store_ctrl_rsp.generation;
+              for (int c = 0; c < NumChains; c++) begin
+                if (jc == ChainBits'(c)) begin : alloc
+                  logic placed;
+                  placed = 1'b0;
+                  for (int k = 0; k < NumSpares; k++) begin
+                    if (!placed && !trial_q[c][k].valid) begin
+                      placed = 1'b1;
+                      trial_q[c][k].valid <= 1'b1;
+                      trial_q[c][k].beam  <= job_beam;
+                      trial_q[c][k].count <= '0;
+                    end
+                  end
+                end
+              end
+            end
+          end
+          default: ;
+        endcase
+      end
+
+      // A used capture becomes the reference and joins the iteration
+      if (job_state_q == JobDecide && !job_kill_q && !job_stale && !job_low_power
+          && job_beam_state == BeamCollecting) begin
+        ref_valid_q[jc][jb] <= 1'b1;
+        ref_nmse_q[jc][jb] <= job_quality_q.nmse;
+        ref_acp_q[jc][jb] <= job_quality_q.acp;
+        iter_captures_q <= captures_next;
+        if (captures_next >= iter_need_q) begin
+          state_q[jc][jb] <= BeamSolving;
+        end
+      end
+
+      // The iteration timer restarts when a job of the iteration ends
+      if (job_state_q == JobEnd) begin
+        iter_count_q <= '0;
+      end
+
+      // Background answers
+      if (bg_rsp) begin
+        unique case (bg_purpose)
+          BgFreeIteration, BgIterationTimeout: begin
+            iter_open_q <= 1'b0;
+            state_q[ChainBits'(bg_chain)][BeamBits'(bg_beam)] <= BeamIdle;
+            pred_q[ChainBits'(bg_chain)][BeamBits'(bg_beam)] <= '0;
+          end
+          default: begin
+            state_q[ChainBits'(bg_chain)][BeamBits'(bg_beam)] <= BeamIdle;
+            pred_q[ChainBits'(bg_chain)][BeamBits'(bg_beam)]  <= '0;
+            if (store_ctrl_rsp.ok) begin
+              gen_q[ChainBits'(bg_chain)][BeamBits'(bg_beam)] <= store_ctrl_rsp.generation;
+            end
+            for (int c = 0; c < NumChains; c++) begin
+              for (int k = 0; k < NumSpares; k++) begin
+                if (ChainBits'(bg_chain) == ChainBits'(c) && trial_q[c][k].beam == bg_beam) begin
+                  trial_q[c][k].valid <= 1'b0;
+                end
+              end
+            end
+          end
+        endcase
+      end
+    end
+  end
+
+  // Events
+  always_comb begin
+    event_next = '0;
+    event_next.discard = (job_state_q == JobClassify && regs_ctrl_cfg.enable
+        && regs_ctrl_cfg.beam_enable[jc][jb]
+        && (!regs_ctrl_chain_enable[jc] || job_stale || (iter_open_q && !job_on_iteration)
+            || job_beam_state == BeamSolving))
+        || (job_state_q == JobDecide && !job_kill_q && job_stale);
+    event_next.decline = job_state_q == JobWait && job_rsp && job_purpose_q == PurposeOpen
+        && !store_ctrl_rsp.ok;
+    event_next.low_power = job_state_q == JobDecide && !job_kill_q && !job_stale && job_low_power;
+    event_next.accept = job_state_q == JobWait && job_rsp && job_purpose_q == PurposeAccept
+        && store_ctrl_rsp.ok;
+    event_next.rollback = job_state_q == JobWait && job_rsp && job_purpose_q == PurposeRollback
+        && store_ctrl_rsp.ok;
+    event_next.trial = job_state_q == JobWait && job_rsp && job_purpose_q == PurposeMap
+        && store_ctrl_rsp.ok;
+    event_next.pivot_fail = job_state_q == JobSolve && !job_kill_q && solver_ctrl_done
+        && solver_ctrl_pivot_fail;
+    event_next.saturation = (solver_start_q && accum_ctrl_saturated)
+        || (job_state_q == JobCompile && !job_kill_q && compiler_ctrl_done
+            && compiler_ctrl_saturated);
+    event_next.iteration_timeout = bg_rsp && bg_purpose == BgIterationTimeout;
+    event_next.trial_timeout = bg_rsp && bg_purpose == BgTrialTimeout && store_ctrl_rsp.ok;
+  end
+
+  // Flags toward the capture engine and the stores, all from flops
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      decline_q <= '0;
+      beam_busy_q <= '0;
+      job_idle_q <= 1'b1;
+      chain_work_q <= '0;
+      event_q <= '0;
+    end else begin
+      event_q <= event_next;
+      job_idle_q <= !job_active_q && !op_busy && !job_op_q.valid && bg_idle;
+      for (int c = 0; c < NumChains; c++) begin
+        chain_work_q[c] <= (iter_open_q && iter_chain_q == lbg_chain_id_t'(c))
+            || (job_active_q && job_loop_q && job_chain == lbg_chain_id_t'(c))
+            || (op_busy && ctrl_store_op.chain == lbg_chain_id_t'(c));
+        for (int k = 0; k < NumSpares; k++) begin
+          if (trial_q[c][k].valid) begin
+            chain_work_q[c] <= 1'b1;
+          end
+        end
+        for (int b = 0; b < NumBeams; b++) begin
+          decline_q[c][b] <= regs_ctrl_cfg.enable && regs_ctrl_cfg.beam_enable[c][b]
+              && iter_open_q
+              && (iter_chain_q != lbg_chain_id_t'(c) || iter_beam_q != lbg_beam_id_t'(b)
+                  || state_q[c][b] == BeamSolving);
+          beam_busy_q[c][b] <= state_q[c][b] == BeamCollecting || state_q[c][b] == BeamSolving
+              || (job_active_q && job_loop_q && job_chain == lbg_chain_id_t'(c)
+                  && job_beam == lbg_beam_id_t'(b));
+        end
+      end
+    end
+  end
+
+  assign ctrl_capture_decline = decline_q;
+  assign ctrl_store_beam_busy = beam_busy_q;
+  assign ctrl_store_job_idle = {NumChains{job_idle_q}};
+  assign ctrl_regs_event = event_q;
+
+  always_comb begin
+    for (int c = 0; c < NumChains; c++) begin
+      ctrl_chain_hold[c] = !regs_ctrl_chain_enable[c] && chain_work_q[c];
+    end
+  end
+
+  // Readback
+  always_comb begin
+    for (int c = 0; c < NumChains; c++) begin
+      for (int b = 0; b < NumBeams; b++) begin
+        ctrl_regs_view[c][b].state = state_q[c][b];
+        ctrl_regs_view[c][b].ref_valid = ref_valid_q[c][b];
+        ctrl_regs_view[c][b].predecessor = pred_q[c][b];
+        ctrl_regs_view[c][b].generation = gen_q[c][b];
+        ctrl_regs_view[c][b].ref_nmse = ref_nmse_q[c][b];
+        ctrl_regs_view[c][b].ref_acp = ref_acp_q[c][b];
+      end
+    end
+    ctrl_regs_status.job = job_active_q && job_loop_q;
+    ctrl_regs_status.open = iter_open_q;
+    ctrl_regs_status.chain = iter_open_q ? iter_chain_q : '0;
+    ctrl_regs_status.beam = iter_open_q ? iter_beam_q : '0;
+    ctrl_regs_status.captures = iter_open_q ? iter_captures_q : '0;
+    ctrl_regs_status.cleanup = cleanup;
+  end
+
+  // The head's valid is the take, the port is not needed, answers carry no data for table ops
+  // and chain ids past the build's chains never occur
+  logic unused_ctrl;
+  assign unused_ctrl = ^{capture_ctrl_head.valid, store_ctrl_rsp.rdata, job_rec_q.port, bg_chain};
+
+endmodule
