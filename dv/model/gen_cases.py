@@ -10,8 +10,8 @@ import numpy as np
 
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 
-from lbg_model import (adapt, capture, chain, fixed, hb, obs_model, quality,  # noqa: E402
-                       regmap, stimulus)
+from lbg_model import (adapt, adapt_ctrl, capture, chain, fixed, hb, obs_model,  # noqa: E402
+                       quality, regmap, stimulus)
 from lbg_model.beam import Command  # noqa: E402
 from lbg_model.casefile import Case, counter_checks  # noqa: E402
 from lbg_model.gmp import identity_lut  # noqa: E402
@@ -1781,6 +1781,740 @@ class Generator:
         self.save(case)
 
 
+    # adaptation loop: the control's registers and its expected decisions
+    LOOP_COUNT = adapt.PROC_MIN
+    LOOP_REGULARIZATION = 0x4B800000
+    LOOP_SHIFTS = 0x22110
+    LOOP_REFINE = 0
+    LOOP_IRQS = sum(1 << bit for bit in (adapt_ctrl.IRQ_LOOP_ROLLBACK, adapt_ctrl.IRQ_LOOP_TIMEOUT,
+                                         adapt_ctrl.IRQ_LOOP_PIVOT, adapt_ctrl.IRQ_LOOP_SATURATION,
+                                         adapt_ctrl.IRQ_LOOP_TRIAL))
+
+    def loop_config(self, **fields):
+        base = dict(count=self.LOOP_COUNT, accum_shift=self.LOOP_SHIFTS,
+                    regularization=self.LOOP_REGULARIZATION, refine=self.LOOP_REFINE)
+        base.update(fields)
+        return adapt_ctrl.Config(**base)
+
+    def loop_begin(self, case, c, settle, delay, luts, cfg, port=1, enable=True):
+        for beam, lut in luts.items():
+            case.load_lut(c, beam, lut)
+            case.wr(adapt.weight_address(c, beam, port), adapt.iq_word((0x4000, 0)), "weight 1.0")
+        case.wr(regmap.chain_reg(c, regmap.CAP_SETTLE), settle)
+        case.wr(regmap.chain_reg(c, regmap.CAP_DELAY), delay)
+        case.wr(adapt.ADAPT_COUNT, cfg.count, "processed samples")
+        case.wr(adapt.SOLVE_REGULARIZATION, cfg.regularization)
+        case.wr(adapt.SOLVE_REFINE, cfg.refine)
+        case.wr(adapt.SOLVE_PIVOT, cfg.pivot)
+        case.wr(adapt.SOLVE_STEP, cfg.step)
+        case.wr(adapt.ACCUM_SHIFT, cfg.accum_shift, "column shifts of orders 1 to 5")
+        case.wr(adapt_ctrl.LOOP_CAPTURES, cfg.captures, "captures per iteration")
+        case.wr(adapt_ctrl.LOOP_MARGIN, adapt_ctrl.q88(cfg.margin))
+        case.wr(adapt_ctrl.LOOP_ACP_TOL, adapt_ctrl.q88(cfg.tolerance))
+        case.wr(adapt_ctrl.LOOP_ENERGY_FLOOR, adapt_ctrl.q88(cfg.floor))
+        enabled = {}
+        for chain_id, beam in (cfg.adapt_enable or {(c, beam) for beam in luts}):
+            enabled[chain_id] = enabled.get(chain_id, 0) | (1 << beam)
+        for chain_id, mask in sorted(enabled.items()):
+            case.wr(adapt_ctrl.loop_beam_enable(chain_id), mask, "adapting beams")
+        case.wr(regmap.IRQ_ENABLE, CAPTURE_IRQS | self.LOOP_IRQS)
+        if enable:
+            case.wr(adapt_ctrl.LOOP_CTRL, adapt_ctrl.LOOP_CTRL_ENABLE, "loop on")
+        enable_and_commit(case, [c])
+
+    def loop_ofdm(self, rng, samples):
+        carrier = stimulus.CARRIERS[self.build.name]
+        count = samples // 2
+        symbols = -(-count // (carrier.fft_size + carrier.cp_length))
+        signal, _, _ = stimulus.ofdm(carrier, symbols, seed=int(rng.integers(1 << 30)))
+        x_i, x_q = stimulus.quantize(signal, -14.0)
+        return x_i[:count], x_q[:count]
+
+    def loop_run(self, x_i, x_q, commands, phases):
+        """Chain output with the LUT sets of each phase, phases as (first sample, luts).
+
+        The actuator reads the set of each sample's own switch, so splicing runs of the
+        whole input at the phase starts is exact.
+        """
+        runs = [chain.run(x_i, x_q, self.config(commands=commands, luts=luts))
+                for _, luts in phases]
+        first = runs[0]
+        a_i, a_q = (np.array(v) for v in first.a)
+        y_i, y_q = (np.array(v) for v in first.y)
+        for (start, _), run in zip(phases[1:], runs[1:]):
+            a_i[start:], a_q[start:] = run.a[0][start:], run.a[1][start:]
+            y_i[start:], y_q[start:] = run.y[0][start:], run.y[1][start:]
+        return capture.Stream(first.c2, (a_i, a_q), None, first), (y_i, y_q)
+
+    def loop_plant(self, stream, windows, seed):
+        """Observation of each window through its own plant (lag, gain, distortion), with noise
+        drawn per window, so a window observes the same whatever follows it."""
+        obs_i = np.zeros(len(stream.u[0]), dtype=np.int64)
+        obs_q = np.zeros(len(stream.u[0]), dtype=np.int64)
+        for win, plant in windows:
+            # the plant sees only the samples around its window, so the noise level and the
+            # delay's history never depend on what the chain sends later
+            rng = np.random.default_rng((seed, win.t))
+            first = win.t + win.shift - 200
+            last = win.t + win.shift + CAPTURE_SAMPLES + 200
+            begin = max(first - 600, 0)
+            end = min(last + 600, len(obs_i))
+            segment = (stream.u[0][begin:end], stream.u[1][begin:end])
+            i, q = self.plant_observation(segment, plant["lag"], win.shift, plant["gain"],
+                                          plant.get("distortion", 0.0), plant.get("noise_db"),
+                                          None, rng)
+            obs_i[first:last] = i[first - begin:last - begin]
+            obs_q[first:last] = q[first - begin:last - begin]
+        stream.obs = (obs_i, obs_q)
+        return stream
+
+    def loop_measure(self, win, stream, cfg, control, generation=None, interrupted=False):
+        """Measures a window and runs its job on the control model."""
+        x, u, o = (fixed.unpack_iq(words) for words in win.buffers(stream))
+        measurement = adapt.measure(x, u, o, adapt.Settings(count=cfg.count))
+        store = control.stores[win.chain]
+        generation = store.generation[win.beam] if generation is None else generation
+        outcome = control.job(adapt_ctrl.Capture(win.chain, win.beam, generation, x,
+                                                 measurement), interrupted)
+        return measurement, outcome
+
+    def loop_files(self, case, c, name, stream, y, commands, port):
+        lines = capture.play_lines(*stream.obs, self.build.lanes, len(y[0]) // self.build.lanes)
+        case.files[f"obs_{name}.hex"] = "".join(line + "\n" for line in lines)
+        case.beams(c, name, commands)
+        case.wait(PRELOAD_WAIT)
+        case.expect(c, name, chain.dac_beats(*y, self.build.lanes))
+        case.op(f"obsplay {c} {name} {PLAY_DELAY} {port}")
+
+    def loop_state_checks(self, case, control, c, beams, slots, comment):
+        store = control.stores[c]
+        for beam in beams:
+            # the predecessor field is defined only on trial
+            mask = 0xFFFFFFFF if store.on_trial(beam) else 0xFFFFE0FF
+            case.rd(adapt_ctrl.beam_state_address(c, beam), control.beam_state_word(c, beam),
+                    mask, f"{comment}: state of beam {beam}")
+            if (c, beam) in control.reference:
+                case.rd(adapt_ctrl.beam_ref_address(c, beam), control.beam_ref_word(c, beam),
+                        comment="reference NMSE and ACP")
+            case.rd(regmap.beam_reg(c, regmap.MAP + 4 * beam), store.map_word(beam),
+                    0xFF1F, "slot and generation")
+            busy = control.beam_state(c, beam) in (adapt_ctrl.COLLECTING, adapt_ctrl.SOLVING)
+            case.rd(regmap.beam_reg(c, regmap.TRIAL + 4 * beam), store.trial_word(beam, busy),
+                    0x31F if store.on_trial(beam) else 0x300, "predecessor, on trial, busy")
+        for slot in slots:
+            case.rd(regmap.beam_reg(c, regmap.SLOT_STATE + 4 * slot), store.state[slot], 0x3,
+                    f"slot {slot} state")
+
+    def loop_counter_checks(self, case, control):
+        for name in adapt_ctrl.COUNTERS:
+            case.rd(adapt_ctrl.COUNTER_ADDRESS[name], control.counts[name], 0xFFFF, name)
+        bits = sum(1 << bit for bit in control.irq)
+        case.rd(regmap.IRQ_STATUS, bits, self.LOOP_IRQS, "loop interrupt bits")
+
+    def loop_slot_readback(self, case, c, slot, words, label):
+        case.hexfile(f"mem_{label}.hex", adapt_ctrl.window_words(words), 8)
+        case.op(f"rdmem {regmap.slot_address(c, slot, 0, 0):05X} {label}",
+                f"every entry of slot {slot}, bit for bit")
+
+    def loop_wait_state(self, case, c, beam, state, generation, comment):
+        value = adapt_ctrl.STATE_CODE[state] | (generation << 16)
+        case.op(f"poll {adapt_ctrl.beam_state_address(c, beam):05X} {value:08X} 00FF0003",
+                comment)
+
+    def loop_iteration_case(self, name, description, seed, margin, drift):
+        """One iteration end to end, the trial judged on the next capture of the beam."""
+        case = Case(name, self.build, description)
+        rng = np.random.default_rng(seed)
+        c = self.capture_chain(2)
+        port = 1
+        beam, other = 2, 5
+        settle, delay = 256, PLAY_DELAY + 3
+        cfg = self.loop_config(margin=margin)
+        control = adapt_ctrl.Control(self.build, cfg)
+        luts = {beam: stimulus.pa_inverse_lut(rng), other: stimulus.pa_inverse_lut(rng)}
+        for slot, lut in luts.items():
+            control.load(c, slot, lut)
+        w1 = self.window(c, beam, 1001, settle, delay)
+        switch = w1.t + CAPTURE_SAMPLES + 4000
+        w3 = self.window(c, beam, switch + 2000, settle, delay)
+        commands = [Command(w1.start, beam, True), Command(switch, other),
+                    Command(w3.start, beam, True)]
+        x_i, x_q = self.loop_ofdm(rng, w3.t + CAPTURE_SAMPLES + 4000)
+        plant1 = dict(lag=12 + 19 / 64, gain=0.8 * np.exp(0.4j), distortion=0.05, noise_db=-60.0)
+        plant3 = dict(plant1, gain=plant1["gain"] * drift[0], distortion=drift[1])
+
+        # first capture: on trial with a new set
+        stream, y = self.loop_run(x_i, x_q, commands, [(0, luts)])
+        self.loop_plant(stream, [(w1, plant1)], seed)
+        first, out1 = self.loop_measure(w1, stream, cfg, control)
+        assert out1.kind == adapt_ctrl.ON_TRIAL, (name, out1.kind)
+        snapshot1 = self.loop_snapshot(control, c, [beam], [beam, out1.target])
+
+        # the trial: the beam's next dwell uses the new set
+        trial_luts = {**luts, beam: adapt_ctrl.words_lut(out1.words)}
+        stream, y = self.loop_run(x_i, x_q, commands, [(0, luts), (w3.start, trial_luts)])
+        self.loop_plant(stream, [(w1, plant1), (w3, plant3)], seed)
+        trial, out3 = self.loop_measure(w3, stream, cfg, control)
+
+        self.loop_begin(case, c, settle, delay, luts, cfg, port)
+        self.loop_files(case, c, name, stream, y, commands, port)
+        part = (switch - 600) // 2
+        case.tx(c, f"{name}_a", x_i[:part], x_q[:part])
+        case.op(f"waittx {c}", "input paused before the switch away from the beam")
+        self.loop_wait_state(case, c, beam, adapt_ctrl.TRIAL, 1, "new set on trial")
+        self.check_results(case, 0, first, "first capture")
+        self.loop_replay(case, snapshot1, "after MapTrial")
+        self.loop_slot_readback(case, c, out1.target, out1.words, f"{name}_trial1")
+        case.tx(c, f"{name}_b", x_i[part:], x_q[part:])
+        case.op(f"waittx {c}")
+        final = control.beam_state(c, beam)
+        self.loop_wait_state(case, c, beam, final, control.stores[c].generation[beam],
+                             "judged: " + ("accepted" if out3.accepted else "rolled back"))
+        self.check_results(case, 0, trial, "trial capture")
+        self.loop_state_checks(case, control, c, [beam], range(self.build.slots), "after judgment")
+        self.loop_counter_checks(case, control)
+        if out3.kind == adapt_ctrl.ON_TRIAL:
+            self.loop_slot_readback(case, c, out3.target, out3.words, f"{name}_trial2")
+        case.op(f"drain {c}")
+        case.rd(adapt_ctrl.LOOP_STATUS, 0, 0x1FFF, "no job, no iteration")
+        self.slot_status(case, 0, CAPTURE_STATE_IDLE, 0, False, "released by the control")
+        self.save(case, {"first": out1.kind, "trial": out3.kind, "accepted": out3.accepted,
+                         "nmse_db": [adapt_ctrl.nmse_db(m.quality.nmse) for m in (first, trial)],
+                         "acp_db": [adapt_ctrl.nmse_db(m.quality.acp) for m in (first, trial)]})
+
+    def loop_snapshot(self, control, c, beams, slots):
+        """The expected control and store registers now, as (address, value, mask, comment)."""
+        scratch = Case("snapshot", self.build, "")
+        self.loop_state_checks(scratch, control, c, beams, slots, "snapshot")
+        self.loop_counter_checks(scratch, control)
+        return scratch.lines[1:]
+
+    def loop_replay(self, case, lines, comment):
+        case.op("wait 4", comment)
+        case.lines.extend(lines)
+
+    # one iteration, the trial accepted after a drive increase and a second set on trial
+    def loop_iteration(self):
+        self.loop_iteration_case("loop_iteration", "one iteration end to end, the trial judged "
+                                 "after a gain drift", 1401, margin=0x80,
+                                 drift=(10 ** (1.5 / 20), 0.055))
+
+    # the same iteration with a margin no set can meet, so the trial rolls back
+    def loop_rollback(self):
+        self.loop_iteration_case("loop_rollback", "one iteration end to end, the trial rolled "
+                                 "back by a margin of 12 dB", 1402, margin=0x400,
+                                 drift=(1.0, 0.05))
+
+
+
+    def loop_spare(self, index=0):
+        return self.build.beams + index
+
+    def loop_remap(self, case, c, beam, slot, accepted, comment):
+        word = beam | (slot << 8)
+        address = regmap.beam_reg(c, regmap.REMAP)
+        if accepted:
+            case.wr(address, word, comment)
+        else:
+            case.op(f"wrerr {address:05X} {word:08X}", comment)
+
+    def loop_wait_cleanup(self, case):
+        case.op(f"poll {adapt_ctrl.LOOP_STATUS:05X} 00000000 00001003", "cleanup over, no job")
+
+    # both spares held by trials, a third beam declined at once, abort, then a full iteration
+    def loop_spares(self):
+        a, b, third = 1, 2, 3
+        sc = self.loop_scenario("loop_spares", "two trials hold both spares, a third beam is "
+                                "declined, abort rolls both back, then a full iteration", 1410,
+                                self.loop_config(), [a, b, third], 62000)
+        sc.begin()
+        case, c, control = sc.case, sc.c, sc.control
+        sc.part([dict(beam=a)])
+        sc.wait_beam(a, "first spare")
+        sc.part([dict(beam=b)])
+        sc.wait_beam(b, "second spare")
+        (win, measurement, outcome), = sc.part([dict(beam=third)])
+        assert outcome.kind == adapt_ctrl.NO_SPARE
+        sc.wait_counter("DECLINE_COUNT", "declined at dequeue for lack of a spare")
+        case.rd(adapt.result_reg(0, adapt.RES_STATUS), 0, adapt.RES_VALID,
+                "no results for a declined capture")
+        self.slot_status(case, 0, CAPTURE_STATE_IDLE, 0, False, "released at once")
+        sc.check([a, b, third], "both spares on trial")
+        case.wr(adapt_ctrl.LOOP_CTRL, adapt_ctrl.LOOP_CTRL_ENABLE | adapt_ctrl.LOOP_CTRL_ABORT,
+                "abort with two trials")
+        control.abort()
+        self.loop_wait_cleanup(case)
+        case.rd(adapt_ctrl.LOOP_CTRL, adapt_ctrl.LOOP_CTRL_ENABLE, comment="abort reads 0")
+        sc.check([a, b, third], "after abort")
+        (win, measurement, outcome), = sc.part([dict(beam=a)])
+        assert outcome.kind == adapt_ctrl.ON_TRIAL
+        sc.wait_beam(a, "a full iteration after the abort")
+        sc.results(0, measurement, "capture after the abort")
+        sc.check([a, b, third], "on trial again")
+        sc.readback(outcome.target, "after_abort")
+        sc.finish()
+
+    # remap refused for the reserved spare and the open beam, iteration and trial timeouts
+    def loop_remap_timeouts(self):
+        a, idle = 1, 4
+        cfg = self.loop_config(captures=2)
+        sc = self.loop_scenario("loop_remap_timeouts", "REMAP to the reserved spare and of the "
+                                "open or trial beam refused, an unscheduled iteration and trial "
+                                "time out", 1411, cfg, [a, idle], 34000)
+        sc.begin(before=lambda case: (case.wr(adapt_ctrl.LOOP_ITER_TIMEOUT, 60000),
+                                      case.wr(adapt_ctrl.LOOP_TRIAL_TIMEOUT, 60000)))
+        case, c, control = sc.case, sc.c, sc.control
+        spare0, spare1 = self.loop_spare(0), self.loop_spare(1)
+        (win, measurement, outcome), = sc.part([dict(beam=a)])
+        assert outcome.kind == adapt_ctrl.COLLECTED and outcome.target == spare0
+        status = 2 | (c << 2) | (a << 4) | (1 << 9)
+        case.op(f"poll {adapt_ctrl.LOOP_STATUS:05X} {status:08X} 00001FFF",
+                "iteration open with one capture")
+        sc.check([a, idle], "collecting")
+        self.loop_remap(case, c, idle, spare0, False, "reserved spare is TARGET")
+        self.loop_remap(case, c, a, spare1, False, "beam of the open iteration")
+        assert not control.remap(c, idle, spare0) and not control.remap(c, a, spare1)
+        self.loop_remap(case, c, idle, spare1, True, "an idle beam to a FREE spare")
+        assert control.remap(c, idle, spare1)
+        sc.check([a, idle], "after the remaps")
+        control.iteration_timeout()
+        sc.wait_counter("ITER_TIMEOUT_COUNT", "no second capture, the iteration is dropped")
+        sc.check([a, idle], "iteration dropped")
+        case.wr(adapt_ctrl.LOOP_CAPTURES, 1)
+        control.config.captures = 1
+        (win, measurement, outcome), = sc.part([dict(beam=a)])
+        assert outcome.kind == adapt_ctrl.ON_TRIAL
+        sc.wait_beam(a, "on trial, never scheduled again")
+        self.loop_remap(case, c, a, spare0, False, "beam on trial")
+        sc.check([a, idle], "on trial")
+        control.trial_timeout(c, a)
+        sc.wait_counter("TRIAL_TIMEOUT_COUNT", "the trial times out")
+        sc.check([a, idle], "trial rolled back by its timer")
+        sc.finish()
+
+    # a capture of another beam queued during a trial, discarded after the acceptance
+    def loop_queued(self):
+        a, b = 1, 2
+        cfg = self.loop_config()
+        sc = self.loop_scenario("loop_queued", "a capture of beam B queued while A is on trial "
+                                "is discarded after A's acceptance opens an iteration", 1412, cfg,
+                                [a, b], 64000)
+        sc.begin()
+        case, c, control = sc.case, sc.c, sc.control
+        sc.part([dict(beam=a)])
+        sc.wait_beam(a, "A on trial")
+        case.wr(adapt_ctrl.LOOP_CAPTURES, 2, "the next iteration takes two captures")
+        control.config.captures = 2
+        jobs = sc.part([dict(beam=a), dict(beam=b)])
+        assert [o.kind for _, _, o in jobs] == [adapt_ctrl.COLLECTED, adapt_ctrl.OTHER_BEAM]
+        assert jobs[0][2].accepted
+        sc.wait_counter("DISCARD_COUNT", "B discarded before any state changes")
+        status = 2 | (c << 2) | (a << 4) | (1 << 9)
+        case.rd(adapt_ctrl.LOOP_STATUS, status, 0x1FFF, "A's iteration holds one capture")
+        sc.check([a, b], "after the discard")
+        (win, measurement, outcome), = sc.part([dict(beam=a)])
+        assert outcome.kind == adapt_ctrl.ON_TRIAL
+        sc.wait_beam(a, "A's second set on trial")
+        sc.check([a, b], "A on trial again")
+        sc.readback(outcome.target, "second_set")
+        sc.finish()
+
+    # a trial timer that would expire inside the evaluation of the trial's own capture
+    def loop_trial_timer(self):
+        a = 1
+        cfg = self.loop_config()
+        sc = self.loop_scenario("loop_trial_timer", "trial timer set to expire inside the "
+                                "evaluation of the trial capture", 1413, cfg, [a], 34000)
+        case, c, control = sc.case, sc.c, sc.control
+        # the trial capture completes about this many clocks after the first set goes on trial,
+        # and its job lasts about 40,000 clocks
+        first = self.window(c, a, 1001, LOOP_SETTLE, PLAY_DELAY + 3)
+        second_start = first.t + CAPTURE_SAMPLES + LOOP_GAP + LOOP_LEAD
+        second = self.window(c, a, second_start, LOOP_SETTLE, PLAY_DELAY + 3)
+        fed = (second_start - LOOP_LEAD - LOOP_PAUSE_MARGIN) // 2
+        per_clock = 2 // self.build.input_interval
+        to_complete = (second.complete_beat() * self.build.lanes - 2 * fed) // per_clock
+        timeout = to_complete + 20000
+        sc.begin(before=lambda case: case.wr(adapt_ctrl.LOOP_TRIAL_TIMEOUT, timeout,
+                                             "expires inside the trial's job"))
+        sc.part([dict(beam=a)])
+        sc.wait_beam(a, "on trial, the timer starts")
+        case.wr(adapt_ctrl.LOOP_CAPTURES, 2, "the next iteration stays open")
+        control.config.captures = 2
+        (win, measurement, outcome), = sc.part([dict(beam=a)])
+        assert outcome.accepted and outcome.kind == adapt_ctrl.COLLECTED
+        assert win.t == second.t
+        sc.wait_counter("ACCEPT_COUNT", "judged, not rolled back by the timer")
+        case.wait(2 * timeout)
+        sc.check([a], "accepted, the predecessor reserved")
+        sc.finish()
+
+    # chain disable while the compiler fills the TARGET slot
+    def loop_disable_compile(self):
+        a = 1
+        cfg = self.loop_config()
+        spare = self.loop_spare(0)
+        sc = self.loop_scenario("loop_disable_compile", "chain disabled while the compiler "
+                                "writes the TARGET slot", 1414, cfg, [a], 20000)
+        case, c, control = sc.case, sc.c, sc.control
+        sc.begin(before=lambda case: case.wr(regmap.slot_address(c, spare, 0, 0), 0,
+                                             "known spare word"))
+        (win, measurement, outcome), = sc.part([dict(beam=a, interrupted=True)])
+        assert outcome.kind == adapt_ctrl.INTERRUPTED and outcome.target == spare
+        i, q = outcome.words[0][0]
+        word = (i & 0xFFFF) | ((q & 0xFFFF) << 16)
+        assert word != 0
+        self.loop_wait_state(case, c, a, adapt_ctrl.SOLVING, 0, "solving")
+        case.op(f"poll {regmap.slot_address(c, spare, 0, 0):05X} {word:08X} FFFFFFFF",
+                "the compiler has written entry 0")
+        case.wr(regmap.CHAIN_ENABLE, 0, "disable during the compile")
+        case.wr(regmap.slot_address(c, spare, 5, 3), 0x12345678, "waits for the cleanup")
+        case.rd(regmap.slot_address(c, spare, 5, 3), 0x12345678)
+        sc.check([a], "compile dropped, no slot mapped")
+        sc.finish(feed_rest=False)
+
+    # a capture under the energy floor, then with the floor at zero a pivot failure
+    def loop_low_power_pivot(self):
+        a = 1
+        cfg = self.loop_config(floor=0x7FFF)
+        spare = self.loop_spare(0)
+        sc = self.loop_scenario("loop_low_power_pivot", "a capture under the energy floor, then "
+                                "with no floor and no regularization a pivot failure", 1415, cfg,
+                                [a], 34000)
+        case, c, control = sc.case, sc.c, sc.control
+        known = stimulus.pa_inverse_lut(np.random.default_rng(77))
+        sc.begin(before=lambda case: case.load_lut(c, spare, known))
+        (win, measurement, outcome), = sc.part([dict(beam=a)])
+        assert outcome.kind == adapt_ctrl.LOW_POWER
+        sc.wait_counter("LOW_POWER_COUNT")
+        sc.results(0, measurement, "low-power capture")
+        sc.check([a], "low power")
+        case.wr(adapt_ctrl.LOOP_ENERGY_FLOOR, 0x8000, "no floor")
+        case.wr(adapt.SOLVE_REGULARIZATION, 0, "equal columns of the reset delays stay singular")
+        control.config.floor = -0x8000
+        control.config.regularization = 0
+        (win, measurement, outcome), = sc.part([dict(beam=a)])
+        assert outcome.kind == adapt_ctrl.PIVOT_FAIL
+        sc.wait_counter("PIVOT_FAIL_COUNT")
+        sc.check([a], "pivot failure")
+        control.load(c, spare, known)
+        sc.readback(spare, "spare_untouched")
+        sc.finish()
+
+    # abort during a solve, then reset during the next solve
+    def loop_solve_abort_reset(self):
+        a = 1
+        cfg = self.loop_config()
+        sc = self.loop_scenario("loop_solve_abort_reset", "abort during a solve, then reset "
+                                "during the next solve", 1416, cfg, [a], 34000)
+        sc.begin()
+        case, c, control = sc.case, sc.c, sc.control
+        (win, measurement, outcome), = sc.part([dict(beam=a, interrupted=True)])
+        assert outcome.kind == adapt_ctrl.INTERRUPTED
+        self.loop_wait_state(case, c, a, adapt_ctrl.SOLVING, 0, "solving")
+        case.wait(5000)
+        case.wr(adapt_ctrl.LOOP_CTRL, adapt_ctrl.LOOP_CTRL_ENABLE | adapt_ctrl.LOOP_CTRL_ABORT,
+                "abort during the solve")
+        self.loop_wait_cleanup(case)
+        sc.check([a], "solve aborted, no slot mapped")
+        (win, measurement, outcome), = sc.part([dict(beam=a, interrupted=True)])
+        self.loop_wait_state(case, c, a, adapt_ctrl.SOLVING, 0, "solving again")
+        case.wait(5000)
+        case.op("reset 8", "reset during the solve")
+        case.wait(40)
+        fresh = adapt_ctrl.Control(self.build, cfg)
+        self.loop_state_checks(case, fresh, c, [a], range(self.build.slots), "after reset")
+        self.loop_counter_checks(case, fresh)
+        case.rd(adapt_ctrl.LOOP_CTRL, 0, comment="loop off after reset")
+        case.rd(adapt_ctrl.LOOP_STATUS, 0, comment="idle")
+        for address, value in ((adapt_ctrl.LOOP_CAPTURES, 1), (adapt_ctrl.LOOP_MARGIN, 0),
+                               (adapt_ctrl.LOOP_ACP_TOL, 0),
+                               (adapt_ctrl.LOOP_ENERGY_FLOOR, adapt_ctrl.FLOOR_RESET),
+                               (adapt_ctrl.LOOP_ITER_TIMEOUT, adapt_ctrl.TIMEOUT_RESET),
+                               (adapt_ctrl.LOOP_TRIAL_TIMEOUT, adapt_ctrl.TIMEOUT_RESET),
+                               (adapt_ctrl.loop_beam_enable(c), 0)):
+            case.rd(address, value, comment="reset value")
+        for captures in (0, 5):
+            case.op(f"wrerr {adapt_ctrl.LOOP_CAPTURES:05X} {captures:08X}", "1 to 4 only")
+        case.rd(adapt_ctrl.LOOP_CAPTURES, 1, comment="unchanged")
+        sc.finish(feed_rest=False)
+
+
+    # with the loop on, captures rejected by the capture engine leave the loop alone
+    def loop_rejects(self):
+        a = 1
+        cfg = self.loop_config()
+        sc = self.loop_scenario("loop_rejects", "saturated, TDD-truncated, DAC-stalled and "
+                                "observation-stalled captures rejected with the loop on, then "
+                                "an iteration", 1417, cfg, [a], 80000)
+        sc.begin()
+        case, c, control = sc.case, sc.c, sc.control
+        jobs = sc.part([dict(beam=a, fault="ovr"), dict(beam=a, fault="tdd"),
+                        dict(beam=a, fault="dac"), dict(beam=a, fault="obs"), dict(beam=a)])
+        (win, measurement, outcome), = jobs
+        assert outcome.kind == adapt_ctrl.ON_TRIAL
+        sc.wait_beam(a, "only the clean capture reaches the control")
+        self.capture_counts(case, 1, rejected=sc.rejected)
+        sc.results(0, measurement, "clean capture")
+        sc.check([a], "after the rejections")
+        sc.readback(outcome.target, "after_rejects")
+        sc.finish()
+
+
+    # a slot id remapped and restored while a capture of the beam fills, so the capture is stale
+    def loop_stale(self):
+        a = 1
+        cfg = self.loop_config()
+        spare = self.loop_spare(0)
+        sc = self.loop_scenario("loop_stale", "the beam remapped to a spare and back while its "
+                                "capture fills, so the capture is stale and discarded, then an "
+                                "iteration", 1418, cfg, [a], 34000)
+        sc.begin()
+        case, c, control = sc.case, sc.c, sc.control
+        (win, measurement, outcome), = sc.part([dict(beam=a, remap=(spare, a))])
+        assert outcome.kind == adapt_ctrl.STALE
+        sc.wait_counter("DISCARD_COUNT", "stale generation")
+        case.rd(adapt.result_reg(0, adapt.RES_STATUS), 0, adapt.RES_VALID, "no results")
+        sc.check([a], "same slot id, generation 2")
+        (win, measurement, outcome), = sc.part([dict(beam=a)])
+        assert outcome.kind == adapt_ctrl.ON_TRIAL
+        sc.wait_beam(a, "a fresh capture of the restored mapping")
+        sc.check([a], "on trial")
+        sc.readback(outcome.target, "after_stale")
+        sc.finish()
+
+
+    # firmware FORCE: refused without a trial, accept and rollback of a trial with no job
+    def loop_force(self):
+        a, idle = 1, 4
+        cfg = self.loop_config()
+        sc = self.loop_scenario("loop_force", "FORCE refused for a beam not on trial, then "
+                                "FORCE accept and FORCE rollback of trials", 1419, cfg, [a], 34000)
+        sc.begin()
+        case, c, control = sc.case, sc.c, sc.control
+        force = regmap.beam_reg(c, regmap.FORCE)
+        sc.part([dict(beam=a)])
+        sc.wait_beam(a, "first set on trial")
+        case.op(f"wrerr {force:05X} {idle | (1 << 8):08X}", "beam not on trial")
+        assert not control.force(c, idle, True)
+        case.wr(force, a | (1 << 8), "accept by firmware")
+        assert control.force(c, a, True)
+        sc.check([a, idle], "forced accept")
+        (win, measurement, outcome), = sc.part([dict(beam=a)])
+        assert outcome.kind == adapt_ctrl.ON_TRIAL and not outcome.judged
+        sc.wait_beam(a, "second set on trial")
+        case.wr(force, a, "rollback by firmware")
+        assert control.force(c, a, False)
+        sc.check([a, idle], "forced rollback")
+        case.op(f"wrerr {force:05X} {a:08X}", "no trial left")
+        sc.finish()
+
+    def loop_scenario(self, name, description, seed, cfg, beams, total, port=1):
+        return LoopScenario(self, name, description, seed, cfg, beams, total, port)
+
+
+
+LOOP_SPACER = 7
+LOOP_SETTLE = 256
+LOOP_LEAD = 1000
+LOOP_GAP = 4000
+LOOP_PAUSE_MARGIN = 600
+LOOP_PLANT = dict(lag=12 + 19 / 64, gain=0.8 * np.exp(0.4j), distortion=0.05, noise_db=-60.0)
+
+
+class LoopScenario:
+    """A loop case in parts. Each part is a run of dwells fed in one piece, after which the
+    input pauses and the script waits for the control. A part after the first starts with a
+    dwell of the spacer beam, which never adapts, so every dwell of a part preloads after the
+    pause and uses the table as the model has it when the part begins. A beam whose mapping a
+    job changes is not captured again in the same part.
+    """
+
+    def __init__(self, gen, name, description, seed, cfg, beams, total, port):
+        self.gen = gen
+        self.build = gen.build
+        self.case = Case(name, gen.build, description)
+        self.name = name
+        self.rng = np.random.default_rng(seed)
+        self.seed = seed
+        self.cfg = cfg
+        self.c = gen.capture_chain(2)
+        self.port = port
+        self.control = adapt_ctrl.Control(gen.build, cfg)
+        self.luts = {beam: stimulus.pa_inverse_lut(self.rng) for beam in beams}
+        self.luts[LOOP_SPACER] = stimulus.pa_inverse_lut(self.rng)
+        for slot, lut in self.luts.items():
+            self.control.load(self.c, slot, lut)
+        self.x = gen.loop_ofdm(self.rng, total)
+        self.commands = []
+        self.windows = []
+        self.phases = []
+        self.part_cut = 0
+        self.position = 1001
+        self.parts = 0
+        self.fed = 0
+        self.feeds = 0
+        self.meta = {"jobs": []}
+        self.faults = []
+        self.stalls = []
+        self.rejected = {}
+
+    # setup and the first lines of the script
+    def begin(self, enable=True, before=None):
+        gen, case, c = self.gen, self.case, self.c
+        delay = PLAY_DELAY + 3
+        if before:
+            before(case)
+        gen.loop_begin(case, c, LOOP_SETTLE, delay, self.luts, self.cfg, self.port, enable)
+        case.beams(c, self.name, [])
+        case.wait(PRELOAD_WAIT)
+        case.op(f"expect {c} {self.name}")
+        self.play_line = len(case.lines)
+        case.op(f"obsplay {c} {self.name} {PLAY_DELAY} {self.port}")
+
+    def table(self):
+        store = self.control.stores[self.c]
+        return {beam: adapt_ctrl.words_lut(store.contents[store.map[beam]])
+                for beam in self.luts if store.map[beam] in store.contents}
+
+    def part(self, dwells):
+        """Feeds one part. dwells are dicts with beam, capture (default True) and plant.
+        Returns the job outcomes of its captures in completion order."""
+        gen = self.gen
+        start = self.position
+        if self.parts:
+            self.commands.append(Command(start, LOOP_SPACER))
+            start += LOOP_LEAD
+        self.phases.append((self.position if self.parts else 0, self.table()))
+        wins = []
+        for dwell in dwells:
+            beam = dwell["beam"]
+            capture_flag = dwell.get("capture", True)
+            self.commands.append(Command(start, beam, capture_flag))
+            win = gen.window(self.c, beam, start, LOOP_SETTLE, PLAY_DELAY + 3)
+            fault = dwell.get("fault")
+            if fault:
+                self.reject(win, fault)
+            elif capture_flag:
+                wins.append((win, dict(LOOP_PLANT, **dwell.get("plant", {})),
+                             dwell.get("interrupted", False)))
+            start = win.t + CAPTURE_SAMPLES + LOOP_GAP
+        self.position = start
+        self.windows.extend((win, plant) for win, plant, _ in wins)
+        self.parts += 1
+
+        # the stream so far and the jobs of this part's captures
+        stream, _ = gen.loop_run(*self.x, self.commands, self.phases)
+        gen.loop_plant(stream, self.windows, self.seed)
+        outcomes = []
+        changed = set()
+        remaps = [(slot, dwell) for dwell in dwells for slot in dwell.get("remap", ())]
+        for win, plant, interrupted in wins:
+            if win.beam in changed:
+                raise AssertionError(f"{self.name}: beam {win.beam} changed inside a part")
+            before = self.control.stores[self.c].map[win.beam]
+            generation = self.control.stores[self.c].generation[win.beam]
+            for slot, dwell in remaps:
+                if dwell["beam"] == win.beam:
+                    assert self.control.remap(self.c, win.beam, slot)
+            measurement, outcome = gen.loop_measure(win, stream, self.cfg, self.control,
+                                                    generation, interrupted)
+            if self.control.stores[self.c].map[win.beam] != before:
+                changed.add(win.beam)
+            outcomes.append((win, measurement, outcome))
+            self.meta["jobs"].append((win.beam, outcome.kind,
+                                      adapt_ctrl.nmse_db(measurement.quality.nmse)))
+
+        # feed up to shortly before the next part's spacer switch, with remaps in the middle
+        # of a capture window
+        cut = (self.position - LOOP_PAUSE_MARGIN) // 2
+        during = []
+        for win, _, _ in wins:
+            for dwell in dwells:
+                if dwell["beam"] == win.beam and dwell.get("remap"):
+                    during.append(f"waitin {self.c} {(win.t + 4000) // 2 - self.fed}")
+                    for slot in dwell["remap"]:
+                        address = regmap.beam_reg(self.c, regmap.REMAP)
+                        during.append(f"wr {address:05X} {win.beam | (slot << 8):08X}  # remap "
+                                      "while the capture fills")
+        self.feed(cut, during)
+        return outcomes
+
+    def reject(self, win, fault):
+        """A capture that the capture engine rejects before the control sees it."""
+        first, last = win.beats
+        if fault == "ovr":
+            self.faults.append(("ovr", first + 100))
+            code = REJECT_SATURATION
+        elif fault == "tdd":
+            self.commands.append(Command(win.t + 4000, BEAM_TX_OFF))
+            code = REJECT_NEXT_COMMAND
+        elif fault == "dac":
+            self.stalls.append((win.trigger_beat + 1000, 40))
+            code = REJECT_DAC_MISS
+        elif fault == "obs":
+            self.faults += [("stall", first + 100), ("resume", last + 500 // self.build.lanes)]
+            code = REJECT_OBSERVATION_MISSING
+        else:
+            raise ValueError(fault)
+        self.rejected[code] = self.rejected.get(code, 0) + 1
+
+    def feed(self, cut, during=()):
+        x_i, x_q = self.x
+        self.feeds += 1
+        part = f"{self.name}_{self.feeds}"
+        self.case.tx(self.c, part, x_i[self.fed:cut], x_q[self.fed:cut])
+        for line in during:
+            self.case.op(line)
+        self.case.op(f"waittx {self.c}")
+        self.fed = cut
+
+    # waiting and checking
+    def wait_beam(self, beam, comment):
+        store = self.control.stores[self.c]
+        self.gen.loop_wait_state(self.case, self.c, beam, self.control.beam_state(self.c, beam),
+                                 store.generation[beam], comment)
+
+    def wait_counter(self, name, comment=None):
+        value = self.control.counts[name]
+        self.case.op(f"poll {adapt_ctrl.COUNTER_ADDRESS[name]:05X} {value:08X} 0000FFFF",
+                     comment or f"{name} reaches {value}")
+
+    def check(self, beams, comment, slots=None):
+        slots = range(self.build.slots) if slots is None else slots
+        self.gen.loop_state_checks(self.case, self.control, self.c, beams, slots, comment)
+        self.gen.loop_counter_checks(self.case, self.control)
+
+    def results(self, slot, measurement, comment):
+        self.gen.check_results(self.case, slot, measurement, comment)
+
+    def readback(self, slot, label):
+        words = self.control.stores[self.c].contents[slot]
+        self.gen.loop_slot_readback(self.case, self.c, slot, words, f"{self.name}_{label}")
+
+    def finish(self, feed_rest=True):
+        gen, case, c = self.gen, self.case, self.c
+        x_i, x_q = self.x
+        last = min(len(x_i), self.position // 2 + 200) if feed_rest else self.fed
+        if self.fed < last:
+            self.feed(last)
+        # the whole input as in the parts, so every window observes the same noise
+        stream, y = gen.loop_run(x_i, x_q, self.commands, self.phases)
+        gen.loop_plant(stream, self.windows, self.seed)
+        y = (y[0][:2 * last], y[1][:2 * last])
+        lines = capture.play_lines(*stream.obs, self.build.lanes, len(y[0]) // self.build.lanes)
+        case.files[f"obs_{self.name}.hex"] = "".join(line + "\n" for line in lines)
+        case.hexfile(f"beam_{self.name}_{c}.hex", [cmd.word() for cmd in self.commands], 16)
+        case.expect_file(c, self.name, chain.dac_beats(*y, self.build.lanes))
+        assert len(self.faults) <= 3
+        play = f"obsplay {c} {self.name} {PLAY_DELAY} {self.port}"
+        play += "".join(f" {kind} {beat}" for kind, beat in self.faults)
+        stalls = [f"bpat {c} {beat} {clocks}" for beat, clocks in self.stalls]
+        case.lines[self.play_line:self.play_line + 1] = [play] + stalls
+        case.op(f"drain {c}")
+        gen.save(case, self.meta)
+
+
 CASES = ["regs_reset", "hb_passthrough", "hb_tones", "cfr_ofdm", "cfr_stress", "dpd_bypass",
          "gmp_random", "gmp_random_heavy", "reset_traffic", "reenable", "commit_idle", "tx_off_edges",
          "late_switch", "capture_dwell", "capture_reject_next", "capture_reject_tx_off",
@@ -1789,7 +2523,10 @@ CASES = ["regs_reset", "hb_passthrough", "hb_tones", "cfr_ofdm", "cfr_stress", "
          "capture_reject_fs", "capture_decline", "capture_watchdog_edge", "capture_chains",
          "capture_disable_reset", "capture_same_clock", "capture_dac_outside",
          "capture_dac_miss", "disable_queued", "adapt_lag63", "adapt_half_sample",
-         "adapt_eq_weight", "adapt_low_power", "adapt_reset"]
+         "adapt_eq_weight", "adapt_low_power", "adapt_reset", "loop_iteration", "loop_rollback",
+         "loop_spares", "loop_remap_timeouts", "loop_queued", "loop_trial_timer",
+         "loop_disable_compile", "loop_low_power_pivot", "loop_solve_abort_reset", "loop_rejects",
+         "loop_stale", "loop_force"]
 
 
 def main():

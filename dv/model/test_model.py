@@ -11,8 +11,8 @@ from scipy import signal
 
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 
-from lbg_model import (adapt, align, beam, capture, cfr, chain, farrow, fixed, gmp,  # noqa: E402
-                       hb, obs_model, primitives, quality, regmap, stimulus)
+from lbg_model import (adapt, adapt_ctrl, align, beam, capture, cfr, chain, farrow,  # noqa: E402
+                       fixed, gmp, hb, obs_model, primitives, quality, regmap, stimulus)
 from lbg_model.beam import Command  # noqa: E402
 from lbg_model.params import BEAM_TX_OFF  # noqa: E402
 
@@ -637,6 +637,209 @@ def measurement_of_a_clean_capture():
         except ValueError:
             continue
         raise AssertionError(count)
+
+
+# Adaptation control
+CTRL_REGULARIZATION = 0x4B800000  # 2^24, about 1e-3 of the diagonal at -14 dBFS and N = 1024
+
+
+def ctrl_capture(rng, lut, distortion, delay=12.25, gain=0.8 * np.exp(0.4j), seed=3):
+    """One capture of an OFDM dwell through lut, observed through a memoryless plant."""
+    build = "small"
+    win = capture.Window(0, 2, 1001, 256, 27, 24, 1)
+    carrier = stimulus.CARRIERS[build]
+    count = (win.t + 8192 + 2000) // 2
+    symbols = -(-count // (carrier.fft_size + carrier.cp_length))
+    sig, _, _ = stimulus.ofdm(carrier, symbols, seed=seed)
+    x_i, x_q = stimulus.quantize(sig, -14.0)
+    config = chain.ChainConfig(build=build, hb_coeffs=hb.coefficients_from_spec(),
+                               commands=[Command(win.start, 2, True)], luts={2: lut})
+    result = chain.run(x_i[:count], x_q[:count], config)
+    u = (fixed.as_int(result.a[0]) + 1j * fixed.as_int(result.a[1])) / 32768.0
+    driven = u - distortion * u * np.abs(u) ** 2
+    obs = gain * stimulus.fractional_delay(driven, delay + win.shift) * 32768.0
+    noise = 10 ** (-65 / 20) * np.sqrt(np.mean(np.abs(obs) ** 2) / 2)
+    obs = obs + noise * (rng.normal(size=len(obs)) + 1j * rng.normal(size=len(obs)))
+    o = (np.clip(np.round(obs.real), -32767, 32766).astype(np.int64),
+         np.clip(np.round(obs.imag), -32767, 32766).astype(np.int64))
+    stream = capture.Stream(result.c2, result.a, o, result)
+    x, u_b, o_b = (fixed.unpack_iq(words) for words in win.buffers(stream))
+    return x, adapt.measure(x, u_b, o_b, adapt.Settings(count=1024))
+
+
+def ctrl_config(**fields):
+    base = dict(count=1024, refine=0, accum_shift=0x43210, regularization=CTRL_REGULARIZATION)
+    base.update(fields)
+    return adapt_ctrl.Config(**base)
+
+
+def fake_measurement(nmse, acp, energy, count=1024, seed=0):
+    """Figures for the job rules, with a small random error so a solve succeeds."""
+    rng = np.random.default_rng(seed)
+    e = (rng.integers(-64, 64, count), rng.integers(-64, 64, count))
+    figures = quality.Quality(nmse, acp, energy, 0, 0, 0, 0)
+    return type("Measurement", (), {"quality": figures, "e": e})()
+
+
+def fake_x(seed=1):
+    rng = np.random.default_rng(seed)
+    return (rng.integers(-8000, 8000, 8192), rng.integers(-8000, 8000, 8192))
+
+
+@test
+def ctrl_store_ops():
+    store = adapt_ctrl.Store("small")
+    assert store.state == [2] * 8 + [0, 0]
+    assert store.reserve() == 8 and store.state[8] == adapt_ctrl.SLOT_TARGET
+    assert not store.remap_allowed(1, 8, False), "a reserved spare is not FREE"
+    store.map_trial(3, 8)
+    assert store.map_word(3) == 8 | (1 << 8) and store.state[3] == adapt_ctrl.SLOT_HELD
+    assert store.trial_word(3) == 3 | (1 << 8)
+    assert not store.remap_allowed(3, 9, False), "no remap on trial"
+    store.rollback(3)
+    assert store.map_word(3) == 3 | (2 << 8) and store.state[3] == 2 and store.state[8] == 0
+    store.locked.add(8)
+    assert store.reserve() == 9, "a locked slot is passed over"
+    store.locked.clear()
+    store.map_trial(5, 9)
+    store.accept(5)
+    assert store.state[5] == 0 and store.map[5] == 9 and not store.on_trial(5)
+    assert store.reserve() == 5, "the freed predecessor is the lowest FREE slot"
+
+
+@test
+def ctrl_iteration_improves_and_is_deterministic():
+    rng = np.random.default_rng(5)
+    lut = stimulus.pa_inverse_lut(rng)
+    x, first = ctrl_capture(rng, lut, 0.05)
+    control = adapt_ctrl.Control("small", ctrl_config())
+    control.load(0, 2, lut)
+    outcome = control.job(adapt_ctrl.Capture(0, 2, 0, x, first))
+    assert outcome.kind == adapt_ctrl.ON_TRIAL and outcome.opened, outcome.kind
+    assert (outcome.target, outcome.source) == (8, 2)
+    store = control.stores[0]
+    assert store.map_word(2) == 8 | (1 << 8) and store.state[2] == adapt_ctrl.SLOT_HELD
+    assert control.beam_state(0, 2) == adapt_ctrl.TRIAL
+    new = adapt_ctrl.words_lut(outcome.words)
+    assert np.abs(new - lut).max() > 100, "the update is not zero"
+    # the same sums give the same slot, and the trial measures better
+    again = adapt_ctrl.Control("small", ctrl_config())
+    again.load(0, 2, lut)
+    assert again.job(adapt_ctrl.Capture(0, 2, 0, x, first)).words == outcome.words
+    x2, trial = ctrl_capture(np.random.default_rng(6), new, 0.05)
+    assert trial.quality.nmse < first.quality.nmse - 256, "at least 3 dB better"
+    judged = control.job(adapt_ctrl.Capture(0, 2, 1, x2, trial))
+    assert judged.judged and judged.accepted and judged.kind == adapt_ctrl.ON_TRIAL
+    assert (judged.target, judged.source) == (2, 8), "the predecessor is the next TARGET"
+
+
+@test
+def ctrl_distortion_free_plant_gives_no_update():
+    rng = np.random.default_rng(7)
+    lut = gmp.identity_lut()
+    x, first = ctrl_capture(rng, lut, 0.0)
+    control = adapt_ctrl.Control("small", ctrl_config())
+    control.load(0, 2, lut)
+    outcome = control.job(adapt_ctrl.Capture(0, 2, 0, x, first))
+    assert outcome.kind == adapt_ctrl.ON_TRIAL
+    # The residual 1/128-sample alignment and Farrow errors act as a short linear filter, which
+    # the memory taps fit at about -41 dB, so the update is flat in the entry, not zero.
+    change = adapt_ctrl.words_lut(outcome.words) - lut
+    assert np.abs(change).max() <= 300, np.abs(change).max()
+    used = change[:, :41, :]
+    spread = (used.max(axis=1) - used.min(axis=1)).max()
+    assert spread <= 64, spread
+
+
+@test
+def ctrl_job_rules():
+    x = fake_x()
+    control = adapt_ctrl.Control("small", ctrl_config(captures=2, margin=64, tolerance=32,
+                                                      floor=-2000))
+    for slot in range(8):
+        control.load(0, slot, gmp.identity_lut())
+    good = fake_measurement(-2560, -3000, 6000)
+    # first capture of a beam opens an iteration and is its baseline (DR-2)
+    first = control.job(adapt_ctrl.Capture(0, 1, 0, x, good))
+    assert first.kind == adapt_ctrl.COLLECTED and first.opened and first.target == 8
+    assert control.reference[(0, 1)] == (-2560, -3000)
+    assert control.beam_state_word(0, 1) == 1 | 4
+    # another beam is discarded while the iteration is open (DR-17), a stale one too
+    assert control.job(adapt_ctrl.Capture(0, 4, 0, x, good)).kind == adapt_ctrl.OTHER_BEAM
+    assert control.job(adapt_ctrl.Capture(0, 1, 5, x, good)).kind == adapt_ctrl.STALE
+    assert control.counts["DISCARD_COUNT"] == 2 and (0, 4) not in control.reference
+    # a low-power capture drops the iteration that holds its sums
+    low = control.job(adapt_ctrl.Capture(0, 1, 0, x, fake_measurement(0, 0, -3000)))
+    assert low.kind == adapt_ctrl.LOW_POWER and control.iteration is None
+    assert control.stores[0].state[8] == 0 and control.beam_state(0, 1) == adapt_ctrl.IDLE
+    assert control.job(adapt_ctrl.Capture(0, 1, 0, x, good)).opened
+    second = control.job(adapt_ctrl.Capture(0, 1, 0, x, fake_measurement(-2600, -3010, 6000)))
+    assert second.kind == adapt_ctrl.ON_TRIAL and second.target == 8
+    assert control.reference[(0, 1)] == (-2600, -3010), "the latest used capture"
+    assert control.beam_state_word(0, 1) == 3 | 4 | (1 << 8) | (1 << 16)
+    # a second beam takes the other spare, a third is declined at once (DR-4)
+    control.job(adapt_ctrl.Capture(0, 2, 0, x, good))
+    assert control.job(adapt_ctrl.Capture(0, 2, 0, x, good)).kind == adapt_ctrl.ON_TRIAL
+    assert control.stores[0].state[8:] == [2, 2]
+    declined = control.job(adapt_ctrl.Capture(0, 3, 0, x, good))
+    assert declined.kind == adapt_ctrl.NO_SPARE and not declined.results_written
+    assert control.counts["DECLINE_COUNT"] == 1
+    # a low-power capture of a trial leaves it on trial
+    assert control.job(adapt_ctrl.Capture(0, 2, 1, x, fake_measurement(0, 0, -3000))).kind \
+        == adapt_ctrl.LOW_POWER
+    assert control.beam_state(0, 2) == adapt_ctrl.TRIAL
+    # judged against the predecessor: short of the margin rolls back
+    short = fake_measurement(-2560 - 63, -3000, 6000)
+    rolled = control.job(adapt_ctrl.Capture(0, 2, 1, x, short))
+    assert rolled.kind == adapt_ctrl.ROLLED_BACK and control.stores[0].map_word(2) == 2 | (2 << 8)
+    assert control.reference[(0, 2)] == (-2560, -3000), "a rejected trial is not used"
+    # margin met but the adjacent power grew past the tolerance
+    worse = fake_measurement(-2600 - 64, -3010 + 33, 6000)
+    assert control.job(adapt_ctrl.Capture(0, 1, 1, x, worse)).kind == adapt_ctrl.ROLLED_BACK
+    assert control.counts["ROLLBACK_COUNT"] == 2
+    assert control.stores[0].state[8:] == [0, 0]
+    assert not control.force(0, 1, True), "a force needs a trial"
+    # acceptance frees the predecessor, which the next iteration reserves
+    control.job(adapt_ctrl.Capture(0, 1, 2, x, good))
+    control.job(adapt_ctrl.Capture(0, 1, 2, x, good))
+    better = fake_measurement(-2560 - 64, -3000 + 32, 6000)
+    accepted = control.job(adapt_ctrl.Capture(0, 1, 3, x, better))
+    assert accepted.accepted and accepted.opened and accepted.target == 1
+    assert control.stores[0].map_word(1) == 8 | (3 << 8) and control.counts["ACCEPT_COUNT"] == 1
+    # beams outside LOOP_BEAM_ENABLE are measured only
+    only = adapt_ctrl.Control("small", ctrl_config(adapt_enable={(0, 5)}))
+    assert only.job(adapt_ctrl.Capture(0, 6, 0, x, good)).kind == adapt_ctrl.NOT_ADAPTED
+    assert only.stores[0].state[8:] == [0, 0] and not only.reference
+
+
+@test
+def ctrl_abort_and_timeouts():
+    x = fake_x()
+    control = adapt_ctrl.Control("small", ctrl_config())
+    for slot in range(8):
+        control.load(0, slot, gmp.identity_lut())
+    good = fake_measurement(-2560, -3000, 6000)
+    control.job(adapt_ctrl.Capture(0, 1, 0, x, good))
+    control.job(adapt_ctrl.Capture(0, 2, 0, x, good))
+    assert not control.remap(0, 3, 8), "both spares are MAPPED by trials"
+    control.abort()
+    store = control.stores[0]
+    assert store.map[:3] == [0, 1, 2] and store.state[8:] == [0, 0]
+    assert store.generation[1] == 2 and not store.on_trial(1)
+    # an iteration dropped by its timer frees its reservation
+    slow = adapt_ctrl.Control("small", ctrl_config(captures=3))
+    slow.job(adapt_ctrl.Capture(0, 1, 0, x, good))
+    assert slow.stores[0].state[8] == adapt_ctrl.SLOT_TARGET
+    assert not slow.remap(0, 4, 8) and not slow.remap(0, 1, 9), "reserved spare, open beam"
+    slow.iteration_timeout()
+    assert slow.stores[0].state[8] == 0 and slow.iteration is None
+    assert slow.remap(0, 4, 8) and slow.stores[0].map_word(4) == 8 | (1 << 8)
+    # a zero regularization with the reset delays has equal columns, so the pivot fails
+    failing = adapt_ctrl.Control("small", ctrl_config(regularization=0))
+    failing.load(0, 1, gmp.identity_lut())
+    outcome = failing.job(adapt_ctrl.Capture(0, 1, 0, x, good))
+    assert outcome.kind == adapt_ctrl.PIVOT_FAIL and failing.stores[0].state[8] == 0
+    assert failing.stores[0].map_word(1) == 1
 
 
 def main():

@@ -188,6 +188,23 @@ package lbg_tb_pkg;
       vif.pprot = '0;
     endfunction
 
+    // Setup and access phase of a transfer, left open for clocks more clocks
+    // of the access phase, so that a reset can land inside it
+    task start(input bit write, input logic [ApbAddrWidth-1:0] addr,
+               input logic [ApbDataWidth-1:0] wdata, input int unsigned clocks);
+      @(negedge vif.clk);
+      vif.paddr = addr;
+      vif.pwrite = write;
+      vif.pwdata = write ? wdata : '0;
+      vif.pstrb = write ? 4'hF : '0;
+      vif.pprot = '0;
+      vif.psel = 1'b1;
+      vif.penable = 1'b0;
+      @(negedge vif.clk);
+      vif.penable = 1'b1;
+      repeat (clocks) @(negedge vif.clk);
+    endtask
+
     // One transfer with an idle clock after it; stuck is set when pready
     // never came within the operation limit
     task transfer(input bit write, input logic [ApbAddrWidth-1:0] addr,
@@ -1325,6 +1342,10 @@ package lbg_tb_pkg;
               lbg_tb_log::error($sformatf("%s: irq %b, expected %b", where, vif.irq, value[0][0]));
           end
           "reset": apply_reset(args[0].atoi());
+          "rstapb": begin
+            apb.start(value[0][0], value[1][ApbAddrWidth-1:0], value[2][31:0], args[3].atoi());
+            apply_reset(args[4].atoi());
+          end
           "obs": begin
             if (read_obs($sformatf("%s/obs_%s.hex", case_dir, args[0]), obs_beats))
               foreach (obs_beats[k]) obs.beats.push_back(obs_beats[k]);

@@ -1,0 +1,500 @@
+"""Adaptation control: one iteration from the capture buffers to the new slot, and the job rules."""
+
+from dataclasses import dataclass, field
+
+import numpy as np
+
+from . import accum, adapt, compiler, fixed, solver
+from .params import BUILDS
+
+IDLE = "IDLE"
+COLLECTING = "COLLECTING"
+SOLVING = "SOLVING"
+TRIAL = "TRIAL"
+
+SLOT_FREE = 0
+SLOT_TARGET = 1
+SLOT_MAPPED = 2
+SLOT_HELD = 3
+
+HIST_FIRST = 1
+HIST_COUNT = accum.HISTORY - 1
+
+# Outcomes of a job, in the order of the job steps
+STALE = "stale"
+OTHER_BEAM = "other beam"
+LOW_POWER = "low power"
+NO_SPARE = "no spare"
+ROLLED_BACK = "rolled back"
+COLLECTED = "collected"
+ON_TRIAL = "on trial"
+PIVOT_FAIL = "pivot fail"
+NOT_ADAPTED = "not adapted"
+INTERRUPTED = "interrupted"
+
+
+# Iteration arithmetic
+
+def order_shifts(accum_shift_word):
+    """ACCUM_SHIFT: shift of order p+1 in bits 4p+3:4p."""
+    return [(accum_shift_word >> (4 * p)) & 0xF for p in range(accum.NUM_ORDERS)]
+
+
+def xe_beats(x, e, count):
+    """The accumulator beats of one capture: seven history beats, then the processed samples.
+
+    x is the transmit buffer's (I, Q), e the error of the processed samples.
+    """
+    beats = []
+    for n in range(HIST_FIRST, HIST_FIRST + HIST_COUNT):
+        beats.append(((int(x[0][n]), int(x[1][n])), (0, 0), True))
+    for i in range(count):
+        n = adapt.PROC_REF_START + i
+        beats.append(((int(x[0][n]), int(x[1][n])), (int(e[0][i]), int(e[1][i])), False))
+    return beats
+
+
+def accumulate(acc, x, measurement, count, x_delay, mag_delay, shifts):
+    """Adds one measured capture to the sums of the open iteration."""
+    for xv, ev, hist in xe_beats(x, measurement.e, count):
+        acc.beat(xv, ev, hist, x_delay, mag_delay, shifts)
+    return acc
+
+
+def solve_config(acc, regularization=solver.PZ, step=solver.ONE, pivot=solver.PZ, refine=2):
+    return solver.SolveConfig(regularization=regularization, step_size=step,
+                              pivot_threshold=pivot, refine_steps=refine, shifts=acc.shifts())
+
+
+def solve(acc, cfg):
+    re = [int(v) for v in acc.acc_re]
+    im = [int(v) for v in acc.acc_im]
+    return solver.solve(re, im, cfg)
+
+
+def lut_words(lut):
+    """The 64 slot words of 8 (i, q) pairs each, from lut[branch, entry, comp]."""
+    lut = fixed.as_int(lut)
+    return [[(int(lut[b, k, 0]), int(lut[b, k, 1])) for b in range(accum.NUM_BRANCHES)]
+            for k in range(compiler.LUT_ENTRIES)]
+
+
+def words_lut(words):
+    lut = np.zeros((accum.NUM_BRANCHES, compiler.LUT_ENTRIES, 2), dtype=np.int64)
+    for k, word in enumerate(words):
+        for b, (i, q) in enumerate(word):
+            lut[b, k] = (i, q)
+    return lut
+
+
+def window_words(words):
+    """The slot as the slot window reads it, entry by entry and branch by branch."""
+    out = []
+    for word in words:
+        for i, q in word:
+            out.append((i & 0xFFFF) | ((q & 0xFFFF) << 16))
+    return out
+
+
+# Beam store of one chain
+
+class Store:
+    """Table, generations and slot states of one chain's beam store."""
+
+    def __init__(self, build):
+        build = BUILDS[build] if isinstance(build, str) else build
+        self.beams = build.beams
+        self.slots = build.slots
+        self.map = list(range(self.beams))
+        self.generation = [0] * self.beams
+        self.state = [SLOT_MAPPED] * self.beams + [SLOT_FREE] * (self.slots - self.beams)
+        self.predecessor = [None] * self.beams
+        self.locked = set()
+        self.contents = {}
+
+    def on_trial(self, beam):
+        return self.predecessor[beam] is not None
+
+    def reserve(self):
+        for slot in range(self.slots):
+            if self.state[slot] == SLOT_FREE and slot not in self.locked:
+                self.state[slot] = SLOT_TARGET
+                return slot
+        return None
+
+    def free(self, slot):
+        assert self.state[slot] == SLOT_TARGET
+        self.state[slot] = SLOT_FREE
+
+    def map_trial(self, beam, slot):
+        assert self.state[slot] == SLOT_TARGET and not self.on_trial(beam)
+        old = self.map[beam]
+        self.state[old] = SLOT_HELD
+        self.predecessor[beam] = old
+        self.state[slot] = SLOT_MAPPED
+        self.map[beam] = slot
+        self.generation[beam] = (self.generation[beam] + 1) & 0xFF
+
+    def accept(self, beam):
+        old = self.predecessor[beam]
+        assert old is not None
+        self.state[old] = SLOT_FREE
+        self.predecessor[beam] = None
+
+    def rollback(self, beam):
+        old = self.predecessor[beam]
+        assert old is not None
+        self.state[self.map[beam]] = SLOT_FREE
+        self.state[old] = SLOT_MAPPED
+        self.map[beam] = old
+        self.generation[beam] = (self.generation[beam] + 1) & 0xFF
+        self.predecessor[beam] = None
+
+    def remap_allowed(self, beam, slot, busy):
+        return (0 <= beam < self.beams and 0 <= slot < self.slots and not self.on_trial(beam)
+                and not busy and self.state[slot] == SLOT_FREE and slot not in self.locked)
+
+    def remap(self, beam, slot):
+        self.state[self.map[beam]] = SLOT_FREE
+        self.state[slot] = SLOT_MAPPED
+        self.map[beam] = slot
+        self.generation[beam] = (self.generation[beam] + 1) & 0xFF
+
+    def map_word(self, beam):
+        """MAP: 4:0 slot, 15:8 generation."""
+        return self.map[beam] | (self.generation[beam] << 8)
+
+    def trial_word(self, beam, busy=False):
+        """TRIAL: 4:0 predecessor, 8 on trial, 9 busy in the engine."""
+        if not self.on_trial(beam):
+            return int(busy) << 9
+        return self.predecessor[beam] | (1 << 8) | (int(busy) << 9)
+
+
+# Job control
+
+# Registers of the adaptation control, offsets from the adaptation range
+LOOP_CTRL = adapt.ADAPT_BASE + 0x040
+LOOP_CAPTURES = adapt.ADAPT_BASE + 0x044
+LOOP_MARGIN = adapt.ADAPT_BASE + 0x048
+LOOP_ACP_TOL = adapt.ADAPT_BASE + 0x04C
+LOOP_ENERGY_FLOOR = adapt.ADAPT_BASE + 0x050
+LOOP_ITER_TIMEOUT = adapt.ADAPT_BASE + 0x054
+LOOP_TRIAL_TIMEOUT = adapt.ADAPT_BASE + 0x058
+LOOP_STATUS = adapt.ADAPT_BASE + 0x05C
+LOOP_COUNT_CLEAR = adapt.ADAPT_BASE + 0x070
+LOOP_CTRL_ENABLE = 1 << 0
+LOOP_CTRL_ABORT = 1 << 1
+TIMEOUT_RESET = 0x01000000
+FLOOR_RESET = 0x8000
+
+COUNTERS = ("ROLLBACK_COUNT", "ITER_TIMEOUT_COUNT", "TRIAL_TIMEOUT_COUNT", "PIVOT_FAIL_COUNT",
+            "SATURATION_COUNT", "LOW_POWER_COUNT", "DISCARD_COUNT", "DECLINE_COUNT",
+            "TRIAL_COUNT", "ACCEPT_COUNT")
+COUNTER_ADDRESS = {name: adapt.ADAPT_BASE + 0x080 + 4 * i for i, name in enumerate(COUNTERS)}
+
+STATE_CODE = {IDLE: 0, COLLECTING: 1, SOLVING: 2, TRIAL: 3}
+
+IRQ_LOOP_ROLLBACK = 19
+IRQ_LOOP_TIMEOUT = 20
+IRQ_LOOP_PIVOT = 21
+IRQ_LOOP_SATURATION = 22
+IRQ_LOOP_TRIAL = 23
+
+
+def loop_beam_enable(chain):
+    return adapt.ADAPT_BASE + 0x060 + 4 * chain
+
+
+def beam_state_address(chain, beam):
+    return adapt.ADAPT_BASE + 0x800 + 0x80 * chain + 8 * beam
+
+
+def beam_ref_address(chain, beam):
+    return beam_state_address(chain, beam) + 4
+
+
+def q88(value):
+    """A signed Q8.8 register field."""
+    return value & 0xFFFF
+
+
+@dataclass
+class Config:
+    """Programmed figures of the control. margin, tolerance and floor are signed Q8.8 log2 like
+    the result registers, and adapt_enable holds the (chain, beam) pairs of LOOP_BEAM_ENABLE."""
+    captures: int = 1
+    margin: int = 0
+    tolerance: int = 0
+    floor: int = -0x8000
+    count: int = adapt.ADAPT_COUNT_RESET
+    accum_shift: int = 0
+    regularization: int = solver.PZ
+    step: int = solver.ONE
+    pivot: int = solver.PZ
+    refine: int = 2
+    loop_enable: bool = True
+    adapt_enable: set = None            # None for every beam
+
+
+@dataclass
+class Capture:
+    """What the control gets with a capture: its origin and its measured figures."""
+    chain: int
+    beam: int
+    generation: int
+    x: tuple                            # transmit buffer x as (I, Q) of 8192 samples
+    measurement: object
+    x_delay: tuple = (0, 1, 2, 3, 0, 0, 1, 2)
+    mag_delay: tuple = (0, 1, 2, 3, 1, 2, 0, 0)
+
+
+@dataclass
+class Outcome:
+    kind: str
+    judged: bool = False
+    accepted: bool = False
+    target: int = None
+    source: int = None
+    solve: object = None
+    words: list = None
+    saturated: int = 0
+    opened: bool = False
+
+    @property
+    def results_written(self):
+        """A discarded or declined capture writes no result registers."""
+        return self.kind not in (STALE, OTHER_BEAM, NO_SPARE)
+
+
+def signed16(value):
+    value &= 0xFFFF
+    return value - 0x10000 if value & 0x8000 else value
+
+
+def improves(trial, reference, margin, tolerance):
+    """Trial quality (NMSE, ACP) against the reference, both signed Q8.8 log2."""
+    if reference is None:
+        return True
+    nmse, acp = trial
+    ref_nmse, ref_acp = reference
+    return nmse <= ref_nmse - margin and acp <= ref_acp + tolerance
+
+
+@dataclass
+class Iteration:
+    chain: int
+    beam: int
+    target: int
+    needed: int
+    acc: accum.Accumulator = field(default_factory=accum.Accumulator)
+    captures: int = 0
+
+
+class Control:
+    """The decisions of the adaptation control for a sequence of jobs."""
+
+    def __init__(self, build, config=None, chains=None):
+        build = BUILDS[build] if isinstance(build, str) else build
+        self.build = build
+        self.config = config or Config()
+        self.stores = [Store(build) for _ in range(chains or build.chains)]
+        self.state = {}
+        self.reference = {}
+        self.iteration = None
+        self.counts = dict.fromkeys(COUNTERS, 0)
+        self.irq = set()
+        self.history = []
+
+    def beam_state(self, chain, beam):
+        return self.state.get((chain, beam), IDLE)
+
+    def adapts(self, chain, beam):
+        enable = self.config.adapt_enable
+        return self.config.loop_enable and (enable is None or (chain, beam) in enable)
+
+    def slot_words(self, chain, slot):
+        return self.stores[chain].contents.get(slot)
+
+    def load(self, chain, slot, lut):
+        """Firmware loads a slot (lut[branch, entry, comp])."""
+        self.stores[chain].contents[slot] = lut_words(lut)
+
+    def count(self, name, irq=None):
+        self.counts[name] = min(self.counts[name] + 1, 0xFFFF)
+        if irq is not None:
+            self.irq.add(irq)
+
+    def beam_state_word(self, chain, beam):
+        """BEAM_STATE: 1:0 state, 2 reference valid, 12:8 predecessor, 23:16 generation."""
+        store = self.stores[chain]
+        predecessor = store.predecessor[beam] or 0
+        valid = int((chain, beam) in self.reference)
+        return (STATE_CODE[self.beam_state(chain, beam)] | (valid << 2) | (predecessor << 8)
+                | (store.generation[beam] << 16))
+
+    def beam_ref_word(self, chain, beam):
+        nmse, acp = self.reference.get((chain, beam), (0, 0))
+        return q88(nmse) | (q88(acp) << 16)
+
+    def job(self, capture, interrupted=False):
+        """One job. interrupted stands for an abort or a chain disable while the solver or the
+        compiler works, which ends the job before MapTrial."""
+        self.interrupted = interrupted
+        outcome = self._job(capture)
+        self.history.append((capture.chain, capture.beam, outcome.kind))
+        return outcome
+
+    def _drop_iteration(self):
+        it = self.iteration
+        self.stores[it.chain].free(it.target)
+        self.state[(it.chain, it.beam)] = IDLE
+        self.iteration = None
+
+    def _open(self, chain, beam, target):
+        self.iteration = Iteration(chain, beam, target, self.config.captures)
+        self.state[(chain, beam)] = COLLECTING
+
+    def _job(self, cap):
+        cfg = self.config
+        store = self.stores[cap.chain]
+        key = (cap.chain, cap.beam)
+
+        # classification at the take
+        if not self.adapts(*key):
+            return Outcome(NOT_ADAPTED)
+        if cap.generation != store.generation[cap.beam]:
+            self.count("DISCARD_COUNT")
+            return Outcome(STALE)
+        it = self.iteration
+        if it is not None and (it.chain, it.beam) != key:
+            self.count("DISCARD_COUNT")
+            return Outcome(OTHER_BEAM)
+        state = self.beam_state(*key)
+        opened = False
+        if state == IDLE:
+            target = store.reserve()
+            if target is None:
+                self.count("DECLINE_COUNT")
+                return Outcome(NO_SPARE)
+            self._open(cap.chain, cap.beam, target)
+            opened = True
+
+        # decision: energy floor
+        figures = cap.measurement.quality
+        quality = (figures.nmse, figures.acp)
+        if figures.ref_energy < cfg.floor:
+            self.count("LOW_POWER_COUNT")
+            if state != TRIAL:
+                self._drop_iteration()
+            return Outcome(LOW_POWER)
+
+        # judgment of a trial, whose acceptance opens the next iteration
+        judged = accepted = False
+        if state == TRIAL:
+            judged = True
+            accepted = improves(quality, self.reference.get(key), cfg.margin, cfg.tolerance)
+            if not accepted:
+                store.rollback(cap.beam)
+                self.state[key] = IDLE
+                self.count("ROLLBACK_COUNT", IRQ_LOOP_ROLLBACK)
+                return Outcome(ROLLED_BACK, judged=True)
+            store.accept(cap.beam)
+            self.count("ACCEPT_COUNT")
+            self.state[key] = IDLE
+            self.reference[key] = quality
+            target = store.reserve()
+            if target is None:
+                return Outcome(NO_SPARE, judged=True, accepted=True)
+            self._open(cap.chain, cap.beam, target)
+            opened = True
+        it = self.iteration
+
+        # the capture is used
+        self.reference[key] = quality
+        accumulate(it.acc, cap.x, cap.measurement, cfg.count, cap.x_delay, cap.mag_delay,
+                   order_shifts(cfg.accum_shift))
+        it.captures += 1
+        if it.captures < it.needed:
+            return Outcome(COLLECTED, judged=judged, accepted=accepted, target=it.target,
+                           opened=opened)
+
+        # solve, compile and commit as trial
+        self.state[key] = SOLVING
+        if it.acc.saturated:
+            self.count("SATURATION_COUNT", IRQ_LOOP_SATURATION)
+        if self.interrupted:
+            result = solve(it.acc, solve_config(it.acc, cfg.regularization, cfg.step, cfg.pivot,
+                                                cfg.refine))
+            words = None
+            if not result.pivot_fail:
+                words, _ = compiler.compile_slot(store.contents[store.map[cap.beam]], result.coef)
+            self._drop_iteration()
+            return Outcome(INTERRUPTED, judged=judged, accepted=accepted, target=it.target,
+                           solve=result, words=words, opened=opened)
+        result = solve(it.acc, solve_config(it.acc, cfg.regularization, cfg.step, cfg.pivot,
+                                            cfg.refine))
+        if result.pivot_fail:
+            self._drop_iteration()
+            self.count("PIVOT_FAIL_COUNT", IRQ_LOOP_PIVOT)
+            return Outcome(PIVOT_FAIL, judged=judged, accepted=accepted, target=it.target,
+                           solve=result, opened=opened)
+        source = store.map[cap.beam]
+        words, saturated = compiler.compile_slot(store.contents[source], result.coef)
+        if saturated:
+            self.count("SATURATION_COUNT", IRQ_LOOP_SATURATION)
+        store.contents[it.target] = words
+        store.map_trial(cap.beam, it.target)
+        self.iteration = None
+        self.state[key] = TRIAL
+        self.count("TRIAL_COUNT", IRQ_LOOP_TRIAL)
+        return Outcome(ON_TRIAL, judged=judged, accepted=accepted, target=it.target,
+                       source=source, solve=result, words=words, saturated=saturated,
+                       opened=opened)
+
+    # timers, abort and disable
+
+    def iteration_timeout(self):
+        if self.iteration is not None:
+            self._drop_iteration()
+            self.count("ITER_TIMEOUT_COUNT", IRQ_LOOP_TIMEOUT)
+
+    def trial_timeout(self, chain, beam):
+        if self.beam_state(chain, beam) == TRIAL:
+            self.stores[chain].rollback(beam)
+            self.state[(chain, beam)] = IDLE
+            self.count("TRIAL_TIMEOUT_COUNT", IRQ_LOOP_TIMEOUT)
+
+    def abort(self, chains=None):
+        """Abort, or chain disable for the given chains. References are kept."""
+        chains = range(len(self.stores)) if chains is None else chains
+        it = self.iteration
+        if it is not None and it.chain in chains:
+            self._drop_iteration()
+        for (chain, beam), state in sorted(self.state.items()):
+            if chain in chains and state == TRIAL:
+                self.stores[chain].rollback(beam)
+                self.state[(chain, beam)] = IDLE
+
+    def force(self, chain, beam, accept):
+        if self.beam_state(chain, beam) != TRIAL:
+            return False
+        if accept:
+            self.stores[chain].accept(beam)
+        else:
+            self.stores[chain].rollback(beam)
+        self.state[(chain, beam)] = IDLE
+        return True
+
+    def remap(self, chain, beam, slot):
+        store = self.stores[chain]
+        busy = self.beam_state(chain, beam) in (COLLECTING, SOLVING)
+        if not store.remap_allowed(beam, slot, busy):
+            return False
+        store.remap(beam, slot)
+        return True
+
+
+def nmse_db(value):
+    """A Q8.8 log2 figure in dB."""
+    return signed16(value) * 10 * np.log10(2) / 256
