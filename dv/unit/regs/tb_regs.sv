@@ -62,7 +62,7 @@ module tb_regs;
   endfunction
 
   initial begin
-    irq_bits = 32'h0007_0000;
+    irq_bits = 32'h00FF_0000;
     for (int c = 0; c < NumChains; c++) begin
       irq_bits[4*c+:4] = 4'hF;
     end
@@ -123,6 +123,7 @@ module tb_regs;
   lbg_capture_event_t                    capture_regs_event = '0;
   lbg_win_req_t                          regs_capture_win_req;
   lbg_win_rsp_t                          capture_regs_win_rsp = '0;
+  logic [lbg_reg_pkg::IrqLoopWidth-1:0] adapt_regs_irq = '0;
   lbg_win_req_t                          regs_adapt_win_req;
   lbg_win_rsp_t                          adapt_regs_win_rsp = '0;
 
@@ -149,6 +150,7 @@ module tb_regs;
       .capture_regs_event(capture_regs_event),
       .regs_capture_win_req(regs_capture_win_req),
       .capture_regs_win_rsp(capture_regs_win_rsp),
+      .adapt_regs_irq(adapt_regs_irq),
       .regs_adapt_win_req(regs_adapt_win_req),
       .adapt_regs_win_rsp(adapt_regs_win_rsp)
   );
@@ -206,6 +208,7 @@ module tb_regs;
   logic               [15:0] model_sample_hi    [NumChains];
   lbg_chain_event_t          model_event_d      [NumChains];
   lbg_capture_event_t        model_capture_d;
+  logic               [lbg_reg_pkg::IrqLoopWidth-1:0] model_adapt_irq_d;
 
   // Actions that land on the next clock edge
   bit                        pending_write;
@@ -235,6 +238,7 @@ module tb_regs;
     model_irq_status = 0;
     model_irq = 0;
     model_capture_d = '0;
+    model_adapt_irq_d = '0;
     pending_write = 0;
     for (int c = 0; c < NumChains; c++) begin
       for (int r = 0; r < NumShadows; r++) begin
@@ -260,6 +264,7 @@ module tb_regs;
     s[16] = model_capture_d.complete;
     s[17] = model_capture_d.rejected;
     s[18] = model_capture_d.declined;
+    s[lbg_reg_pkg::IrqLoopLsb+:lbg_reg_pkg::IrqLoopWidth] = model_adapt_irq_d;
     return s;
   endfunction
 
@@ -312,6 +317,7 @@ module tb_regs;
         model_event_d[c] = chain_regs_event[c];
       end
       model_capture_d = capture_regs_event;
+      model_adapt_irq_d = adapt_regs_irq;
       pending_write   = 0;
     end
   end
@@ -404,6 +410,11 @@ module tb_regs;
       capture_regs_event <= lbg_capture_event_t'($bits(lbg_capture_event_t)'($urandom));
     end else begin
       capture_regs_event <= '0;
+    end
+    if (event_rate != 0 && $urandom % 100 < event_rate) begin
+      adapt_regs_irq <= lbg_reg_pkg::IrqLoopWidth'($urandom);
+    end else begin
+      adapt_regs_irq <= '0;
     end
   end
 
