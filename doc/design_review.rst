@@ -3,8 +3,8 @@ Design review
 
 The plan of the block was reviewed before design work, and a second review of the changed plan
 added DR-13 to DR-18. Each finding below is a failing case worked through the plan, with the
-change made to the plan and the test or run that covers it. A finding whose test does not exist
-yet says so, because the unit it concerns is not built yet.
+change made to the plan and the test or run that covers it. Where a part of the check has not
+been run, the row says so.
 
 .. list-table::
    :header-rows: 1
@@ -22,16 +22,20 @@ yet says so, because the unit it concerns is not built yet.
      - high
      - The equalizer is placed before the gain fit. The weight of the first fix multiplied
        ``o/g - x``, which is replaced by the fix of DR-13.
-     - the model-level DR-13 tests in ``model_selftest``, and its clean-capture test (a delayed,
-       scaled observation without distortion measures below -44 dB). The closed loop with
-       non-unity weights needs the adaptation control and is not run yet.
+     - the model-level DR-13 tests in ``model_selftest``, its clean-capture test (a delayed,
+       scaled observation without distortion measures below -44 dB) and its loop test of a
+       distortion-free plant, and the reference model's closed loop (``make closed-loop-model``)
+       with weights from 0.81 to 1.57, which reaches the NMSE target. The design's closed loop
+       on that plant is not run yet.
    * - DR-2
      - A trial was judged against the last accepted quality, which does not exist for a beam's first
        set and does not follow drift. After a 1.5 dB drive increase every trial rolled back.
      - high
      - Every used capture of the accepted set stores its quality as the beam's reference, and a trial
        is judged against its predecessor's latest figure.
-     - not yet covered: the adaptation engine is not built
+     - top-level cases ``loop_iteration`` of both builds (the first capture of a beam is its
+       baseline, then a gain and drive drift of 1.5 dB between iterations followed by an
+       acceptance)
    * - DR-3
      - After enable, samples ahead of the first switch read a working-LUT half that no preload had
        written, and unknown history reached the CPG allocation.
@@ -48,7 +52,8 @@ yet says so, because the unit it concerns is not built yet.
      - medium
      - A spare is reserved when an iteration opens, and a capture that finds none is declined before
        any work is done.
-     - not yet covered: the adaptation engine is not built
+     - top-level cases ``loop_spares`` of both builds (both spares held by trials, a third
+       beam's capture declined at once and counted with no results)
    * - DR-5
      - Processing 8,192 samples at lag 63 read about 70 observation and 7 reference addresses
        outside the buffers, and the NMSE stalled near -19.5 dB.
@@ -63,30 +68,36 @@ yet says so, because the unit it concerns is not built yet.
        on air.
      - high
      - Abort rolls back every trial and frees TARGET, reserved and capture slots.
-     - not yet covered: the adaptation engine is not built
+     - top-level cases ``loop_spares`` of both builds (abort with two trials, then a full
+       iteration on the same chain read back bit for bit)
    * - DR-7
      - A firmware remap between the captures of an open iteration, or during a trial, mixed data of
        two sets, and a later rollback freed a slot that another beam now used.
      - high
      - A remap is accepted only for an IDLE beam outside the open iteration and is refused with
        ``pslverr`` otherwise.
-     - ``unit_beam`` (remap and force in every slot state) and the top-level case
-       ``regs_beam_window``. The open-iteration half of the rule needs the adaptation engine.
+     - ``unit_beam`` (remap and force in every slot state), the top-level case
+       ``regs_beam_window``, and ``loop_remap_timeouts`` of both builds (REMAP of the beam of
+       the open iteration and of a beam on trial refused with ``pslverr``)
    * - DR-8
      - An open iteration whose beam was no longer scheduled declined every other capture, and an
        unevaluated trial held its spare for good.
      - high
      - Iteration and trial timeouts drop or roll back and flag. Disabling a chain ends its work.
-     - not yet covered: the adaptation engine is not built
+     - top-level cases ``loop_remap_timeouts`` of both builds (a beam dropped from the schedule
+       in an open iteration and on trial, freed by the iteration and trial timeouts with their
+       flags)
    * - DR-9
      - Disabling a chain made every slot writable while the compiler still filled its TARGET, and a
        reused slot id passed the staleness check.
      - high
      - Disable aborts the chain's work before its slots become writable, and captures carry the
        beam's mapping generation.
-     - ``unit_beam`` checks the generation on every table change and ``unit_capture`` checks that
-       the capture record carries it. Disable during a compile needs the adaptation engine and is
-       not covered yet.
+     - ``unit_beam`` checks the generation on every table change, ``unit_capture`` checks that
+       the capture record carries it, and the top-level cases ``loop_disable_compile`` (chain
+       disabled during a compile, the window write waits until the TARGET slot is freed) and
+       ``loop_stale`` (remap and restore while a capture fills, stale capture discarded) of both
+       builds
    * - DR-10
      - A refinement residual against the unregularized matrix, or with the diagonal rounded to
        binary32, stalled between -9 and -59 dB instead of reaching -70 dB.
@@ -104,7 +115,8 @@ yet says so, because the unit it concerns is not built yet.
        case with four taps), and the NMSE budget has a line for it.
      - ``farrow_coeffs`` (error of every delay over the band), ``unit_align`` (fractions 0,
        1/64, 1/2 and 63/64) and the top-level cases ``adapt_half_sample`` of both builds. The
-       closed loop at a half-sample loop delay needs the adaptation control.
+       reference model's closed loop at a half-sample loop delay misses the ACLR target on
+       untapered beams (see the known issues).
    * - DR-12
      - The slope of two 16-bit LUT entries needs 17 bits and did not fit the 64-bit working-LUT word,
        so large steps saturated or wrapped.
@@ -123,8 +135,9 @@ yet says so, because the unit it concerns is not built yet.
      - model-level DR-13 tests in ``model_selftest`` (in float and bit for bit, the error is
        near zero at the main-lobe DPD and about -27.4 dB at unit power at the port DPD), the
        top-level ``adapt_eq_weight`` cases (weight 0.75 at 23 degrees against the model), and
-       the capture cases, which check x, u and o of every buffer. The closed loop on a plant
-       with w far from 1 needs the adaptation control.
+       the capture cases, which check x, u and o of every buffer. The reference model's closed
+       loop (``make closed-loop-model``) on a plant with weights from 0.81 to 1.57 reaches the
+       NMSE target. The design's closed loop on that plant is not run yet.
    * - DR-14
      - A 40-clock DAC stall leaves 40 more beats in the output FIFO, so every later observation
        arrives 80 samples late, past the 64-lag search, and no rejection fires.
@@ -140,24 +153,25 @@ yet says so, because the unit it concerns is not built yet.
      - high
      - Reserve moves the spare from FREE to TARGET in the same clock, and it stays TARGET until
        MapTrial or Free. A REMAP or window write to a TARGET slot is refused.
-     - ``unit_beam`` (Reserve, refused REMAP and window write, Free, accepted REMAP). The
-       top-level test needs the adaptation control, which is the only user of Reserve.
+     - ``unit_beam`` (Reserve, refused REMAP and window write, Free, accepted REMAP) and the
+       top-level cases ``loop_remap_timeouts`` of both builds (REMAP to the TARGET spare of the
+       open iteration refused)
    * - DR-16
      - A trial timer expired while the trial's own capture was judged, rolled the beam back, and
        the job then accepted the set and freed the predecessor that was mapped again.
      - high
      - The trial timer stops while a capture of that trial is in a job, and the iteration timer
        while a job of that iteration runs.
-     - the rule is in the specification (Adaptation jobs) and the case in the test plan. The
-       adaptation control is not built yet.
+     - top-level cases ``loop_trial_timer`` of both builds (the trial timeout falls inside the
+       evaluating job, and the set is accepted with no timeout)
    * - DR-17
      - A capture of beam B queued while beam A was on trial was accumulated into the iteration
        that A's accepted capture opened.
      - high
      - At dequeue, while an iteration is open, a capture of another chain or beam is discarded
        and counted before any state changes.
-     - the rule is in the specification (Adaptation jobs) and the case in the test plan. The
-       adaptation control is not built yet.
+     - top-level cases ``loop_queued`` of both builds (B's capture discarded and counted after
+       A's acceptance opens the next iteration, A's next set read back bit for bit)
    * - DR-18
      - A command queued before a chain disable waited after enable for its old sample, about 3 s
        away, and a preload made before the disable put old coefficients on air.

@@ -12,15 +12,19 @@ tests as known failures without failing the run.
    * - Item
      - Kind
      - Reason
-   * - adaptation control
+   * - closed loop of the design
      - not built
-     - ``lbg_adapt_ctrl`` is not written, so the engine measures every completed capture and
-       holds it for firmware. The normal-equation accumulator, the solver and the LUT compiler
-       are built and pass their unit testbenches but are not instantiated in ``lbg_adapt``, and
-       the beam store's adaptation port is tied off in ``lbg_top``. The closed-loop NMSE and
-       ACLR targets are therefore not measured, and the tests of DR-2, DR-4, DR-6, DR-8,
-       DR-16, DR-17, the open-iteration half of DR-7, the top-level half of DR-15 and disable
-       during a compile (DR-9) are planned in the test plan and not written.
+     - The testbench has no plant model yet (subarray, far-field combiner and coupler network in
+       SystemVerilog, with firmware calibration through APB), so the design's closed loop and
+       its NMSE and ACLR targets are not measured, and ``make closed-loop`` does not exist.
+       The loop cases run single iterations against the reference model on observations that
+       the case generator derives from u. The reference model's own closed loop on its plant
+       runs as ``make closed-loop-model``.
+   * - whole-block synthesis with the engine
+     - not run
+     - ``make synth`` of the large build has not been run with the adaptation engine in, so the
+       block's figures in ``doc/synthesis.rst`` are from before it, and the engine's units have
+       been timed one by one only.
    * - closed-loop ACLR
      - missed target
      - In the reference model's closed loop (``make closed-loop-model``) the untapered beams end
@@ -36,17 +40,13 @@ tests as known failures without failing the run.
      - The reference quality of a beam is one figure, but the captures of one set come from
        different coupler ports, whose adjacent-channel estimates differ by up to 10 dB. In the
        model's loop four of five trials of one beam would roll back although the main lobe
-       improved. The control, when it is built, needs the reference per beam and port.
+       improved. The control keeps one reference per beam, and it needs one per beam and port.
    * - formal, coverage and mutants
      - not run
-     - The SymbiYosys proofs, the coverage target and the mutant table join once the adaptation
-       control runs at the top level. The switcher's invariants already exist as one-expression
-       assertions in ``dv/chk/lbg_beam_formal.sv``, checked in simulation only.
-   * - synthesis figures
-     - not rerun
-     - The whole-block figures of ``doc/synthesis.rst`` predate the capture buffers of x and u,
-       the DAC record and the adaptation engine. The engine's units have been synthesized only
-       one by one (``make synth SYN_TOP=<unit>``).
+     - Every unit now runs at the top level, so CI should run the SymbiYosys proofs, the
+       coverage target and the mutant table, and none of the three exists yet. The switcher's
+       invariants already exist as one-expression assertions in ``dv/chk/lbg_beam_formal.sv``,
+       checked in simulation only.
    * - layout
      - not run
      - Only ``lbg_regs`` and ``lbg_gmp_branch`` have been routed (``make pnr-<unit>``). The
@@ -94,6 +94,8 @@ tests as known failures without failing the run.
      - weakness
      - Only pivots are checked, so a NaN or infinite step size gives unusable coefficients
        without a flag.
-   * - reset inside an APB transfer
-     - not tested
-     - The testbench applies reset between script operations only.
+   * - adaptation control size
+     - weakness
+     - ``lbg_adapt_ctrl`` keeps one table op in flight for all chains, and the engine stays busy
+       through the solve and the compile, so no other capture is measured then. A MapTrial that
+       the store refuses is handled by a Free, but no test makes the store refuse it.

@@ -222,6 +222,67 @@ of the synthesis margin on this path. Each of the two layouts took about 45 minu
 it in detailed routing. The other units of ``PNR_UNITS`` have not been laid out yet, and
 neither build has been laid out as a whole.
 
+.. list-table:: Adaptation units alone, slow corner setup and fast corner hold, before placement
+   :header-rows: 1
+
+   * - Target
+     - Cells
+     - Macros
+     - Setup slack (ps)
+     - Hold slack (ps)
+   * - ``make synth BUILD=small SYN_TOP=lbg_fp32_fma``
+     - 13,250
+     - 0
+     - +836.3
+     - +34.1
+   * - ``make synth BUILD=small SYN_TOP=lbg_align``
+     - 247,271
+     - 0
+     - +541.6
+     - +32.6
+   * - ``make synth BUILD=small SYN_TOP=lbg_quality``
+     - 188,222
+     - 0
+     - +287.2
+     - +30.8
+   * - ``make synth BUILD=small SYN_TOP=lbg_lut_compiler``
+     - 17,917
+     - 0
+     - +1,113.9
+     - +37.2
+   * - ``make synth BUILD=small SYN_TOP=lbg_neq_accum``
+     - 837,224
+     - 0
+     - +386.0
+     - +32.6
+   * - ``make synth BUILD=small SYN_TOP=lbg_solver``
+     - 169,922
+     - 7
+     - +362.9
+     - +16.4
+   * - ``make synth BUILD=small SYN_TOP=lbg_adapt_reader``
+     - 28,257
+     - 0
+     - +809.6
+     - +30.8
+   * - ``make synth BUILD=small SYN_TOP=lbg_obs_model``
+     - 64,573
+     - 0
+     - +40.6
+     - +30.8
+
+None of these units depends on the build's chain, beam or lane counts, so the small build's
+list serves both. Their worst setup paths are the multiplier stages (the FMA's 12x12 partial
+products, the 18x16 correlation products of the alignment, the 17x18 channel-filter products of
+the quality monitor, the accumulator's 16x16 MAC products), the solver's issue check through its
+queue pop, and the compiler's FMA result split. The two worst paths of ``lbg_obs_model`` start
+at its equalizer-tap and weight ports and end in its first multiplier stage. A unit run delays
+every input by 20 % of the period, while in the block ``lbg_adapt_regs`` drives those ports
+straight from its job-settings flops, so the block's path is a flop-to-multiplier stage like the
+others. The figure has not been checked by a synthesis of ``lbg_adapt``. The accumulator's cells are mostly its 83,000
+flops of sums and their read multiplexers. The whole block has not been synthesized with the
+engine in, so the figures of ``lbg_top`` above do not contain it.
+
 Caveats
 -------
 

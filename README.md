@@ -5,11 +5,12 @@ hybrid-beamforming mmWave radios, written in SystemVerilog for a single 491.52 M
 ASAP7. Each transmit chain interpolates its carrier by two, clips it with two stages of
 peak-cancellation CFR and predistorts it with a LUT-based GMP actuator whose coefficients switch
 with the beam schedule on the exact scheduled sample. A shared capture engine records a chain's
-actuator input and output beside a coupler observation, and the adaptation engine aligns every
-capture, maps it onto the main lobe and measures its quality. The accumulator, solver and LUT
-compiler that turn those captures into new coefficients are built and tested as units, but the
-adaptation control that joins them into a loop is not built yet (see
-[known issues](doc/known_issues.rst)).
+actuator input and output beside a coupler observation. The adaptation engine aligns every
+capture, maps it onto the main lobe and measures its quality, and with the loop enabled it
+accumulates the normal equations, solves them on a binary32 FMA, compiles a new coefficient set
+into a spare slot and puts it on trial against its predecessor. The loop has been checked one
+iteration at a time against the reference model, and the design's closed loop on a plant model
+has not been run yet (see [known issues](doc/known_issues.rst)).
 
 ```
                  +----------------------------- lbg_chain x NumChains ------------------------------+
@@ -23,7 +24,8 @@ adaptation control that joins them into a loop is not built yet (see
                                                               | completion queue, read port
                                                               v
                  lbg_adapt: reader + equalizer -> lbg_align (64 lags, Farrow) -> lbg_obs_model -> lbg_quality
-                 (built as units: lbg_neq_accum, lbg_solver on lbg_fp32_fma, lbg_lut_compiler)
+                            -> lbg_neq_accum -> lbg_solver on lbg_fp32_fma -> lbg_lut_compiler -> beam stores
+                            lbg_adapt_ctrl: iterations, spares, trials, rollback, timeouts
  APB4 <-----> lbg_regs: shadows and commit, status, counters, irq, window bus to every unit
 ```
 
@@ -61,11 +63,16 @@ list.
   least-squares complex gain, a per-port 5-tap equalizer and per-beam, per-port main-lobe weight
   (`e = u + w(o/g - u) - x`), and NMSE, adjacent-channel power and reference energy as base-2
   logarithms, in about 27,000 clocks for 8,064 samples. Results stay readable per capture slot.
-- Adaptation back end as tested units: the normal-equation accumulator (40 basis functions, 860
-  complex products a sample on 32 MACs at 27 clocks a sample, 48-bit saturating sums), a
-  pipelined binary32 FMA (13 clocks, bit exact to SoftFloat), an LDL^H solver with two
-  double-binary32 refinement steps on that FMA (175,013 clocks, 96% FMA use) and the LUT
-  compiler (about 5,100 clocks a slot).
+- Adaptation back end: the normal-equation accumulator (40 basis functions, 860 complex
+  products a sample on 32 MACs at 27 clocks a sample, 48-bit saturating sums), a pipelined
+  binary32 FMA (13 clocks, bit exact to SoftFloat), an LDL^H solver with two double-binary32
+  refinement steps on that FMA (175,013 clocks, 96% FMA use) and the LUT compiler (about 5,100
+  clocks a slot).
+- Adaptation control, off after reset: 1 to 4 captures per iteration of one beam, a spare
+  reserved as TARGET when an iteration opens, the trial judged against the predecessor's latest
+  quality with a programmable NMSE margin and adjacent-channel tolerance, rollback, iteration and
+  trial timeouts that stop while a job holds their beam, abort, chain disable, firmware force
+  and remap rules, counters and sticky interrupts.
 - APB4 register bank with shadow registers and a per-chain atomic commit, sticky interrupts, and
   memory windows for the slots, the CFR pulse and the capture buffers. The C header is
   `sw/include/lbg_regs.h`.
@@ -82,7 +89,7 @@ list.
 | fixed-point actuator error against float64 GMP, -32 to -12 dBFS rms | -60 dB or less | -67.2 dB | -67.2 dB | `make test` (`metrics_model`); the top-level cases check the design against the fixed-point model bit for bit |
 | solver coefficients against SciPy, worst over 10 matrices per regularized condition up to 1e6 | -70 dB or less | -116.3 dB at 1e6, -150.1 dB or better up to 1e5 | the same unit | `make solver-accuracy` (`make test` runs 3 matrices per condition as `solver_accuracy`) |
 | Farrow filter, worst band-averaged error over the 64 delays (half a sample) | -46.0 dB or less (alignment section) | -47.3 dB | -47.3 dB | `make test` (`farrow_coeffs`) |
-| closed-loop main-lobe NMSE and ACLR within 6 iterations, design | -35 dB, -40 dBc | not measured | not measured | needs the adaptation control |
+| closed-loop main-lobe NMSE and ACLR within 6 iterations, design | -35 dB, -40 dBc | not measured | not measured | needs the testbench plant |
 | the same, reference model with the engine's formats bit for bit on the testbench plant, beam 0 (untapered) and beam 1 (tapered) | -35 dB, -40 dBc | -39.8 dB, -39.5 dBc (missed); -44.8 dB, -46.7 dBc | -38.8 dB, -37.5 dBc (missed); -44.5 dB, -42.6 dBc | `make closed-loop-model` |
 | worst setup slack at 491.52 MHz, slow corner, before placement | 0 or more | +527.7 ps (2.74 M cells) | +592.2 ps (0.43 M cells) | `make synth`, `make synth BUILD=small` |
 | routed unit `lbg_regs`, setup and hold slack at both corners | 0 or more | not run | +1,177.4 ps, +28.9 ps | `make pnr-lbg_regs` |
