@@ -54,6 +54,7 @@ rtl/adapt/lbg_adapt_regs.sv
 rtl/adapt/lbg_adapt_ctrl_regs.sv
 rtl/adapt/lbg_adapt_store_arb.sv
 rtl/adapt/lbg_adapt_ctrl_bg.sv
+rtl/adapt/lbg_adapt_ctrl_table.sv
 rtl/adapt/lbg_adapt_ctrl.sv
 rtl/adapt/lbg_adapt.sv
 rtl/regs/lbg_regs_chain.sv

@@ -4,9 +4,8 @@
 // record, reserves a spare when the capture opens an iteration, waits for the measurement and
 // the accumulator, judges trials, and runs the solver, the compiler and MapTrial. A second
 // machine handles what happens between jobs (timer expiries, abort and chain disable cleanup)
-// and shares the one table-op port with the job machine. Per (chain, beam) state, predecessor,
-// tracked generation and reference quality are flops, and window REMAP and FORCE answers of the
-// beam stores are followed so that the tracked state matches the stores.
+// and shares the one table-op port with the job machine. The per (chain, beam) records and the
+// trial timers sit in a table that both machines update once their op is answered.
 module lbg_adapt_ctrl
   import lbg_pkg::*;
   import lbg_capture_pkg::*;
@@ -78,12 +77,6 @@ module lbg_adapt_ctrl
   localparam int unsigned BeamBits = $clog2(NumBeams);
   localparam int unsigned JudgeWidth = LogWidth + 2;
 
-  // Store registers followed through the window, offsets inside a chain's 4 KiB block
-  localparam logic [11:0] RemapOffset = 12'h500;
-  localparam logic [11:0] ForceOffset = 12'h504;
-  localparam int unsigned SlotWindowBit = 18;
-  localparam int unsigned ForceAcceptBit = 8;
-
   typedef enum logic [3:0] {
     JobIdle,
     JobClassify,
@@ -106,21 +99,20 @@ module lbg_adapt_ctrl
     PurposeMap
   } op_purpose_e;
 
-  typedef struct packed {
-    logic       valid;
-    logic       force_op;
-    logic [4:0] beam;
-    logic       accept;
-  } snoop_t;
+  // Beam records
+  lbg_beam_view_t                          table_job_view;
+  logic                                    table_iter_collecting;
+  lbg_trial_timer_t                        table_trial            [NumChains][NumSpares];
 
-  // Per (chain, beam) records
-  lbg_beam_state_e                         state_q             [NumChains] [ NumBeams];
-  lbg_slot_id_t                            pred_q              [NumChains] [ NumBeams];
-  lbg_gen_t                                gen_q               [NumChains] [ NumBeams];
-  logic                                    ref_valid_q         [NumChains] [ NumBeams];
-  lbg_log2_t                               ref_nmse_q          [NumChains] [ NumBeams];
-  lbg_log2_t                               ref_acp_q           [NumChains] [ NumBeams];
-  lbg_trial_timer_t                        trial_q             [NumChains] [NumSpares];
+  // Table updates
+  logic                                    job_table_open;
+  logic                                    job_table_open_solving;
+  logic                                    job_table_reopen_fail;
+  logic                                    job_table_accept;
+  logic                                    job_table_rollback;
+  logic                                    job_table_drop;
+  logic                                    job_table_map;
+  logic                                    job_table_use;
 
   // Open iteration
   logic                                    iter_open_q;
@@ -152,10 +144,6 @@ module lbg_adapt_ctrl
   logic                                    accum_clear_q;
   logic                                    release_q;
 
-  // Window followers
-  snoop_t                                  snoop_q             [NumChains];
-  logic             [       NumChains-1:0] snoop_apply;
-
   // Background ops
   logic                                    job_op_taken;
   logic                                    job_rsp;
@@ -169,8 +157,8 @@ module lbg_adapt_ctrl
   logic                                    cleanup;
   logic                                    iter_counting;
   logic                                    iter_expired;
-  logic                                    trial_held          [NumChains] [NumSpares];
-  logic                                    trial_expired       [NumChains] [NumSpares];
+  logic                                    trial_held             [NumChains][NumSpares];
+  logic                                    trial_expired          [NumChains][NumSpares];
 
   // Flag flops
   lbg_beam_mask_t                          decline_q;
@@ -198,24 +186,24 @@ module lbg_adapt_ctrl
   assign job_beam = job_rec_q.beam;
   assign jc = ChainBits'(job_chain);
   assign jb = BeamBits'(job_beam);
-  assign job_beam_state = state_q[jc][jb];
+  assign job_beam_state = table_job_view.state;
   assign job_on_iteration = iter_open_q && iter_chain_q == job_chain && iter_beam_q == job_beam;
-  assign job_stale = job_rec_q.generation != gen_q[jc][jb];
+  assign job_stale = job_rec_q.generation != table_job_view.generation;
   assign job_low_power = $signed(job_quality_q.ref_energy) < $signed(regs_ctrl_cfg.energy_floor);
   assign captures_next = iter_captures_q + CapturesWidth'(1);
 
   // Judgment, in 18 bits so that neither limit wraps
   assign judge_nmse_limit = JudgeWidth'($signed(
-      ref_nmse_q[jc][jb]
+      table_job_view.ref_nmse
   )) - JudgeWidth'($signed(
       regs_ctrl_cfg.margin
   ));
   assign judge_acp_limit = JudgeWidth'($signed(
-      ref_acp_q[jc][jb]
+      table_job_view.ref_acp
   )) + JudgeWidth'($signed(
       regs_ctrl_cfg.acp_tolerance
   ));
-  assign job_accept = !ref_valid_q[jc][jb] || (JudgeWidth'($signed(
+  assign job_accept = !table_job_view.ref_valid || (JudgeWidth'($signed(
       job_quality_q.nmse
   )) <= judge_nmse_limit && JudgeWidth'($signed(
       job_quality_q.acp
@@ -233,8 +221,8 @@ module lbg_adapt_ctrl
       .iter_beam(iter_beam_q),
       .iter_target(iter_target_q),
       .iter_count(iter_count_q),
-      .iter_collecting(state_q[ChainBits'(iter_chain_q)][BeamBits'(iter_beam_q)] == BeamCollecting),
-      .trial(trial_q),
+      .iter_collecting(table_iter_collecting),
+      .trial(table_trial),
       .job_active(job_active_q),
       .job_loop(job_loop_q),
       .job_chain(job_chain),
@@ -537,52 +525,61 @@ module lbg_adapt_ctrl
     end
   end
 
-  // Window followers: REMAP and FORCE requests are kept until their answer
+  // Table updates, one per answered op
+  assign job_table_open = job_state_q == JobWait && job_rsp
+      && (job_purpose_q == PurposeOpen || job_purpose_q == PurposeReopen) && store_ctrl_rsp.ok;
+  assign job_table_open_solving = job_purpose_q == PurposeReopen
+      && regs_ctrl_cfg.captures == CapturesWidth'(1) && !job_kill_q;
+  assign job_table_reopen_fail = job_state_q == JobWait && job_rsp
+      && job_purpose_q == PurposeReopen && !store_ctrl_rsp.ok;
+  assign job_table_accept = job_state_q == JobWait && job_rsp && job_purpose_q == PurposeAccept;
+  assign job_table_rollback = job_state_q == JobWait && job_rsp && job_purpose_q == PurposeRollback;
+  assign job_table_drop = job_state_q == JobWait && job_rsp && job_purpose_q == PurposeDrop
+      && job_on_iteration;
+  assign job_table_map = job_state_q == JobWait && job_rsp && job_purpose_q == PurposeMap
+      && store_ctrl_rsp.ok;
+  assign job_table_use = job_state_q == JobDecide && !job_kill_q && !job_stale && !job_low_power
+      && job_beam_state == BeamCollecting;
+
+  // Beam records and trial timers
+  lbg_adapt_ctrl_table u_table (
+      .clk(clk),
+      .rst_n(rst_n),
+      .regs_store_win_req(regs_store_win_req),
+      .store_regs_win_rsp(store_regs_win_rsp),
+      .job_chain(job_chain),
+      .job_beam(job_beam),
+      .job_source(job_rec_q.beam_slot),
+      .job_nmse(job_quality_q.nmse),
+      .job_acp(job_quality_q.acp),
+      .job_view(table_job_view),
+      .job_open(job_table_open),
+      .job_open_solving(job_table_open_solving),
+      .job_reopen_fail(job_table_reopen_fail),
+      .job_accept(job_table_accept),
+      .job_rollback(job_table_rollback),
+      .job_drop(job_table_drop),
+      .job_map(job_table_map),
+      .job_use(job_table_use),
+      .job_use_solving(captures_next >= iter_need_q),
+      .store_ctrl_rsp_ok(store_ctrl_rsp.ok),
+      .store_ctrl_rsp_generation(store_ctrl_rsp.generation),
+      .bg_rsp(bg_rsp),
+      .bg_purpose(bg_purpose),
+      .bg_chain(bg_chain),
+      .bg_beam(bg_beam),
+      .iter_chain(iter_chain_q),
+      .iter_beam(iter_beam_q),
+      .iter_collecting(table_iter_collecting),
+      .trial_held(trial_held),
+      .trial_expired(trial_expired),
+      .trial(table_trial),
+      .ctrl_regs_view(ctrl_regs_view)
+  );
+
+  // Open iteration
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (int c = 0; c < NumChains; c++) begin
-        snoop_q[c] <= '0;
-      end
-    end else begin
-      for (int c = 0; c < NumChains; c++) begin
-        if (regs_store_win_req[c].valid) begin
-          snoop_q[c].valid <= regs_store_win_req[c].write
-              && !regs_store_win_req[c].addr[SlotWindowBit]
-              && (regs_store_win_req[c].addr[11:0] == RemapOffset
-                  || regs_store_win_req[c].addr[11:0] == ForceOffset);
-          snoop_q[c].force_op <= regs_store_win_req[c].addr[11:0] == ForceOffset;
-          snoop_q[c].beam <= regs_store_win_req[c].wdata[4:0];
-          snoop_q[c].accept <= regs_store_win_req[c].wdata[ForceAcceptBit];
-        end else if (store_regs_win_rsp[c].valid) begin
-          snoop_q[c].valid <= 1'b0;
-        end
-      end
-    end
-  end
-
-  always_comb begin
-    for (int c = 0; c < NumChains; c++) begin
-      snoop_apply[c] = snoop_q[c].valid && store_regs_win_rsp[c].valid
-          && !store_regs_win_rsp[c].err && 32'(snoop_q[c].beam) < NumBeams;
-    end
-  end
-
-  // Beam records, iteration and trial timers
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int c = 0; c < NumChains; c++) begin
-        for (int b = 0; b < NumBeams; b++) begin
-          state_q[c][b] <= BeamIdle;
-          pred_q[c][b] <= '0;
-          gen_q[c][b] <= '0;
-          ref_valid_q[c][b] <= 1'b0;
-          ref_nmse_q[c][b] <= '0;
-          ref_acp_q[c][b] <= '0;
-        end
-        for (int k = 0; k < NumSpares; k++) begin
-          trial_q[c][k] <= '0;
-        end
-      end
       iter_open_q <= 1'b0;
       iter_chain_q <= '0;
       iter_beam_q <= '0;
@@ -591,127 +588,25 @@ module lbg_adapt_ctrl
       iter_need_q <= '0;
       iter_count_q <= '0;
     end else begin
-      // Timers count
       if (iter_counting && !iter_expired) begin
         iter_count_q <= iter_count_q + TimerWidth'(1);
       end
-      for (int c = 0; c < NumChains; c++) begin
-        for (int k = 0; k < NumSpares; k++) begin
-          if (trial_q[c][k].valid && !trial_held[c][k] && !trial_expired[c][k]) begin
-            trial_q[c][k].count <= trial_q[c][k].count + TimerWidth'(1);
-          end
-        end
+
+      if (job_table_open) begin
+        iter_open_q <= 1'b1;
+        iter_chain_q <= job_chain;
+        iter_beam_q <= job_beam;
+        iter_target_q <= store_ctrl_rsp.slot;
+        iter_captures_q <= (job_purpose_q == PurposeReopen) ? CapturesWidth'(1) : '0;
+        iter_need_q <= regs_ctrl_cfg.captures;
+        iter_count_q <= '0;
+      end else if (job_table_drop || job_table_map) begin
+        iter_open_q <= 1'b0;
       end
 
-      // Window REMAP and FORCE
-      for (int c = 0; c < NumChains; c++) begin
-        if (snoop_apply[c]) begin
-          if (!snoop_q[c].force_op || !snoop_q[c].accept) begin
-            gen_q[c][BeamBits'(snoop_q[c].beam)] <= gen_q[c][BeamBits'(snoop_q[c].beam)] + 1'b1;
-          end
-          if (snoop_q[c].force_op) begin
-            state_q[c][BeamBits'(snoop_q[c].beam)] <= BeamIdle;
-            pred_q[c][BeamBits'(snoop_q[c].beam)]  <= '0;
-            for (int k = 0; k < NumSpares; k++) begin
-              if (trial_q[c][k].beam == lbg_beam_id_t'(snoop_q[c].beam)) begin
-                trial_q[c][k].valid <= 1'b0;
-              end
-            end
-          end
-        end
-      end
-
-      // Job steps
-      if (job_state_q == JobWait && job_rsp) begin
-        unique case (job_purpose_q)
-          PurposeOpen, PurposeReopen: begin
-            if (store_ctrl_rsp.ok) begin
-              iter_open_q <= 1'b1;
-              iter_chain_q <= job_chain;
-              iter_beam_q <= job_beam;
-              iter_target_q <= store_ctrl_rsp.slot;
-              iter_captures_q <= (job_purpose_q == PurposeReopen) ? CapturesWidth'(1) : '0;
-              iter_need_q <= regs_ctrl_cfg.captures;
-              iter_count_q <= '0;
-              state_q[jc][jb] <= (job_purpose_q == PurposeReopen
-                                  && regs_ctrl_cfg.captures == CapturesWidth'(1)
-                                  && !job_kill_q) ? BeamSolving : BeamCollecting;
-            end else if (job_purpose_q == PurposeReopen) begin
-              state_q[jc][jb] <= BeamIdle;
-              pred_q[jc][jb]  <= '0;
-            end
-          end
-          PurposeAccept: begin
-            state_q[jc][jb] <= BeamIdle;
-            pred_q[jc][jb] <= '0;
-            ref_valid_q[jc][jb] <= 1'b1;
-            ref_nmse_q[jc][jb] <= job_quality_q.nmse;
-            ref_acp_q[jc][jb] <= job_quality_q.acp;
-            for (int c = 0; c < NumChains; c++) begin
-              for (int k = 0; k < NumSpares; k++) begin
-                if (jc == ChainBits'(c) && trial_q[c][k].beam == job_beam) begin
-                  trial_q[c][k].valid <= 1'b0;
-                end
-              end
-            end
-          end
-          PurposeRollback: begin
-            state_q[jc][jb] <= BeamIdle;
-            pred_q[jc][jb]  <= '0;
-            if (store_ctrl_rsp.ok) begin
-              gen_q[jc][jb] <= store_ctrl_rsp.generation;
-            end
-            for (int c = 0; c < NumChains; c++) begin
-              for (int k = 0; k < NumSpares; k++) begin
-                if (jc == ChainBits'(c) && trial_q[c][k].beam == job_beam) begin
-                  trial_q[c][k].valid <= 1'b0;
-                end
-              end
-            end
-          end
-          PurposeDrop: begin
-            if (job_on_iteration) begin
-              iter_open_q <= 1'b0;
-              state_q[jc][jb] <= BeamIdle;
-              pred_q[jc][jb] <= '0;
-            end
-          end
-          PurposeMap: begin
-            if (store_ctrl_rsp.ok) begin
-              iter_open_q <= 1'b0;
-              state_q[jc][jb] <= BeamTrial;
-              pred_q[jc][jb] <= job_rec_q.beam_slot;
-              gen_q[jc][jb] <= store_ctrl_rsp.generation;
-              for (int c = 0; c < NumChains; c++) begin
-                if (jc == ChainBits'(c)) begin : alloc
-                  logic placed;
-                  placed = 1'b0;
-                  for (int k = 0; k < NumSpares; k++) begin
-                    if (!placed && !trial_q[c][k].valid) begin
-                      placed = 1'b1;
-                      trial_q[c][k].valid <= 1'b1;
-                      trial_q[c][k].beam  <= job_beam;
-                      trial_q[c][k].count <= '0;
-                    end
-                  end
-                end
-              end
-            end
-          end
-          default: ;
-        endcase
-      end
-
-      // A used capture becomes the reference and joins the iteration
-      if (job_state_q == JobDecide && !job_kill_q && !job_stale && !job_low_power
-          && job_beam_state == BeamCollecting) begin
-        ref_valid_q[jc][jb] <= 1'b1;
-        ref_nmse_q[jc][jb] <= job_quality_q.nmse;
-        ref_acp_q[jc][jb] <= job_quality_q.acp;
+      // A used capture joins the iteration
+      if (job_table_use) begin
         iter_captures_q <= captures_next;
-        if (captures_next >= iter_need_q) begin
-          state_q[jc][jb] <= BeamSolving;
-        end
       end
 
       // The iteration timer restarts when a job of the iteration ends
@@ -719,33 +614,11 @@ module lbg_adapt_ctrl
         iter_count_q <= '0;
       end
 
-      // Background answers
-      if (bg_rsp) begin
-        unique case (bg_purpose)
-          BgFreeIteration, BgIterationTimeout: begin
-            iter_open_q <= 1'b0;
-            state_q[ChainBits'(bg_chain)][BeamBits'(bg_beam)] <= BeamIdle;
-            pred_q[ChainBits'(bg_chain)][BeamBits'(bg_beam)] <= '0;
-          end
-          default: begin
-            state_q[ChainBits'(bg_chain)][BeamBits'(bg_beam)] <= BeamIdle;
-            pred_q[ChainBits'(bg_chain)][BeamBits'(bg_beam)]  <= '0;
-            if (store_ctrl_rsp.ok) begin
-              gen_q[ChainBits'(bg_chain)][BeamBits'(bg_beam)] <= store_ctrl_rsp.generation;
-            end
-            for (int c = 0; c < NumChains; c++) begin
-              for (int k = 0; k < NumSpares; k++) begin
-                if (ChainBits'(bg_chain) == ChainBits'(c) && trial_q[c][k].beam == bg_beam) begin
-                  trial_q[c][k].valid <= 1'b0;
-                end
-              end
-            end
-          end
-        endcase
+      if (bg_rsp && (bg_purpose == BgFreeIteration || bg_purpose == BgIterationTimeout)) begin
+        iter_open_q <= 1'b0;
       end
     end
   end
-
   // Events
   always_comb begin
     event_next = '0;
@@ -788,7 +661,7 @@ module lbg_adapt_ctrl
             || (job_active_q && job_loop_q && job_chain == lbg_chain_id_t'(c))
             || (op_busy && ctrl_store_op.chain == lbg_chain_id_t'(c));
         for (int k = 0; k < NumSpares; k++) begin
-          if (trial_q[c][k].valid) begin
+          if (table_trial[c][k].valid) begin
             chain_work_q[c] <= 1'b1;
           end
         end
@@ -796,8 +669,9 @@ module lbg_adapt_ctrl
           decline_q[c][b] <= regs_ctrl_cfg.enable && regs_ctrl_cfg.beam_enable[c][b]
               && iter_open_q
               && (iter_chain_q != lbg_chain_id_t'(c) || iter_beam_q != lbg_beam_id_t'(b)
-                  || state_q[c][b] == BeamSolving);
-          beam_busy_q[c][b] <= state_q[c][b] == BeamCollecting || state_q[c][b] == BeamSolving
+                  || ctrl_regs_view[c][b].state == BeamSolving);
+          beam_busy_q[c][b] <= ctrl_regs_view[c][b].state == BeamCollecting
+              || ctrl_regs_view[c][b].state == BeamSolving
               || (job_active_q && job_loop_q && job_chain == lbg_chain_id_t'(c)
                   && job_beam == lbg_beam_id_t'(b));
         end
@@ -816,18 +690,8 @@ module lbg_adapt_ctrl
     end
   end
 
-  // Readback
+  // Status
   always_comb begin
-    for (int c = 0; c < NumChains; c++) begin
-      for (int b = 0; b < NumBeams; b++) begin
-        ctrl_regs_view[c][b].state = state_q[c][b];
-        ctrl_regs_view[c][b].ref_valid = ref_valid_q[c][b];
-        ctrl_regs_view[c][b].predecessor = pred_q[c][b];
-        ctrl_regs_view[c][b].generation = gen_q[c][b];
-        ctrl_regs_view[c][b].ref_nmse = ref_nmse_q[c][b];
-        ctrl_regs_view[c][b].ref_acp = ref_acp_q[c][b];
-      end
-    end
     ctrl_regs_status.job = job_active_q && job_loop_q;
     ctrl_regs_status.open = iter_open_q;
     ctrl_regs_status.chain = iter_open_q ? iter_chain_q : '0;
@@ -837,8 +701,10 @@ module lbg_adapt_ctrl
   end
 
   // The head's valid is the take, the port is not needed, answers carry no data for table ops
-  // and chain ids past the build's chains never occur
+  // and the job machine never reads a predecessor
   logic unused_ctrl;
-  assign unused_ctrl = ^{capture_ctrl_head.valid, store_ctrl_rsp.rdata, job_rec_q.port, bg_chain};
+  assign unused_ctrl = ^{
+    capture_ctrl_head.valid, store_ctrl_rsp.rdata, job_rec_q.port, table_job_view.predecessor
+  };
 
 endmodule
