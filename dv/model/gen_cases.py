@@ -1921,8 +1921,9 @@ class Generator:
         case.op(f"poll {adapt_ctrl.beam_state_address(c, beam):05X} {value:08X} 00FF0003",
                 comment)
 
-    def loop_iteration_case(self, name, description, seed, margin, drift):
-        """One iteration end to end, the trial judged on the next capture of the beam."""
+    def loop_iteration_case(self, name, description, seed, margin, drift, traffic=False):
+        """One iteration end to end, the trial judged on the next capture of the beam. With
+        traffic, random DAC backpressure and transmit gaps run outside the capture windows."""
         case = Case(name, self.build, description)
         rng = np.random.default_rng(seed)
         c = self.capture_chain(2)
@@ -1960,13 +1961,23 @@ class Generator:
         self.loop_files(case, c, name, stream, y, commands, port)
         part = (switch - 600) // 2
         case.tx(c, f"{name}_a", x_i[:part], x_q[:part])
+        if traffic:
+            self.loop_traffic(case, c, w1.complete_beat() + 200, True)
         case.op(f"waittx {c}", "input paused before the switch away from the beam")
+        if traffic:
+            self.loop_traffic(case, c, None, False)
         self.loop_wait_state(case, c, beam, adapt_ctrl.TRIAL, 1, "new set on trial")
         self.check_results(case, 0, first, "first capture")
         self.loop_replay(case, snapshot1, "after MapTrial")
         self.loop_slot_readback(case, c, out1.target, out1.words, f"{name}_trial1")
         case.tx(c, f"{name}_b", x_i[part:], x_q[part:])
+        if traffic:
+            self.loop_traffic(case, c, None, True)
+            self.loop_traffic(case, c, (w3.start - 1500) // self.build.lanes, False)
+            self.loop_traffic(case, c, w3.complete_beat() + 200, True)
         case.op(f"waittx {c}")
+        if traffic:
+            self.loop_traffic(case, c, None, False)
         final = control.beam_state(c, beam)
         self.loop_wait_state(case, c, beam, final, control.stores[c].generation[beam],
                              "judged: " + ("accepted" if out3.accepted else "rolled back"))
@@ -1981,6 +1992,18 @@ class Generator:
         self.save(case, {"first": out1.kind, "trial": out3.kind, "accepted": out3.accepted,
                          "nmse_db": [adapt_ctrl.nmse_db(m.quality.nmse) for m in (first, trial)],
                          "acp_db": [adapt_ctrl.nmse_db(m.quality.acp) for m in (first, trial)]})
+
+    # Gaps and backpressure are switched at DAC beats (counted from the expect), so a window
+    # sees neither, since a stall inside the DAC window or a starved tap rejects the capture.
+    LOOP_GAP_PCT = 20
+    LOOP_BP_PCT = 25
+
+    def loop_traffic(self, case, c, beat, on):
+        if beat is not None:
+            case.op(f"waitdac {c} {beat}")
+        case.op(f"gap {c} {self.LOOP_GAP_PCT if on else 0}")
+        case.op(f"bp {c} {self.LOOP_BP_PCT if on else 0}",
+                "random stalls" if on else "clean stream")
 
     def loop_snapshot(self, control, c, beams, slots):
         """The expected control and store registers now, as (address, value, mask, comment)."""
@@ -2309,12 +2332,219 @@ class Generator:
         case.op(f"wrerr {force:05X} {a:08X}", "no trial left")
         sc.finish()
 
+    # REMAP of a SOLVING beam and FORCE while a job is in flight, both refused
+    def loop_busy_refusals(self):
+        a, b = 1, 2
+        cfg = self.loop_config()
+        sc = self.loop_scenario("loop_busy_refusals", "REMAP of a SOLVING beam and FORCE of a "
+                                "trial while another beam's job runs, both refused", 1420, cfg,
+                                [a, b], 34000)
+        sc.begin()
+        case, c, control = sc.case, sc.c, sc.control
+        store = control.stores[c]
+        force = regmap.beam_reg(c, regmap.FORCE)
+        spare1 = self.loop_spare(1)
+        (win, measurement, outcome), = sc.part([dict(beam=a)])
+        assert outcome.kind == adapt_ctrl.ON_TRIAL and outcome.target == self.loop_spare(0)
+        self.loop_wait_state(case, c, a, adapt_ctrl.SOLVING, 0, "solving")
+        assert not store.remap_allowed(a, spare1, busy=True)
+        self.loop_remap(case, c, a, spare1, False, "beam is SOLVING")
+        case.op(f"wrerr {force:05X} {a | (1 << 8):08X}", "FORCE while the job is in flight")
+        sc.wait_beam(a, "on trial, the refusals changed nothing")
+        sc.check([a, b], "A on trial")
+        (win, measurement, outcome), = sc.part([dict(beam=b)])
+        assert outcome.kind == adapt_ctrl.ON_TRIAL and outcome.target == spare1
+        case.rd(adapt_ctrl.LOOP_STATUS, 1, 1, "B's job in flight")
+        case.op(f"wrerr {force:05X} {a | (1 << 8):08X}", "FORCE of A during B's job")
+        case.op(f"wrerr {force:05X} {a:08X}")
+        sc.wait_beam(b, "B on trial")
+        sc.check([a, b], "A still on trial after the refused FORCE")
+        case.wr(force, a | (1 << 8), "accepted once no job is in flight")
+        assert control.force(c, a, True)
+        sc.check([a, b], "A accepted by firmware")
+        sc.finish()
+
+    # abort during a compile, a full iteration, then reset during the next compile
+    def loop_compile_abort_reset(self):
+        a = 1
+        cfg = self.loop_config()
+        spare = self.loop_spare(0)
+        sc = self.loop_scenario("loop_compile_abort_reset", "abort during a compile, a later "
+                                "iteration completes, then reset during a compile", 1421, cfg,
+                                [a], 48000)
+        case, c, control = sc.case, sc.c, sc.control
+        sc.begin(before=lambda case: case.wr(regmap.slot_address(c, spare, 0, 0), 0,
+                                             "known spare word"))
+        store = control.stores[c]
+        map_before = store.map_word(a)
+        (win, measurement, outcome), = sc.part([dict(beam=a, interrupted=True)])
+        assert outcome.kind == adapt_ctrl.INTERRUPTED and outcome.target == spare
+        i, q = outcome.words[0][0]
+        word = (i & 0xFFFF) | ((q & 0xFFFF) << 16)
+        assert word != 0
+        self.loop_wait_state(case, c, a, adapt_ctrl.SOLVING, 0, "solving")
+        case.op(f"poll {regmap.slot_address(c, spare, 0, 0):05X} {word:08X} FFFFFFFF",
+                "the compiler has written entry 0")
+        case.wr(adapt_ctrl.LOOP_CTRL, adapt_ctrl.LOOP_CTRL_ENABLE | adapt_ctrl.LOOP_CTRL_ABORT,
+                "abort during the compile")
+        control.abort()
+        self.loop_wait_cleanup(case)
+        assert store.map_word(a) == map_before and store.state[spare] == adapt_ctrl.SLOT_FREE
+        sc.check([a], "compile aborted, TARGET freed, table unchanged")
+        (win, measurement, outcome), = sc.part([dict(beam=a)])
+        assert outcome.kind == adapt_ctrl.ON_TRIAL and outcome.target == spare
+        sc.wait_beam(a, "a later iteration completes")
+        sc.check([a], "on trial after the abort")
+        sc.readback(spare, "after_abort")
+        force = regmap.beam_reg(c, regmap.FORCE)
+        case.wr(force, a | (1 << 8), "accept, so the next capture opens an iteration")
+        assert control.force(c, a, True)
+        (win, measurement, outcome), = sc.part([dict(beam=a, interrupted=True)])
+        assert outcome.kind == adapt_ctrl.INTERRUPTED
+        target = outcome.target
+        i, q = outcome.words[0][0]
+        word = (i & 0xFFFF) | ((q & 0xFFFF) << 16)
+        old = control.slot_words(c, target)[0][0]
+        assert word != ((old[0] & 0xFFFF) | ((old[1] & 0xFFFF) << 16))
+        self.loop_wait_state(case, c, a, adapt_ctrl.SOLVING, store.generation[a], "solving again")
+        case.op(f"poll {regmap.slot_address(c, target, 0, 0):05X} {word:08X} FFFFFFFF",
+                "the compiler has written entry 0 of the freed predecessor")
+        case.op("reset 8", "reset during the compile")
+        case.wait(40)
+        fresh = adapt_ctrl.Control(self.build, cfg)
+        self.loop_state_checks(case, fresh, c, [a], range(self.build.slots), "after reset")
+        self.loop_counter_checks(case, fresh)
+        case.rd(adapt_ctrl.LOOP_CTRL, 0, comment="loop off after reset")
+        case.rd(adapt_ctrl.LOOP_STATUS, 0, comment="idle")
+        sc.finish(feed_rest=False)
+
+    # an observation stalled from before the window, ended by the capture watchdog
+    def loop_obs_watchdog(self):
+        a = 1
+        cfg = self.loop_config()
+        sc = self.loop_scenario("loop_obs_watchdog", "observation stalled with the loop on, the "
+                                "capture ends on its watchdog, then an iteration", 1422, cfg,
+                                [a], 34000)
+        case, c, control = sc.case, sc.c, sc.control
+        # The slot is allocated on the command's switch at the actuator input, so half the
+        # settling time expires the watchdog inside the stall and ahead of the observation
+        # window, whose first missing beat would reject with code 3.
+        watchdog = LOOP_SETTLE // (2 * self.build.lanes)
+        sc.begin(before=lambda case: case.wr(regmap.CAP_WATCHDOG, watchdog,
+                                             "expires ahead of the observation window"))
+        jobs = sc.part([dict(beam=a, fault="watchdog")])
+        assert jobs == []
+        case.op(f"poll {regmap.cap_reject_count(REJECT_WATCHDOG):05X} 00000001 0000FFFF",
+                "rejected by the watchdog")
+        case.wr(regmap.CAP_WATCHDOG, 0, "never expires")
+        self.slot_status(case, 0, CAPTURE_STATE_IDLE, REJECT_WATCHDOG, False, "slot freed")
+        self.capture_counts(case, 0, rejected=sc.rejected)
+        sc.check([a], "the loop saw nothing")
+        case.rd(adapt_ctrl.LOOP_STATUS, 0, 0x1FFF, "no job, no iteration")
+        (win, measurement, outcome), = sc.part([dict(beam=a)])
+        assert outcome.kind == adapt_ctrl.ON_TRIAL
+        sc.wait_beam(a, "a capture after the resume completes an iteration")
+        self.capture_counts(case, 1, rejected=sc.rejected)
+        sc.check([a], "on trial")
+        sc.readback(outcome.target, "after_watchdog")
+        sc.finish()
+
+    # switches of the beam on and around the clock of its MapTrial commit
+    def loop_switch_commit(self):
+        self.loop_switch_commit_case("loop_switch_commit", 0)
+
+    def loop_switch_commit_early(self):
+        self.loop_switch_commit_case("loop_switch_commit_early", -1)
+
+    def loop_switch_commit_late(self):
+        self.loop_switch_commit_case("loop_switch_commit_late", 1)
+
+    def loop_switch_commit_case(self, name, offset):
+        """A train of switches of the beam around its MapTrial commit, one of them offset clocks
+        from the commit's clock, so the beam's next preload is the first with the trial set."""
+        case = Case(name, self.build, f"the beam switched {offset:+d} clocks from the clock of its "
+                    "MapTrial commit, each switch using the half already preloaded")
+        rng = np.random.default_rng(1423)
+        seed = 1423
+        c = self.capture_chain(2)
+        port = 1
+        beam, spacer = 2, 5
+        lanes = self.build.lanes
+        settle, delay = LOOP_SETTLE, PLAY_DELAY + 3
+        cfg = self.loop_config()
+        control = adapt_ctrl.Control(self.build, cfg)
+        luts = {beam: stimulus.pa_inverse_lut(rng), spacer: stimulus.pa_inverse_lut(rng)}
+        for slot, lut in luts.items():
+            control.load(c, slot, lut)
+        w1 = self.window(c, beam, 1001, settle, delay)
+
+        # The input runs on while the job works, so the sample count follows the clocks from
+        # the capture's completion. The beam and the spacer alternate around the commit, every
+        # dwell longer than the 67 beats a switch needs, and the beam's switch at the commit
+        # preloaded about a dwell earlier.
+        commit = (w1.complete_beat() + LOOP_COMMIT_AFTER_COMPLETE + offset) * lanes
+        dwell = LOOP_TRAIN_DWELL * lanes
+        span = LOOP_TRAIN_SPAN * lanes
+        commands = [Command(w1.start, beam, True), Command(w1.t + CAPTURE_SAMPLES + 4000, spacer)]
+        train = []
+        start = commit - span
+        while start <= commit + span:
+            commands += [Command(start, beam), Command(start + dwell, spacer)]
+            train.append(start)
+            start += 2 * dwell
+        x_i, x_q = self.loop_ofdm(rng, start + 4000)
+        old, y_old = self.loop_run(x_i, x_q, commands, [(0, luts)])
+        self.loop_plant(old, [(w1, LOOP_PLANT)], seed)
+        first, out1 = self.loop_measure(w1, old, cfg, control)
+        assert out1.kind == adapt_ctrl.ON_TRIAL, out1.kind
+        trial_luts = {**luts, beam: adapt_ctrl.words_lut(out1.words)}
+        _, y_new = self.loop_run(x_i, x_q, commands, [(0, luts), (train[0], trial_luts)])
+        assert not np.array_equal(y_old[0][train[0]:train[0] + dwell],
+                                  y_new[0][train[0]:train[0] + dwell])
+
+        self.loop_begin(case, c, settle, delay, luts, cfg, port)
+        lines = capture.play_lines(*old.obs, lanes, len(y_old[0]) // lanes)
+        case.files[f"obs_{name}.hex"] = "".join(line + "\n" for line in lines)
+        case.beams(c, name, commands)
+        case.wait(PRELOAD_WAIT)
+        case.expect_file(c, name, chain.dac_beats(*y_old, lanes))
+        case.expect_file(c, name, chain.dac_beats(*y_new, lanes), ".alt")
+        assert commit in train
+        case.op(f"expectsw {c} {name} {commit + dwell} {commit + 2 * dwell}",
+                "old set up to the switch at the commit, the trial set from the next preload")
+        case.op(f"obsplay {c} {name} {PLAY_DELAY} {port}")
+        case.tx(c, name, x_i, x_q)
+        case.op(f"waitdac {c} {train[-1] // lanes}", "the last switch of the train")
+        self.loop_state_checks(case, control, c, [beam], range(self.build.slots), "on trial")
+        self.loop_counter_checks(case, control)
+        self.check_results(case, 0, first, "first capture")
+        self.loop_slot_readback(case, c, out1.target, out1.words, f"{name}_trial")
+        case.op(f"waittx {c}")
+        case.op(f"drain {c}")
+        case.rd(adapt_ctrl.LOOP_STATUS, 0, 0x1FFF, "no job, no iteration")
+        self.save(case, {"commit": commit, "train": train,
+                         "nmse_db": adapt_ctrl.nmse_db(first.quality.nmse)})
+
+    # loop_iteration with DAC backpressure and transmit gaps outside the capture windows
+    def loop_iteration_traffic(self):
+        self.loop_iteration_case("loop_iteration_traffic", "one iteration end to end with random "
+                                 "DAC backpressure and transmit gaps outside the capture windows",
+                                 1401, margin=0x80, drift=(10 ** (1.5 / 20), 0.055), traffic=True)
+
     def loop_scenario(self, name, description, seed, cfg, beams, total, port=1):
         return LoopScenario(self, name, description, seed, cfg, beams, total, port)
 
 
 
 LOOP_SPACER = 7
+# Beats from a capture's completion to the beat that switches on the clock of its job's
+# MapTrial, with one capture per iteration and the solver settings of the loop cases. The
+# clock is that of the preload latch (D+1) of the last spacer switch whose beam preload still
+# reads the old table, which the boundary of the train shows when the train moves by single
+# beats, plus the 18 clocks from a switch to the latch of the next take.
+LOOP_COMMIT_AFTER_COMPLETE = 103720
+LOOP_TRAIN_DWELL = 100
+LOOP_TRAIN_SPAN = 1600
 LOOP_SETTLE = 256
 LOOP_LEAD = 1000
 LOOP_GAP = 4000
@@ -2455,6 +2685,9 @@ class LoopScenario:
         elif fault == "obs":
             self.faults += [("stall", first + 100), ("resume", last + 500 // self.build.lanes)]
             code = REJECT_OBSERVATION_MISSING
+        elif fault == "watchdog":
+            self.faults += [("stall", 1), ("resume", last + 500 // self.build.lanes)]
+            code = REJECT_WATCHDOG
         else:
             raise ValueError(fault)
         self.rejected[code] = self.rejected.get(code, 0) + 1
@@ -2526,7 +2759,9 @@ CASES = ["regs_reset", "hb_passthrough", "hb_tones", "cfr_ofdm", "cfr_stress", "
          "adapt_eq_weight", "adapt_low_power", "adapt_reset", "loop_iteration", "loop_rollback",
          "loop_spares", "loop_remap_timeouts", "loop_queued", "loop_trial_timer",
          "loop_disable_compile", "loop_low_power_pivot", "loop_solve_abort_reset", "loop_rejects",
-         "loop_stale", "loop_force"]
+         "loop_stale", "loop_force", "loop_switch_commit", "loop_switch_commit_early",
+         "loop_switch_commit_late", "loop_busy_refusals",
+         "loop_compile_abort_reset", "loop_obs_watchdog", "loop_iteration_traffic"]
 
 
 def main():
