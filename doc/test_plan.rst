@@ -49,6 +49,20 @@ Adaptation loop
        during a solve; saturated, TDD-truncated and stalled captures with the loop on; firmware
        force accept and rollback
      - requirements' corner cases
+   * - ``loop_switch_commit``, ``loop_switch_commit_early``, ``loop_switch_commit_late``
+     - a beam switch on the clock of the beam's MapTrial and one clock either side; the switch
+       uses the half already preloaded and the next dwell the trial set
+     - requirements' corner case
+   * - ``loop_busy_refusals``
+     - REMAP of a SOLVING beam and FORCE while a job is in flight refused with ``pslverr``
+     - DR-7
+   * - ``loop_compile_abort_reset``
+     - abort and reset during a compile free the TARGET slot and leave the table as it was
+     - DR-6
+   * - ``loop_obs_watchdog``, ``loop_iteration_traffic``
+     - a stalled observation ended by the capture watchdog with the loop on, and an iteration
+       with DAC backpressure and input gaps outside the capture windows
+     -
    * - ``regs_reset_apb``
      - reset inside register and window transfers
      -
@@ -71,16 +85,6 @@ These checks are not written yet.
        would; main-lobe NMSE of -35 dB or better and ACLR of -40 dBc or better on the far-field
        combiner's output
      - DR-1, DR-11, DR-13
-   * - switch on the commit clock
-     - a beam switch on the same clock as the MapTrial of that beam uses the half already
-       preloaded
-     - requirements' corner case
-   * - compile interrupted
-     - reset and abort during a compile free the TARGET slot and leave the table as it was
-     - DR-6
-   * - loop under backpressure
-     - an iteration with random DAC backpressure and input gaps outside the capture windows
-     -
    * - formal proofs
      - the SymbiYosys proofs of the requirements at small sizes
      -

@@ -169,7 +169,9 @@ def _top_run(build, name, case, seed, init_seed):
 TOP_GENERATED = _generated_cases()
 TOP_SCRIPTS = sorted(p.stem for p in (Path(__file__).resolve().parent / "tests" / "cases").glob(
     "*.txt"))
-TOP_SECOND_INIT = ["regs_reset", "hb_passthrough", "gmp_random", "reset_traffic", "reenable"]
+TOP_SECOND_INIT = ["regs_reset", "hb_passthrough", "gmp_random", "reset_traffic", "reenable",
+                   "loop_iteration", "loop_spares", "loop_disable_compile", "loop_solve_abort_reset",
+                   "loop_compile_abort_reset"]
 
 for _build in ("large", "small"):
     for _case in TOP_GENERATED:
