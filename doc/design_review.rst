@@ -69,7 +69,8 @@ been run, the row says so.
      - high
      - Abort rolls back every trial and frees TARGET, reserved and capture slots.
      - top-level cases ``loop_spares`` of both builds (abort with two trials, then a full
-       iteration on the same chain read back bit for bit)
+       iteration on the same chain read back bit for bit) and ``loop_compile_abort_reset``
+       (abort and reset during a compile)
    * - DR-7
      - A firmware remap between the captures of an open iteration, or during a trial, mixed data of
        two sets, and a later rollback freed a slot that another beam now used.
@@ -78,7 +79,8 @@ been run, the row says so.
        ``pslverr`` otherwise.
      - ``unit_beam`` (remap and force in every slot state), the top-level case
        ``regs_beam_window``, and ``loop_remap_timeouts`` of both builds (REMAP of the beam of
-       the open iteration and of a beam on trial refused with ``pslverr``)
+       the open iteration and of a beam on trial refused with ``pslverr``) and
+       ``loop_busy_refusals`` (REMAP of a SOLVING beam and FORCE during a job refused)
    * - DR-8
      - An open iteration whose beam was no longer scheduled declined every other capture, and an
        unevaluated trial held its spare for good.

@@ -94,6 +94,14 @@ tests as known failures without failing the run.
      - weakness
      - Only pivots are checked, so a NaN or infinite step size gives unusable coefficients
        without a flag.
+   * - job clock count
+     - weakness
+     - The control section gives no clock count from a take to MapTrial, because the alignment
+       and solve times depend on the settings, so ``loop_switch_commit`` places its switch by an
+       offset of 103,720 beats after the capture completes that was found on the design. The
+       expected values of the case come from the model, but an error in the preload latch on
+       that clock would be built into the offset and not caught, and a change of the job's
+       timing by more than about 80 clocks needs the offset found again.
    * - adaptation control size
      - weakness
      - ``lbg_adapt_ctrl`` keeps one table op in flight for all chains, and the engine stays busy
