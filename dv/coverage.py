@@ -1,0 +1,351 @@
+#!/usr/bin/env python3
+"""Line and branch coverage of rtl/ from the tests of dv/tests.py, run on coverage builds."""
+
+import argparse
+import concurrent.futures
+import fnmatch
+import os
+import re
+import shutil
+import subprocess
+import sys
+import time
+from collections import defaultdict
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parent.parent
+TARGET = 90.0
+EXCLUSIONS = ROOT / "dv" / "coverage_exclusions.txt"
+
+# Top-level cases of the large build run in make test only, to keep this run near 25 minutes.
+# The large build's own units are still covered by their unit testbenches.
+SKIP_DEFAULT = ["top_large_*", "metrics_large"]
+
+LINKED = ["rtl", "doc", "sw", "syn", "Makefile", "README.md"]
+BINARIES = ("Vtb", "Vlbg_tb")
+
+WRAPPER = """#!/bin/bash
+# Coverage build: each run writes its own data file, so parallel runs never share one
+exec "$0.real" "$@" "+verilator+coverage+file+${{LBG_COV_DIR:-{fallback}}}/$(basename "$(dirname "$0")")_$$.dat"
+"""
+
+
+def log(message):
+    print(message, flush=True)
+
+
+def make_shadow(work):
+    """Repository view whose build/ folder holds the coverage builds.
+
+    The test scripts find their binaries and cases under the repository root they live in, so
+    dv/ is copied and everything else is linked.  The commands of dv/tests.py then run unchanged.
+    """
+    shadow = work / "root"
+    if shadow.exists():
+        shutil.rmtree(shadow / "dv", ignore_errors=True)
+        for name in LINKED:
+            (shadow / name).unlink(missing_ok=True)
+    shadow.mkdir(parents=True, exist_ok=True)
+    shutil.copytree(ROOT / "dv", shadow / "dv", ignore=shutil.ignore_patterns("__pycache__"))
+    for name in LINKED:
+        (shadow / name).symlink_to(ROOT / name)
+    # A wrapper left by the last run goes, so make relinks the real binary in its place
+    for real in (shadow / "build").glob("*/V*.real"):
+        real.replace(real.with_suffix(""))
+    for stale in ("tests", "cov_data"):
+        shutil.rmtree(shadow / "build" / stale, ignore_errors=True)
+    (shadow / "build" / "cov_data").mkdir(parents=True)
+    return shadow
+
+
+def has_cover_points():
+    pattern = re.compile(r"\bcover\s+property\b|\bcovergroup\b")
+    sources = list((ROOT / "rtl").rglob("*.sv")) + list((ROOT / "dv").rglob("*.sv"))
+    return any(pattern.search(path.read_text(errors="replace")) for path in sources)
+
+
+def wrap_binaries(shadow):
+    fallback = shadow / "build" / "cov_data"
+    for binary in sorted((shadow / "build").glob("*/V*")):
+        if binary.name not in BINARIES or not binary.is_file():
+            continue
+        with open(binary, "rb") as handle:
+            if handle.read(4) != b"\x7fELF":
+                continue
+        real = binary.with_name(binary.name + ".real")
+        binary.replace(real)
+        binary.write_text(WRAPPER.format(fallback=fallback))
+        binary.chmod(0o755)
+
+
+def parse_point(line):
+    match = re.match(r"^C '(.*)' (\d+)$", line)
+    if not match:
+        return None
+    fields = {}
+    for item in match.group(1).split("\x01"):
+        if item:
+            key, _, value = item.partition("\x02")
+            fields[key] = value
+    return fields, int(match.group(2))
+
+
+def fields_key(fields):
+    """Block of the source, merged over instances and parameter sets."""
+    return tuple(fields.get(k, "") for k in ("f", "l", "n", "o", "S"))
+
+
+def read_exclusions(path):
+    """Entries are `file[:first[-last]] reason`, one a line, and every entry needs a reason."""
+    entries = []
+    errors = []
+    for number, text in enumerate(path.read_text().splitlines(), 1):
+        text = text.strip()
+        if not text or text.startswith("#"):
+            continue
+        match = re.match(r"^(\S+?)(?::(\d+)(?:-(\d+))?)?\s+(\S.*)$", text)
+        if not match:
+            errors.append(f"{path.name}:{number}: no reason given")
+            continue
+        first = int(match.group(2)) if match.group(2) else 0
+        last = int(match.group(3) or first) if match.group(2) else 10**9
+        entries.append({"file": match.group(1), "first": first, "last": last,
+                        "reason": match.group(4), "line": number, "used": 0})
+    return entries, errors
+
+
+def summarize(merged, exclusions):
+    """Points of rtl/ merged over instances and builds, by file and kind."""
+    points = defaultdict(int)
+    cover_points = defaultdict(int)
+    lines = defaultdict(list)
+    block_counts = defaultdict(int)
+    unparsed = 0
+    for line in merged.read_text(errors="replace").splitlines():
+        if not line.startswith("C "):
+            continue
+        parsed = parse_point(line)
+        if parsed is None:
+            unparsed += 1
+            continue
+        fields, count = parsed
+        source = os.path.normpath(fields.get("f", ""))
+        if fields.get("page", "").startswith("v_user"):
+            cover_points[(source, fields.get("l", ""), fields.get("n", ""))] += count
+        if not source.startswith("rtl/"):
+            continue
+        kind = fields.get("page", "").split("/")[0].removeprefix("v_") or fields.get("t", "")
+        if kind == "line":
+            # A line point stands for a block, so each of its source lines is counted
+            for span in (fields.get("S") or fields.get("l", "0")).split(","):
+                first, _, last = span.partition("-")
+                for number in range(int(first), int(last or first) + 1):
+                    points[(source, number, "", kind, "", "")] += 0
+                    lines[(source, number)].append(fields_key(fields))
+            block_counts[fields_key(fields)] += count
+            continue
+        key = (source, int(fields.get("l", 0)), fields.get("n", ""), kind, fields.get("o", ""))
+        points[key] += count
+
+    # A source line is hit only when every block it belongs to ran
+    for (source, number), blocks in lines.items():
+        points[(source, number, "", "line", "", "")] = min(block_counts[b] for b in blocks)
+
+    files = defaultdict(lambda: defaultdict(lambda: [0, 0]))
+    missed = defaultdict(list)
+    excluded = 0
+    for (source, line, _column, kind, comment, *_), count in points.items():
+        rule = next((e for e in exclusions
+                     if e["file"] == source and e["first"] <= line <= e["last"]), None)
+        if rule:
+            rule["used"] += 1
+            excluded += 1
+            continue
+        files[source][kind][1] += 1
+        if count:
+            files[source][kind][0] += 1
+        else:
+            missed[source].append((line, kind, comment))
+    return files, missed, excluded, unparsed, cover_points
+
+
+def percent(hit, total):
+    return 100.0 * hit / total if total else 100.0
+
+
+def build_and_run(args, work):
+    """Coverage builds in the shadow repository and the selected tests on them."""
+    shadow = work / "root" if args.report_only else make_shadow(work)
+    sys.path.insert(0, str(shadow / "dv"))
+    from run_tests import read_known_issues, run  # noqa: E402
+    from tests import TESTS  # noqa: E402
+
+    skip = SKIP_DEFAULT if args.skip is None else args.skip
+    tests = [t for t in TESTS if t.build
+             and (not args.select or any(fnmatch.fnmatch(t.name, p) for p in args.select))
+             and not any(fnmatch.fnmatch(t.name, p) for p in skip)]
+    left_out = [t.name for t in TESTS if t not in tests]
+    if not tests:
+        sys.exit("coverage: FAIL, no test selected")
+    if args.report_only:
+        return shadow, tests, left_out, [], []
+
+    # Coverage builds
+    flags = (f"--binary -j {args.build_jobs} --assert --x-assign unique --x-initial unique "
+             "-Wno-fatal -Wno-lint -Wno-style --coverage-line")
+    if has_cover_points():
+        flags += " --coverage-user"
+    # The builds go into the shadow's build/, whatever the calling make was given
+    for key in ("MAKEFLAGS", "MFLAGS", "MAKEOVERRIDES", "MAKELEVEL"):
+        os.environ.pop(key, None)
+    os.environ.update(VERILATOR_SIM_FLAGS=flags, JOBS=str(args.build_jobs), BUILD_DIR="build")
+    logs = shadow / "build" / "tests"
+    logs.mkdir(parents=True, exist_ok=True)
+    builds = sorted({t.build for t in tests})
+    log(f"coverage: {len(builds)} builds with {flags.split('--coverage-line')[0].strip()}"
+        f" --coverage-line{' --coverage-user' if '--coverage-user' in flags else ''}")
+    failed_builds = []
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs // 2)) as pool:
+        futures = {pool.submit(run, b, logs / f"build_{i}.log", 3600): (i, b)
+                   for i, b in enumerate(builds)}
+        for future in concurrent.futures.as_completed(futures):
+            i, command = futures[future]
+            status, seconds = future.result()
+            if status:
+                failed_builds.append(command)
+                log(f"BUILD FAIL  {command} ({status}, see {logs}/build_{i}.log)")
+            else:
+                log(f"built       {command} ({seconds:.0f} s)")
+    wrap_binaries(shadow)
+
+    # Tests on the coverage builds, each with its own data folder
+    known = read_known_issues()
+    data_root = shadow / "build" / "cov_data"
+
+    def run_test(test):
+        if test.build in failed_builds:
+            return test, "build failed", 0.0, 0
+        folder = data_root / test.name
+        folder.mkdir(parents=True, exist_ok=True)
+        status, seconds = run(f"export LBG_COV_DIR={folder} ; {test.run}",
+                              logs / f"{test.name}.log", test.timeout)
+        return test, status, seconds, len(list(folder.glob("*.dat")))
+
+    problems = []
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+        for test, status, seconds, files in pool.map(run_test, tests):
+            if not status and files:
+                log(f"PASS        {test.name} ({seconds:.1f} s, {files} data files)")
+            elif status and test.name in known:
+                log(f"KNOWN FAIL  {test.name} ({status}, {files} data files): {known[test.name]}")
+            else:
+                reason = status or "no coverage data written"
+                problems.append(f"{test.name}: {reason}")
+                log(f"FAIL        {test.name} ({reason}, see {logs}/{test.name}.log)")
+    return shadow, tests, left_out, problems, failed_builds
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--build-dir", default="build/cov", help="BUILD_DIR of this run")
+    parser.add_argument("-j", "--jobs", type=int, default=os.cpu_count() or 1)
+    parser.add_argument("--build-jobs", type=int, default=2, help="Verilator -j of each build")
+    parser.add_argument("-k", "--select", action="append", default=[],
+                        help="run only tests whose name matches this pattern")
+    parser.add_argument("--skip", action="append", default=None,
+                        help=f"leave out tests matching this pattern (default {SKIP_DEFAULT})")
+    parser.add_argument("--report-only", action="store_true",
+                        help="merge and report the data of the last run without running anything")
+    args = parser.parse_args()
+    start = time.monotonic()
+
+    work = (ROOT / args.build_dir).resolve()
+    shadow, tests, left_out, problems, failed_builds = build_and_run(args, work)
+    data_root = shadow / "build" / "cov_data"
+
+    # Merge and annotate
+    data = sorted(data_root.rglob("*.dat"))
+    if not data:
+        sys.exit("coverage: FAIL, no coverage data written")
+    merged = work / "coverage.dat"
+    step = subprocess.run(["verilator_coverage", "--write", str(merged)] + [str(d) for d in data],
+                          cwd=shadow, capture_output=True, text=True)
+    if step.returncode or not merged.exists():
+        sys.exit(f"coverage: FAIL, verilator_coverage --write: {step.stderr.strip()}")
+    annotate = work / "annotated"
+    shutil.rmtree(annotate, ignore_errors=True)
+    step = subprocess.run(["verilator_coverage", "--annotate", str(annotate), "--annotate-min", "1",
+                           str(merged)], cwd=shadow, capture_output=True, text=True)
+    if step.returncode:
+        sys.exit(f"coverage: FAIL, verilator_coverage --annotate: {step.stderr.strip()}")
+
+    # Figures of rtl/ only
+    exclusions, errors = read_exclusions(EXCLUSIONS)
+    files, missed, excluded, unparsed, cover_points = summarize(merged, exclusions)
+    errors += [f"{EXCLUSIONS.name}:{e['line']}: matches no coverage point"
+               for e in exclusions if not e["used"]]
+    if unparsed:
+        errors.append(f"{unparsed} unparsed lines in {merged}")
+    if not files:
+        errors.append("no rtl/ coverage point in the merged data")
+
+    rows = []
+    totals = defaultdict(lambda: [0, 0])
+    for source in sorted(files):
+        kinds = files[source]
+        for kind, (hit, total) in kinds.items():
+            totals[kind][0] += hit
+            totals[kind][1] += total
+        line_hit, line_total = kinds.get("line", [0, 0])
+        branch_hit, branch_total = kinds.get("branch", [0, 0])
+        rows.append((source, line_hit, line_total, branch_hit, branch_total))
+
+    report = [f"{'file':56} {'line':>15} {'branch':>15}"]
+    for source, lh, lt, bh, bt in rows:
+        report.append(f"{source:56} {percent(lh, lt):6.1f}% {lh:>4}/{lt:<4}"
+                      f" {percent(bh, bt):6.1f}% {bh:>4}/{bt:<4}")
+    line_figure = percent(*totals["line"])
+    branch_figure = percent(*totals["branch"])
+    report.append(f"{'total rtl/':56} {line_figure:6.1f}% {totals['line'][0]:>4}/"
+                  f"{totals['line'][1]:<4} {branch_figure:6.1f}% {totals['branch'][0]:>4}/"
+                  f"{totals['branch'][1]:<4}")
+    # Cover points sit in the bound checkers, outside the line and branch figures
+    hit = sorted(f"{f}:{l}" for (f, l, _), c in cover_points.items() if c)
+    unhit = sorted(f"{f}:{l}" for (f, l, _), c in cover_points.items() if not c)
+    report.append(f"cover points: {len(hit)} of {len(cover_points)} hit"
+                  + (f", not hit: {', '.join(unhit)}" if unhit else ""))
+    report.append(f"{excluded} points excluded by {EXCLUSIONS.relative_to(ROOT)}")
+    report.append("")
+    report.append("least covered (line and branch points missed, worst first)")
+    worst = sorted(rows, key=lambda r: (r[1] + r[3]) / max(1, r[2] + r[4]))[:10]
+    for source, lh, lt, bh, bt in worst:
+        lines = sorted({m[0] for m in missed[source]})
+        shown = ", ".join(str(n) for n in lines[:20]) + (" ..." if len(lines) > 20 else "")
+        report.append(f"  {source}: line {percent(lh, lt):.1f}%, branch {percent(bh, bt):.1f}%,"
+                      f" missed at lines {shown}")
+    report.append("")
+    report.append(f"tests run: {len(tests)}; left out: {', '.join(left_out) or 'none'}")
+    report.append(f"annotated sources in {annotate}")
+    (work / "coverage_report.txt").write_text("\n".join(report) + "\n")
+    log("\n".join(report))
+
+    for problem in problems:
+        errors.append(f"test {problem}")
+    errors += [f"build failed: {b}" for b in failed_builds]
+    if line_figure < TARGET:
+        errors.append(f"line coverage {line_figure:.1f}% is under {TARGET:.0f}%")
+    if branch_figure < TARGET:
+        errors.append(f"branch coverage {branch_figure:.1f}% is under {TARGET:.0f}%")
+    minutes = (time.monotonic() - start) / 60
+    if errors:
+        for error in errors:
+            log(f"coverage: FAIL, {error}")
+        log(f"coverage: FAIL after {minutes:.1f} min")
+        return 1
+    log(f"coverage: line {line_figure:.1f}%, branch {branch_figure:.1f}%, at least {TARGET:.0f}%"
+        f" each, {minutes:.1f} min")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
