@@ -35,7 +35,7 @@ SIM_FLAGS ?=
 .PHONY: lint elab test sim help
 
 help:
-	@echo "make lint | elab | test | sim [SIM_BUILD=large|small] | unit-<name>[-small] | solver-accuracy | closed-loop-model"
+	@echo "make lint | elab | test | sim [SIM_BUILD=large|small] | unit-<name>[-small] | solver-accuracy | closed-loop-model | coverage | formal"
 
 # Lint
 lint: $(addprefix lint-,$(BUILDS))
@@ -135,3 +135,42 @@ pnr-%: flow-check
 
 PNR_ARGS = WORK_HOME=$(abspath $(BUILD_DIR)/pnr/$(PNR_BUILD)_$(1)) LBG_TOP=$(1) \
 	LBG_SOURCES=$(abspath $(BUILD_DIR)/pnr/$(PNR_BUILD)_$(1))/sources.mk LBG_RESET_TIMED=1
+
+# Line and branch coverage of rtl/ on coverage builds of the unit testbenches and the top-level
+# testbench, from the tests of dv/tests.py. It fails under 90% of lines or branches.
+.PHONY: coverage
+coverage:
+	$(PYTHON) dv/coverage.py --build-dir $(BUILD_DIR)/cov -j $(JOBS)
+
+# SymbiYosys proofs at small sizes and the random run of their concurrent forms. The FIFO,
+# skid and switcher queue properties are full proofs (abc pdr). The switcher's LUT and preload
+# properties are bounded at the depth in lbg_beam_switcher.sby, and a cover run shows that the
+# first beam switch lies inside that depth. A failed, undecided or timed-out proof fails the target.
+FORMAL_DIR = $(abspath $(BUILD_DIR))/formal
+SBY ?= sby
+FORMAL_TIMEOUT ?= 600
+FORMAL_PROOFS = formal-fifo-prove_d4 formal-fifo-prove_d3 formal-skid-prove \
+	formal-beam_switcher-queue formal-beam_switcher-lut formal-beam_switcher-reach
+FORMAL_SIM_FILES = rtl/common/lbg_ram_1r1w.sv rtl/common/lbg_fifo.sv rtl/common/lbg_skid.sv \
+	dv/formal/lbg_fifo_formal.sv dv/formal/lbg_skid_formal.sv dv/formal/tb_formal.sv
+
+.PHONY: formal formal-sim $(FORMAL_PROOFS)
+
+formal: $(FORMAL_PROOFS) formal-sim
+	@echo "formal: every proof passed, see $(FORMAL_DIR)"
+
+$(FORMAL_PROOFS): formal-%:
+	@mkdir -p $(FORMAL_DIR)
+	@unit=$(word 1,$(subst -, ,$*)); task=$(word 2,$(subst -, ,$*)); \
+	  cd dv/formal && TMPDIR=/tmp timeout $(FORMAL_TIMEOUT) $(SBY) -f \
+	  -d $(FORMAL_DIR)/$${unit}_$${task} lbg_$${unit}.sby $${task} > $(FORMAL_DIR)/$${unit}_$${task}.log 2>&1; \
+	  rc=$$?; grep -E "summary: (engine|Elapsed clock)|DONE" $(FORMAL_DIR)/$${unit}_$${task}.log \
+	  | sed "s/^SBY *[0-9:]* //"; \
+	  if [ $$rc -ne 0 ]; then echo "ERROR: formal $${unit} $${task} failed (rc $$rc)"; exit 1; fi
+
+formal-sim:
+	@mkdir -p $(FORMAL_DIR)
+	$(VERILATOR) $(VERILATOR_SIM_FLAGS) -j 2 --top-module tb_formal -Mdir $(FORMAL_DIR)/sim \
+	  -o Vtb $(FORMAL_SIM_FILES) > $(FORMAL_DIR)/sim_build.log 2>&1 \
+	  || { echo "ERROR: formal-sim build failed, see $(FORMAL_DIR)/sim_build.log"; exit 1; }
+	$(FORMAL_DIR)/sim/Vtb +verilator+seed+1 +verilator+rand+reset+2
