@@ -87,6 +87,7 @@ list.
 | CFR PAPR at 1e-4 CCDF, from unclipped OFDM (about 9.4 dB) | 8.0 dB | 7.73 dB | 7.73 dB | `make test` (`metrics_large`, `metrics_small`) |
 | CFR EVM, demodulated against the unclipped signal | 3% or less | 1.99% | 2.08% | `make test` (`metrics_large`, `metrics_small`) |
 | fixed-point actuator error against float64 GMP, -32 to -12 dBFS rms | -60 dB or less | -67.2 dB | -67.2 dB | `make test` (`metrics_model`); the top-level cases check the design against the fixed-point model bit for bit |
+| line and branch coverage of `rtl/` over the unit tests and the small build's top-level cases | 90% or more | (small build's top level only) | 96.6% lines, 97.9% branches | `make coverage` |
 | solver coefficients against SciPy, worst over 10 matrices per regularized condition up to 1e6 | -70 dB or less | -116.3 dB at 1e6, -150.1 dB or better up to 1e5 | the same unit | `make solver-accuracy` (`make test` runs 3 matrices per condition as `solver_accuracy`) |
 | Farrow filter, worst band-averaged error over the 64 delays (half a sample) | -46.0 dB or less (alignment section) | -47.3 dB | -47.3 dB | `make test` (`farrow_coeffs`) |
 | closed-loop main-lobe NMSE and ACLR within 6 iterations, design | -35 dB, -40 dBc | not measured | not measured | needs the testbench plant |
@@ -109,7 +110,7 @@ and every figure.
 ## Running
 
 ```
-make lint test elab        # what CI runs (.ci/run installs SciPy and softfloatpy first)
+make lint test elab coverage formal   # what CI runs (.ci/run installs SciPy and softfloatpy first)
 make sim SIM_BUILD=small   # top-level testbench, then build/sim_small/Vlbg_tb +case=...
 python3 dv/run_tests.py -k 'top_small_*'   # a subset of the tests
 ```
@@ -117,9 +118,14 @@ python3 dv/run_tests.py -k 'top_small_*'   # a subset of the tests
 `make lint` runs Verilator `-Wall` and slang on both builds, `make elab` reads both builds into
 Yosys and fails on a latch, a combinational loop, an undriven or a multiply driven net, and
 `make test` runs the unit testbenches, the top-level cases of both builds against the NumPy
-reference model, and the measurements above. It needs Verilator 5, slang, Yosys with
-`read_slang`, Python 3 with NumPy, SciPy and softfloatpy. `make solver-accuracy` runs the full
-solver accuracy sweep.
+reference model, and the measurements above. `make coverage` rebuilds the unit testbenches and
+the small build's top-level testbench with line and branch coverage, reruns their tests and
+fails under 90% of the RTL's lines or branches. `make formal` runs the SymbiYosys proofs of the
+FIFO, the skid buffer and the beam switcher (full proofs, except the switcher's preload and LUT
+invariants, which are bounded at 80 clocks) and the simulation of their concurrent forms. It all
+needs Verilator 5, slang, Yosys with `read_slang`, SymbiYosys, Python 3 with NumPy, SciPy and
+softfloatpy. `make solver-accuracy` runs the full solver accuracy sweep, and
+`make closed-loop-model` the reference model's closed loop.
 
 ## Layout
 
