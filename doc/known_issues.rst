@@ -41,12 +41,24 @@ tests as known failures without failing the run.
        different coupler ports, whose adjacent-channel estimates differ by up to 10 dB. In the
        model's loop four of five trials of one beam would roll back although the main lobe
        improved. The control keeps one reference per beam, and it needs one per beam and port.
-   * - formal, coverage and mutants
+   * - mutants
      - not run
-     - Every unit now runs at the top level, so CI should run the SymbiYosys proofs, the
-       coverage target and the mutant table, and none of the three exists yet. The switcher's
-       invariants already exist as one-expression assertions in ``dv/chk/lbg_beam_formal.sv``,
-       checked in simulation only.
+     - The table of 30 planted one-line RTL faults and its make target do not exist yet.
+   * - formal proofs of the beam store and switch
+     - not proven
+     - ``make formal`` proves the FIFO, the skid buffer and the switcher's queue invariants in
+       full, and bounds the switcher's preload and LUT invariants at 80 clocks, which reaches the
+       first switch but not a second preload. The rule that every sample switches on its
+       scheduled sample, the bound on a requested swap and the store's rule that no slot is
+       written while active or preloading are not written as proofs, because the switcher and
+       the store take their sizes from the package and have no parameters for 2 beams and
+       4-entry LUTs. The same rules are checked in simulation by the beam checkers.
+   * - coverage of the large build
+     - not measured
+     - ``make coverage`` runs the unit tests of both builds and the top-level cases of the small
+       build only, to keep its run time down. Verilator also counts no hit on functions that
+       are evaluated only at elaboration and on some ``return`` lines, so its line figures are
+       pessimistic. The test plan names no cover points yet.
    * - layout
      - not run
      - Only ``lbg_regs`` and ``lbg_gmp_branch`` have been routed (``make pnr-<unit>``). The
