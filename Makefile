@@ -135,3 +135,14 @@ pnr-%: flow-check
 
 PNR_ARGS = WORK_HOME=$(abspath $(BUILD_DIR)/pnr/$(PNR_BUILD)_$(1)) LBG_TOP=$(1) \
 	LBG_SOURCES=$(abspath $(BUILD_DIR)/pnr/$(PNR_BUILD)_$(1))/sources.mk LBG_RESET_TIMED=1
+
+# Closed loop with the new slots compiled by the design, both builds with two beams, outside
+# CI. It fails when a beam misses a target or a new slot differs from the model's.
+.PHONY: closed-loop
+closed-loop:
+	$(MAKE) sim SIM_BUILD=large BUILD_DIR=$(BUILD_DIR)
+	$(MAKE) sim SIM_BUILD=small BUILD_DIR=$(BUILD_DIR)
+	$(PYTHON) dv/model/closed_loop_rtl.py --build large --beams 2 --iterations 6 --seed 1 \
+	  --sim $(BUILD_DIR)/sim_large/V$(TB_TOP) --out $(BUILD_DIR)/closed_loop
+	$(PYTHON) dv/model/closed_loop_rtl.py --build small --beams 2 --iterations 6 --seed 1 \
+	  --sim $(BUILD_DIR)/sim_small/V$(TB_TOP) --out $(BUILD_DIR)/closed_loop
