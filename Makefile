@@ -35,7 +35,7 @@ SIM_FLAGS ?=
 .PHONY: lint elab test sim help
 
 help:
-	@echo "make lint | elab | test | sim [SIM_BUILD=large|small] | unit-<name>[-small] | solver-accuracy | closed-loop-model | coverage | formal"
+	@echo "make lint | elab | test | sim [SIM_BUILD=large|small] | unit-<name>[-small] | solver-accuracy | closed-loop-model | closed-loop | coverage | formal"
 
 # Lint
 lint: $(addprefix lint-,$(BUILDS))
@@ -174,3 +174,14 @@ formal-sim:
 	  -o Vtb $(FORMAL_SIM_FILES) > $(FORMAL_DIR)/sim_build.log 2>&1 \
 	  || { echo "ERROR: formal-sim build failed, see $(FORMAL_DIR)/sim_build.log"; exit 1; }
 	$(FORMAL_DIR)/sim/Vtb +verilator+seed+1 +verilator+rand+reset+2
+
+# Closed loop with the new slots compiled by the design, both builds with two beams, outside
+# CI. It fails when a beam misses a target or a new slot differs from the model's.
+.PHONY: closed-loop
+closed-loop:
+	$(MAKE) sim SIM_BUILD=large BUILD_DIR=$(BUILD_DIR)
+	$(MAKE) sim SIM_BUILD=small BUILD_DIR=$(BUILD_DIR)
+	$(PYTHON) dv/model/closed_loop_rtl.py --build large --beams 2 --iterations 6 --seed 1 \
+	  --sim $(BUILD_DIR)/sim_large/V$(TB_TOP) --out $(BUILD_DIR)/closed_loop
+	$(PYTHON) dv/model/closed_loop_rtl.py --build small --beams 2 --iterations 6 --seed 1 \
+	  --sim $(BUILD_DIR)/sim_small/V$(TB_TOP) --out $(BUILD_DIR)/closed_loop
