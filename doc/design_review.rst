@@ -25,8 +25,9 @@ been run, the row says so.
      - the model-level DR-13 tests in ``model_selftest``, its clean-capture test (a delayed,
        scaled observation without distortion measures below -44 dB) and its loop test of a
        distortion-free plant, and the reference model's closed loop (``make closed-loop-model``)
-       with weights from 0.81 to 1.57, which reaches the NMSE target. The design's closed loop
-       on that plant is not run yet.
+       with weights from 0.81 to 1.57, which reaches the NMSE target, as do the design's own
+       coefficients on the same plant (``dv/model/closed_loop_rtl.py``, one beam large and two
+       small, N = 2,048).
    * - DR-2
      - A trial was judged against the last accepted quality, which does not exist for a beam's first
        set and does not follow drift. After a 1.5 dB drive increase every trial rolled back.
@@ -139,7 +140,8 @@ been run, the row says so.
        top-level ``adapt_eq_weight`` cases (weight 0.75 at 23 degrees against the model), and
        the capture cases, which check x, u and o of every buffer. The reference model's closed
        loop (``make closed-loop-model``) on a plant with weights from 0.81 to 1.57 reaches the
-       NMSE target. The design's closed loop on that plant is not run yet.
+       NMSE target, and so do the design's own coefficients on the same plant
+       (``dv/model/closed_loop_rtl.py``).
    * - DR-14
      - A 40-clock DAC stall leaves 40 more beats in the output FIFO, so every later observation
        arrives 80 samples late, past the 64-lag search, and no rejection fires.

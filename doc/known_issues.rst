@@ -13,13 +13,15 @@ tests as known failures without failing the run.
      - Kind
      - Reason
    * - closed loop of the design
-     - not built
-     - The testbench has no plant model yet (subarray, far-field combiner and coupler network in
-       SystemVerilog, with firmware calibration through APB), so the design's closed loop and
-       its NMSE and ACLR targets are not measured, and ``make closed-loop`` does not exist.
-       The loop cases run single iterations against the reference model on observations that
-       the case generator derives from u. The reference model's own closed loop on its plant
-       runs as ``make closed-loop-model``.
+     - partly run
+     - The plant model of the subarray, combiner and coupler network is the reference model's
+       Python plant (``dv/model/lbg_model/plant.py``), not a SystemVerilog model inside the
+       testbench, and firmware calibration is done by the script, not through a capture run.
+       ``dv/model/closed_loop_rtl.py`` runs one simulation per iteration and beam with the
+       design's own new slot read back each time (every slot matched the model bit for bit),
+       at N = 2,048 instead of 8,064. It was run on one beam of the large build and two of the
+       small build, and ``make closed-loop`` (both builds, two beams, about an hour) was not run
+       as a whole. Every run starts from reset, so the trial decision is never exercised there.
    * - whole-block synthesis with the engine
      - not run
      - ``make synth`` of the large build has not been run with the adaptation engine in, so the
@@ -33,8 +35,8 @@ tests as known failures without failing the run.
        is fitted over the occupied band only, and at a half-sample loop delay its error at 0.25
        to 0.30 of the DPD rate, where the adjacent-channel distortion lies, is -23 to -15 dB.
        With an ideal delay or an integer loop delay the large beam meets both targets. The
-       plant's own floor with a perfect observation is near -41 dBc. The design's loop is not
-       run yet.
+       plant's own floor with a perfect observation is near -41 dBc. The design's coefficients
+       in the same loop miss in the same way: -39.2 dBc (large) and -37.4 dBc (small) on beam 0.
    * - trial judged across ports
      - weakness
      - The reference quality of a beam is one figure, but the captures of one set come from

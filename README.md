@@ -8,9 +8,9 @@ with the beam schedule on the exact scheduled sample. A shared capture engine re
 actuator input and output beside a coupler observation. The adaptation engine aligns every
 capture, maps it onto the main lobe and measures its quality, and with the loop enabled it
 accumulates the normal equations, solves them on a binary32 FMA, compiles a new coefficient set
-into a spare slot and puts it on trial against its predecessor. The loop has been checked one
-iteration at a time against the reference model, and the design's closed loop on a plant model
-has not been run yet (see [known issues](doc/known_issues.rst)).
+into a spare slot and puts it on trial against its predecessor. Every iteration is checked
+against the reference model bit for bit. In a closed loop on the reference model's plant, the
+untapered beams still miss the ACLR target (see [known issues](doc/known_issues.rst)).
 
 ```
                  +----------------------------- lbg_chain x NumChains ------------------------------+
@@ -90,7 +90,7 @@ list.
 | line and branch coverage of `rtl/`, unit tests of both builds and top-level cases of the small build | 90% or more | in the unit tests only | 96.6% lines, 97.9% branches | `make coverage` |
 | solver coefficients against SciPy, worst over 10 matrices per regularized condition up to 1e6 | -70 dB or less | -116.3 dB at 1e6, -150.1 dB or better up to 1e5 | the same unit | `make solver-accuracy` (`make test` runs 3 matrices per condition as `solver_accuracy`) |
 | Farrow filter, worst band-averaged error over the 64 delays (half a sample) | -46.0 dB or less (alignment section) | -47.3 dB | -47.3 dB | `make test` (`farrow_coeffs`) |
-| closed-loop main-lobe NMSE and ACLR within 6 iterations, design | -35 dB, -40 dBc | not measured | not measured | needs the testbench plant |
+| closed-loop main-lobe NMSE and ACLR within 6 iterations, design's coefficients on the reference model's plant, N = 2,048, beam 0 (untapered) and beam 1 (tapered) | -35 dB, -40 dBc | -39.5 dB, -39.2 dBc (missed); beam 1 not run | -38.5 dB, -37.4 dBc (missed); -44.6 dB, -42.7 dBc | `dv/model/closed_loop_rtl.py --count 2048` with `--beams 1` (large) and `--beams 2` (small); `make closed-loop` (both builds, two beams) not run as a whole |
 | the same, reference model with the engine's formats bit for bit on the testbench plant, beam 0 (untapered) and beam 1 (tapered) | -35 dB, -40 dBc | -39.8 dB, -39.5 dBc (missed); -44.8 dB, -46.7 dBc | -38.8 dB, -37.5 dBc (missed); -44.5 dB, -42.6 dBc | `make closed-loop-model` |
 | worst setup slack at 491.52 MHz, slow corner, before placement | 0 or more | +527.7 ps (2.74 M cells) | +592.2 ps (0.43 M cells) | `make synth`, `make synth BUILD=small` |
 | routed unit `lbg_regs`, setup and hold slack at both corners | 0 or more | not run | +1,177.4 ps, +28.9 ps | `make pnr-lbg_regs` |
