@@ -217,4 +217,38 @@ package lbg_adapt_pkg;
 
   /* verilator lint_on UNUSEDPARAM */
 
+  // Leading zeros of a byte, 8 when it is empty, shared by the FMA stages
+  function automatic logic [3:0] lead_zeros_8(input logic [7:0] value);
+    logic [2:0] nibble_high;
+    logic [2:0] nibble_low;
+    casez (value[7:4])
+      4'b1???: nibble_high = 3'd0;
+      4'b01??: nibble_high = 3'd1;
+      4'b001?: nibble_high = 3'd2;
+      4'b0001: nibble_high = 3'd3;
+      default: nibble_high = 3'd4;
+    endcase
+    casez (value[3:0])
+      4'b1???: nibble_low = 3'd0;
+      4'b01??: nibble_low = 3'd1;
+      4'b001?: nibble_low = 3'd2;
+      4'b0001: nibble_low = 3'd3;
+      default: nibble_low = 3'd4;
+    endcase
+    if (value[7:4] != '0) begin
+      lead_zeros_8 = {1'b0, nibble_high};
+    end else begin
+      lead_zeros_8 = 4'd4 + {1'b0, nibble_low};
+    end
+  endfunction
+
+  // Leading zeros of a nonzero 16-bit group
+  function automatic logic [3:0] lead_zeros_16(input logic [15:0] value);
+    if (value[15:8] != '0) begin
+      lead_zeros_16 = lead_zeros_8(value[15:8]);
+    end else begin
+      lead_zeros_16 = 4'd8 | lead_zeros_8(value[7:0]);
+    end
+  endfunction
+
 endpackage

@@ -34,40 +34,6 @@ module lbg_fp32_fma_round
   localparam logic signed [ExpCalcWidth-1:0] ExpInfinite = ExpCalcWidth'((1 << ExpWidth) - 1);
   localparam logic [Fp32Width-2:0] Infinity = 31'h7F80_0000;
 
-  // Leading zeros of a byte, 8 when it is empty
-  function automatic logic [3:0] byte_lead(input logic [7:0] value);
-    logic [2:0] nibble_high;
-    logic [2:0] nibble_low;
-    casez (value[7:4])
-      4'b1???: nibble_high = 3'd0;
-      4'b01??: nibble_high = 3'd1;
-      4'b001?: nibble_high = 3'd2;
-      4'b0001: nibble_high = 3'd3;
-      default: nibble_high = 3'd4;
-    endcase
-    casez (value[3:0])
-      4'b1???: nibble_low = 3'd0;
-      4'b01??: nibble_low = 3'd1;
-      4'b001?: nibble_low = 3'd2;
-      4'b0001: nibble_low = 3'd3;
-      default: nibble_low = 3'd4;
-    endcase
-    if (value[7:4] != '0) begin
-      byte_lead = {1'b0, nibble_high};
-    end else begin
-      byte_lead = 4'd4 + {1'b0, nibble_low};
-    end
-  endfunction
-
-  // Leading zeros of a nonzero 16-bit group
-  function automatic logic [FineWidth-1:0] group_lead(input logic [GroupWidth-1:0] value);
-    if (value[15:8] != '0) begin
-      group_lead = byte_lead(value[15:8]);
-    end else begin
-      group_lead = 4'd8 | byte_lead(value[7:0]);
-    end
-  endfunction
-
   // Stage 9: leading zeros of each group of the marked magnitude
   logic [NormWidth-1:0] norm_d9;
   logic [NormWidth-1:0] marked_d9;
@@ -100,7 +66,7 @@ module lbg_fp32_fma_round
       tag_q9  <= sum_round_tag;
       norm_q9 <= norm_d9;
       for (int g = 0; g < Groups; g++) begin
-        group_lead_q9[g] <= group_lead(marked_d9[g*GroupWidth+:GroupWidth]);
+        group_lead_q9[g] <= lead_zeros_16(marked_d9[g*GroupWidth+:GroupWidth]);
         group_busy_q9[g] <= marked_d9[g*GroupWidth+:GroupWidth] != '0;
       end
       exact_zero_q9 <= sum_round_magnitude == '0 && !sum_round_sticky;

@@ -51,46 +51,12 @@ module lbg_fp32_fma_sum
   localparam logic [Fp32Width-1:0] DefaultNan = 32'h7FC0_0000;
   localparam logic [Fp32Width-2:0] Infinity = 31'h7F80_0000;
 
-  // Leading zeros of a byte, 8 when it is empty
-  function automatic logic [3:0] byte_lead(input logic [7:0] value);
-    logic [2:0] nibble_high;
-    logic [2:0] nibble_low;
-    casez (value[7:4])
-      4'b1???: nibble_high = 3'd0;
-      4'b01??: nibble_high = 3'd1;
-      4'b001?: nibble_high = 3'd2;
-      4'b0001: nibble_high = 3'd3;
-      default: nibble_high = 3'd4;
-    endcase
-    casez (value[3:0])
-      4'b1???: nibble_low = 3'd0;
-      4'b01??: nibble_low = 3'd1;
-      4'b001?: nibble_low = 3'd2;
-      4'b0001: nibble_low = 3'd3;
-      default: nibble_low = 3'd4;
-    endcase
-    if (value[7:4] != '0) begin
-      byte_lead = {1'b0, nibble_high};
-    end else begin
-      byte_lead = 4'd4 + {1'b0, nibble_low};
-    end
-  endfunction
-
-  // Leading zeros of a nonzero 16-bit group
-  function automatic logic [FineWidth-1:0] group_lead(input logic [GroupWidth-1:0] value);
-    if (value[15:8] != '0) begin
-      group_lead = byte_lead(value[15:8]);
-    end else begin
-      group_lead = 4'd8 | byte_lead(value[7:0]);
-    end
-  endfunction
-
   // Leading zeros of a nonzero significand
   function automatic logic [CountWidth-1:0] mant_lead(input logic [MantWidth-1:0] value);
     logic [FineWidth-1:0] high;
     logic [          3:0] low;
-    high = group_lead(value[MantWidth-1-:GroupWidth]);
-    low  = byte_lead(value[7:0]);
+    high = lead_zeros_16(value[MantWidth-1-:GroupWidth]);
+    low  = lead_zeros_8(value[7:0]);
     if (value[MantWidth-1-:GroupWidth] != '0) begin
       mant_lead = {1'b0, high};
     end else begin
