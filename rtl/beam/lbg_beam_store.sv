@@ -6,7 +6,11 @@
 // and the adaptation port take one clock each, and the window wins a clock on which both ask.
 module lbg_beam_store
   import lbg_pkg::*;
-(
+#(
+    parameter int unsigned BeamCount  = NumBeams,
+    parameter int unsigned SlotCount  = NumSlots,
+    parameter int unsigned EntryCount = LutEntries
+) (
     input logic clk,
     input logic rst_n,
     input logic regs_chain_enable,
@@ -16,10 +20,10 @@ module lbg_beam_store
     output lbg_win_rsp_t store_chain_win_rsp,
 
     // Adaptation port
-    input  lbg_store_req_t                adapt_store_req,
-    output lbg_store_rsp_t                store_adapt_rsp,
-    input  logic           [NumBeams-1:0] adapt_store_beam_busy,
-    input  logic                          adapt_store_job_idle,
+    input  lbg_store_req_t                 adapt_store_req,
+    output lbg_store_rsp_t                 store_adapt_rsp,
+    input  logic           [BeamCount-1:0] adapt_store_beam_busy,
+    input  logic                           adapt_store_job_idle,
 
     // Preload
     input  logic           switcher_store_preload_start,
@@ -31,17 +35,18 @@ module lbg_beam_store
     output lbg_gen_t       store_switcher_preload_generation
 );
 
-  localparam int unsigned RamDepth = NumSlots * LutEntries;
+  localparam int unsigned EntryWidth = $clog2(EntryCount);
+  localparam int unsigned RamDepth = SlotCount * EntryCount;
   localparam int unsigned RamAddrWidth = $clog2(RamDepth);
-  localparam int unsigned SlotAddrWidth = RamAddrWidth - LutIndexWidth;
+  localparam int unsigned SlotAddrWidth = RamAddrWidth - EntryWidth;
   localparam int unsigned WordWidth = $bits(lbg_slot_word_t);
   localparam int unsigned BranchWidth = $clog2(NumBranches);
   localparam int unsigned OffsetWidth = 10;
   localparam int unsigned IndexWidth = 5;
 
-  localparam logic [LutIndexWidth-1:0] LastEntry = LutIndexWidth'(LutEntries - 1);
-  localparam lbg_slot_id_t SlotLimit = SlotIdWidth'(NumSlots);
-  localparam lbg_beam_id_t BeamLimit = BeamIdWidth'(NumBeams);
+  localparam logic [EntryWidth-1:0] LastEntry = EntryWidth'(EntryCount - 1);
+  localparam lbg_slot_id_t SlotLimit = SlotIdWidth'(SlotCount);
+  localparam lbg_beam_id_t BeamLimit = BeamIdWidth'(BeamCount);
 
   // Window address fields
   localparam int unsigned SlotWindowBit = 18;
@@ -92,21 +97,21 @@ module lbg_beam_store
   } adapt_state_e;
 
   // Table and slot state
-  lbg_slot_id_t map_slot_q[NumBeams];
-  lbg_slot_id_t map_slot_d[NumBeams];
-  lbg_gen_t map_gen_q[NumBeams];
-  lbg_gen_t map_gen_d[NumBeams];
-  logic [NumBeams-1:0] trial_q;
-  logic [NumBeams-1:0] trial_d;
-  lbg_slot_id_t pred_slot_q[NumBeams];
-  lbg_slot_id_t pred_slot_d[NumBeams];
-  slot_state_e slot_state_q[NumSlots];
-  slot_state_e slot_state_d[NumSlots];
-  logic [NumSlots-1:0] slot_locked;
+  lbg_slot_id_t map_slot_q[BeamCount];
+  lbg_slot_id_t map_slot_d[BeamCount];
+  lbg_gen_t map_gen_q[BeamCount];
+  lbg_gen_t map_gen_d[BeamCount];
+  logic [BeamCount-1:0] trial_q;
+  logic [BeamCount-1:0] trial_d;
+  lbg_slot_id_t pred_slot_q[BeamCount];
+  lbg_slot_id_t pred_slot_d[BeamCount];
+  slot_state_e slot_state_q[SlotCount];
+  slot_state_e slot_state_d[SlotCount];
+  logic [SlotCount-1:0] slot_locked;
 
   // Preload read burst
   logic preload_read_q;
-  logic [LutIndexWidth-1:0] preload_entry_q;
+  logic [EntryWidth-1:0] preload_entry_q;
   lbg_slot_id_t preload_slot_q;
   lbg_gen_t preload_gen_q;
   logic preload_data_s1_q;
@@ -128,7 +133,7 @@ module lbg_beam_store
   lbg_win_rsp_t win_rsp_q;
   logic win_slot_access;
   lbg_slot_id_t win_slot;
-  logic [LutIndexWidth-1:0] win_entry;
+  logic [EntryWidth-1:0] win_entry;
   logic [BranchWidth-1:0] win_branch;
   logic [OffsetWidth-1:0] win_offset;
   logic [IndexWidth-1:0] win_index;
@@ -168,14 +173,14 @@ module lbg_beam_store
   // Slot and beam lookups with range guards
   function automatic slot_state_e state_of(input lbg_slot_id_t slot);
     state_of = SlotFree;
-    for (int s = 0; s < NumSlots; s++) begin
+    for (int s = 0; s < SlotCount; s++) begin
       if (slot == SlotIdWidth'(s)) state_of = slot_state_q[s];
     end
   endfunction
 
   function automatic logic locked_of(input lbg_slot_id_t slot);
     locked_of = 1'b0;
-    for (int s = 0; s < NumSlots; s++) begin
+    for (int s = 0; s < SlotCount; s++) begin
       if (slot == SlotIdWidth'(s)) locked_of = slot_locked[s];
     end
   endfunction
@@ -202,7 +207,7 @@ module lbg_beam_store
     end else if (switcher_store_preload_start) begin
       preload_read_q  <= 1'b1;
       preload_entry_q <= '0;
-      for (int b = 0; b < NumBeams; b++) begin
+      for (int b = 0; b < BeamCount; b++) begin
         if (switcher_store_preload_beam == BeamIdWidth'(b)) begin
           preload_slot_q <= map_slot_q[b];
           preload_gen_q  <= map_gen_q[b];
@@ -229,7 +234,7 @@ module lbg_beam_store
     end
   end
 
-  for (genvar s = 0; s < NumSlots; s++) begin : g_lock
+  for (genvar s = 0; s < SlotCount; s++) begin : g_lock
     assign slot_locked[s] = preload_read_q && (preload_slot_q == SlotIdWidth'(s));
   end
 
@@ -244,7 +249,7 @@ module lbg_beam_store
   // Window decode
   assign win_slot_access = win_req_q.addr[SlotWindowBit];
   assign win_slot = win_req_q.addr[WinSlotLsb+:SlotIdWidth];
-  assign win_entry = win_req_q.addr[WinEntryLsb+:LutIndexWidth];
+  assign win_entry = win_req_q.addr[WinEntryLsb+:EntryWidth];
   assign win_branch = win_req_q.addr[WinBranchLsb+:BranchWidth];
   assign win_offset = win_req_q.addr[OffsetWidth-1:0];
   assign win_index = win_offset[OffsetIndexLsb+:IndexWidth];
@@ -257,7 +262,7 @@ module lbg_beam_store
   always_comb begin
     win_remap_ok = (win_cmd_beam < BeamLimit) && spare_of(win_cmd_slot);
     win_force_ok = (win_cmd_beam < BeamLimit) && adapt_store_job_idle;
-    for (int b = 0; b < NumBeams; b++) begin
+    for (int b = 0; b < BeamCount; b++) begin
       if (win_cmd_beam == BeamIdWidth'(b)) begin
         win_remap_ok = win_remap_ok && !trial_q[b] && !adapt_store_beam_busy[b];
         win_force_ok = win_force_ok && trial_q[b];
@@ -272,7 +277,7 @@ module lbg_beam_store
     win_state_op = 1'b0;
     if (win_aligned) begin
       if (win_offset[OffsetWidth-1:OffsetGroupLsb] == GroupMap) begin
-        for (int b = 0; b < NumBeams; b++) begin
+        for (int b = 0; b < BeamCount; b++) begin
           if (win_index == IndexWidth'(b)) begin
             win_reg_ok = !win_req_q.write;
             win_reg_rdata[SlotIdWidth-1:0] = map_slot_q[b];
@@ -280,7 +285,7 @@ module lbg_beam_store
           end
         end
       end else if (win_offset[OffsetWidth-1:OffsetGroupLsb] == GroupSlotState) begin
-        for (int s = 0; s < NumSlots; s++) begin
+        for (int s = 0; s < SlotCount; s++) begin
           if (win_index == IndexWidth'(s)) begin
             win_reg_ok = !win_req_q.write;
             win_reg_rdata[1:0] = slot_state_q[s];
@@ -288,7 +293,7 @@ module lbg_beam_store
           end
         end
       end else if (win_offset[OffsetWidth-1:OffsetGroupLsb] == GroupTrial) begin
-        for (int b = 0; b < NumBeams; b++) begin
+        for (int b = 0; b < BeamCount; b++) begin
           if (win_index == IndexWidth'(b)) begin
             win_reg_ok = !win_req_q.write;
             win_reg_rdata[SlotIdWidth-1:0] = pred_slot_q[b];
@@ -393,7 +398,7 @@ module lbg_beam_store
   always_comb begin
     reserve_found = 1'b0;
     reserve_slot  = '0;
-    for (int s = NumSlots - 1; s >= 0; s--) begin
+    for (int s = SlotCount - 1; s >= 0; s--) begin
       if ((slot_state_q[s] == SlotFree) && !slot_locked[s]) begin
         reserve_found = 1'b1;
         reserve_slot  = SlotIdWidth'(s);
@@ -419,7 +424,7 @@ module lbg_beam_store
     on_trial = 1'b0;
     current = '0;
     generation = '0;
-    for (int b = 0; b < NumBeams; b++) begin
+    for (int b = 0; b < BeamCount; b++) begin
       if (adapt_req_q.beam == BeamIdWidth'(b)) begin
         on_trial = trial_q[b];
         current = map_slot_q[b];
@@ -450,7 +455,7 @@ module lbg_beam_store
       StoreOpRollback: begin
         adapt_op_ok   = adapt_beam_ok && on_trial;
         adapt_rsp_gen = generation + 1'b1;
-        for (int b = 0; b < NumBeams; b++) begin
+        for (int b = 0; b < BeamCount; b++) begin
           if (adapt_req_q.beam == BeamIdWidth'(b)) adapt_rsp_slot = pred_slot_q[b];
         end
       end
@@ -546,20 +551,20 @@ module lbg_beam_store
 
   // Table and state update, one op per clock
   always_comb begin
-    for (int b = 0; b < NumBeams; b++) begin
+    for (int b = 0; b < BeamCount; b++) begin
       map_slot_d[b]  = map_slot_q[b];
       map_gen_d[b]   = map_gen_q[b];
       pred_slot_d[b] = pred_slot_q[b];
     end
-    for (int s = 0; s < NumSlots; s++) begin
+    for (int s = 0; s < SlotCount; s++) begin
       slot_state_d[s] = slot_state_q[s];
     end
     trial_d = trial_q;
 
     if (win_state_op_now() && win_reg_ok) begin
-      for (int b = 0; b < NumBeams; b++) begin
+      for (int b = 0; b < BeamCount; b++) begin
         if (win_cmd_beam == BeamIdWidth'(b)) begin
-          for (int s = 0; s < NumSlots; s++) begin
+          for (int s = 0; s < SlotCount; s++) begin
             if (win_offset == RemapOffset) begin
               if (map_slot_q[b] == SlotIdWidth'(s)) slot_state_d[s] = SlotFree;
               if (win_cmd_slot == SlotIdWidth'(s)) slot_state_d[s] = SlotMapped;
@@ -585,19 +590,19 @@ module lbg_beam_store
     end else if (adapt_state_op && adapt_op_ok) begin
       unique case (adapt_req_q.op)
         StoreOpReserve: begin
-          for (int s = 0; s < NumSlots; s++) begin
+          for (int s = 0; s < SlotCount; s++) begin
             if (reserve_slot == SlotIdWidth'(s)) slot_state_d[s] = SlotTarget;
           end
         end
         StoreOpFree: begin
-          for (int s = 0; s < NumSlots; s++) begin
+          for (int s = 0; s < SlotCount; s++) begin
             if (adapt_req_q.slot == SlotIdWidth'(s)) slot_state_d[s] = SlotFree;
           end
         end
         StoreOpMapTrial: begin
-          for (int b = 0; b < NumBeams; b++) begin
+          for (int b = 0; b < BeamCount; b++) begin
             if (adapt_req_q.beam == BeamIdWidth'(b)) begin
-              for (int s = 0; s < NumSlots; s++) begin
+              for (int s = 0; s < SlotCount; s++) begin
                 if (map_slot_q[b] == SlotIdWidth'(s)) slot_state_d[s] = SlotHeld;
                 if (adapt_req_q.slot == SlotIdWidth'(s)) slot_state_d[s] = SlotMapped;
               end
@@ -609,9 +614,9 @@ module lbg_beam_store
           end
         end
         StoreOpAccept: begin
-          for (int b = 0; b < NumBeams; b++) begin
+          for (int b = 0; b < BeamCount; b++) begin
             if (adapt_req_q.beam == BeamIdWidth'(b)) begin
-              for (int s = 0; s < NumSlots; s++) begin
+              for (int s = 0; s < SlotCount; s++) begin
                 if (pred_slot_q[b] == SlotIdWidth'(s)) slot_state_d[s] = SlotFree;
               end
               trial_d[b] = 1'b0;
@@ -619,9 +624,9 @@ module lbg_beam_store
           end
         end
         StoreOpRollback: begin
-          for (int b = 0; b < NumBeams; b++) begin
+          for (int b = 0; b < BeamCount; b++) begin
             if (adapt_req_q.beam == BeamIdWidth'(b)) begin
-              for (int s = 0; s < NumSlots; s++) begin
+              for (int s = 0; s < SlotCount; s++) begin
                 if (map_slot_q[b] == SlotIdWidth'(s)) slot_state_d[s] = SlotFree;
                 if (pred_slot_q[b] == SlotIdWidth'(s)) slot_state_d[s] = SlotMapped;
               end
@@ -640,22 +645,22 @@ module lbg_beam_store
   // Identity table after reset, spares FREE
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (int b = 0; b < NumBeams; b++) begin
+      for (int b = 0; b < BeamCount; b++) begin
         map_slot_q[b]  <= SlotIdWidth'(b);
         map_gen_q[b]   <= '0;
         pred_slot_q[b] <= '0;
       end
-      for (int s = 0; s < NumSlots; s++) begin
-        slot_state_q[s] <= (s < NumBeams) ? SlotMapped : SlotFree;
+      for (int s = 0; s < SlotCount; s++) begin
+        slot_state_q[s] <= (s < BeamCount) ? SlotMapped : SlotFree;
       end
       trial_q <= '0;
     end else begin
-      for (int b = 0; b < NumBeams; b++) begin
+      for (int b = 0; b < BeamCount; b++) begin
         map_slot_q[b]  <= map_slot_d[b];
         map_gen_q[b]   <= map_gen_d[b];
         pred_slot_q[b] <= pred_slot_d[b];
       end
-      for (int s = 0; s < NumSlots; s++) begin
+      for (int s = 0; s < SlotCount; s++) begin
         slot_state_q[s] <= slot_state_d[s];
       end
       trial_q <= trial_d;
@@ -686,7 +691,7 @@ module lbg_beam_store
     end else if (adapt_ram_grant) begin
       ram_write = (adapt_state_q == AdaptWrite);
       ram_en = !ram_write || adapt_write_allowed;
-      ram_addr = {adapt_req_q.slot[SlotAddrWidth-1:0], adapt_req_q.entry};
+      ram_addr = {adapt_req_q.slot[SlotAddrWidth-1:0], adapt_req_q.entry[EntryWidth-1:0]};
       ram_wdata = adapt_req_q.wdata;
     end
   end

@@ -7,7 +7,12 @@
 // the beat.
 module lbg_beam_switcher
   import lbg_pkg::*;
-(
+#(
+    parameter int unsigned BeamCount = NumBeams,
+    parameter int unsigned EntryCount = LutEntries,
+    parameter int unsigned QueueDepth = CmdQueueDepth,
+    parameter int unsigned SampleCountWidth = SampleNumWidth
+) (
     input logic clk,
     input logic rst_n,
     input logic regs_chain_enable,
@@ -39,24 +44,39 @@ module lbg_beam_switcher
     output logic              switcher_chain_invalid_beam
 );
 
-  localparam int unsigned QueuePtrWidth = $clog2(CmdQueueDepth);
-  localparam int unsigned QueueLevelWidth = $clog2(CmdQueueDepth + 1);
-  localparam logic [QueueLevelWidth-1:0] QueueFull = QueueLevelWidth'(CmdQueueDepth);
+  localparam int unsigned QueuePtrWidth = $clog2(QueueDepth);
+  localparam int unsigned QueueLevelWidth = $clog2(QueueDepth + 1);
+  localparam logic [QueueLevelWidth-1:0] QueueFull = QueueLevelWidth'(QueueDepth);
   localparam logic [QueueLevelWidth-1:0] QueueOne = QueueLevelWidth'(1);
-  localparam lbg_beam_id_t BeamLimit = BeamIdWidth'(NumBeams);
+  localparam lbg_beam_id_t BeamLimit = BeamIdWidth'(BeamCount);
 
   // Sample number halves for the split add and compare
-  localparam int unsigned SampleLowWidth = SampleNumWidth / 2;
-  localparam int unsigned SampleHighWidth = SampleNumWidth - SampleLowWidth;
+  localparam int unsigned SampleLowWidth = SampleCountWidth / 2;
+  localparam int unsigned SampleHighWidth = SampleCountWidth - SampleLowWidth;
   localparam int unsigned LaneBits = (Lanes > 1) ? $clog2(Lanes) : 0;
   localparam logic [SampleLowWidth-1:0] LaneStep = SampleLowWidth'(Lanes);
 
-  // A beam command is armed 49 clocks after its take, so the first beat that may switch reads
-  // the working LUT after entry 63, presented at take + 70, is in the RAM. A TX-off command waits
-  // for its start to be in the compare pipeline.
-  localparam int unsigned ArmWidth = 6;
-  localparam logic [ArmWidth-1:0] ArmBeam = 6'd49;
-  localparam logic [ArmWidth-1:0] ArmTxOff = 6'd2;
+  localparam int unsigned EntryWidth = $clog2(EntryCount);
+  localparam logic [EntryWidth-1:0] LastEntry = EntryWidth'(EntryCount - 1);
+  localparam logic [EntryWidth-1:0] TailSource = EntryWidth'(EntryCount - 2);
+
+  // Preload busy from the clock after the take through the write of the last entry, 70 clocks
+  // for 64 entries
+  localparam int unsigned PreloadClockCount = EntryCount + 6;
+  localparam int unsigned PreloadCountWidth = $clog2(PreloadClockCount + 1);
+  localparam logic [PreloadCountWidth-1:0] PreloadClocks = PreloadCountWidth'(PreloadClockCount);
+
+  // A beam command is armed 49 clocks after its take (64 entries), so the first beat that may
+  // switch reads the working LUT after the last entry, presented at take + 70, is in the RAM. A
+  // TX-off command waits for its start to be in the compare pipeline, and so does a beam command
+  // whose preload is short enough.
+  localparam int unsigned ArmTxOffCount = 2;
+  localparam int unsigned ArmAfterWrite = PreloadClockCount + 3;
+  localparam int unsigned ArmBeamCount = (ArmAfterWrite > ActLutReadDelay + ArmTxOffCount) ?
+      ArmAfterWrite - ActLutReadDelay : ArmTxOffCount;
+  localparam int unsigned ArmWidth = $clog2(ArmBeamCount + 1);
+  localparam logic [ArmWidth-1:0] ArmBeam = ArmWidth'(ArmBeamCount);
+  localparam logic [ArmWidth-1:0] ArmTxOff = ArmWidth'(ArmTxOffCount);
 
   // The old half is last read by the switch beat, 24 clocks after its valid, and the next
   // preload's first write comes 7 clocks after its take. Taking no earlier than 17 clocks after
@@ -64,17 +84,12 @@ module lbg_beam_switcher
   localparam int unsigned DrainWidth = 5;
   localparam logic [DrainWidth-1:0] DrainClocks = 5'd16;
 
-  // Preload busy from the clock after the take through the write of entry 63
-  localparam int unsigned PreloadCountWidth = 7;
-  localparam logic [PreloadCountWidth-1:0] PreloadClocks = 7'd70;
-
-  localparam logic [LutIndexWidth-1:0] LastEntry = LutIndexWidth'(LutEntries - 1);
-  localparam logic [LutIndexWidth-1:0] TailSource = LutIndexWidth'(LutEntries - 2);
+  typedef logic [SampleCountWidth-1:0] sample_count_t;
 
   typedef struct packed {
-    logic            capture;
-    lbg_beam_id_t    beam;
-    lbg_sample_num_t start;
+    logic          capture;
+    lbg_beam_id_t  beam;
+    sample_count_t start;
   } queue_entry_t;
 
   typedef logic signed [SampleWidth+1:0] slope_sum_t;
@@ -82,7 +97,7 @@ module lbg_beam_switcher
   logic disabled;
 
   // Queue
-  queue_entry_t queue_q[CmdQueueDepth];
+  queue_entry_t queue_q[QueueDepth];
   logic [QueuePtrWidth-1:0] queue_write_ptr_q;
   logic [QueuePtrWidth-1:0] queue_read_ptr_q;
   logic [QueueLevelWidth-1:0] queue_level_q;
@@ -111,7 +126,7 @@ module lbg_beam_switcher
   logic pending_tx_off_q;
   logic pending_capture_q;
   lbg_beam_id_t pending_beam_q;
-  lbg_sample_num_t pending_start_q;
+  sample_count_t pending_start_q;
   logic pending_half_q;
   logic [ArmWidth-1:0] arm_count_q;
   logic pending_armed_q;
@@ -133,11 +148,11 @@ module lbg_beam_switcher
 
   // Compare pipeline
   logic beat_valid_s1_q;
-  lbg_sample_num_t beat_number_s1_q;
+  sample_count_t beat_number_s1_q;
   logic [Lanes-1:0] beat_borrow_s1_q;
   logic beat_low_equal_s1_q;
   logic beat_valid_s2_q;
-  lbg_sample_num_t beat_number_s2_q;
+  sample_count_t beat_number_s2_q;
   logic [Lanes-1:0] beat_reached_s2_q;
   logic beat_late_s2_q;
   logic switch_beat;
@@ -150,11 +165,11 @@ module lbg_beam_switcher
   lbg_beam_id_t preload_beam_q;
   logic preload_half_q;
   logic [PreloadCountWidth-1:0] preload_count_q;
-  logic [LutIndexWidth-1:0] preload_entry_q;
+  logic [EntryWidth-1:0] preload_entry_q;
   logic write_half_q;
   lbg_slot_word_t preload_prev_q;
   logic slope_valid_q;
-  logic [LutIndexWidth-1:0] slope_entry_q;
+  logic [EntryWidth-1:0] slope_entry_q;
   lbg_slot_word_t slope_base_q;
   slope_sum_t [NumBranches-1:0][1:0] slope_sum_q;
   logic tail_q;
@@ -181,7 +196,7 @@ module lbg_beam_switcher
       queue_q[queue_write_ptr_q] <= '{
           capture: beam_cmd.capture,
           beam: beam_cmd.beam,
-          start: beam_cmd.start
+          start: beam_cmd.start[SampleCountWidth-1:0]
       };
     end
   end
@@ -342,12 +357,12 @@ module lbg_beam_switcher
       logic beat_exact;
       logic [Lanes-1:0] beat_reached;
       beat_exact = beat_low_equal_s1_q &&
-          (beat_number_s1_q[SampleNumWidth-1:SampleLowWidth] ==
-           pending_start_q[SampleNumWidth-1:SampleLowWidth]);
+          (beat_number_s1_q[SampleCountWidth-1:SampleLowWidth] ==
+           pending_start_q[SampleCountWidth-1:SampleLowWidth]);
       for (int l = 0; l < Lanes; l++) begin
         logic [SampleHighWidth-1:0] high_diff;
-        high_diff = beat_number_s1_q[SampleNumWidth-1:SampleLowWidth] -
-            pending_start_q[SampleNumWidth-1:SampleLowWidth] -
+        high_diff = beat_number_s1_q[SampleCountWidth-1:SampleLowWidth] -
+            pending_start_q[SampleCountWidth-1:SampleLowWidth] -
             SampleHighWidth'(beat_borrow_s1_q[l]);
         beat_reached[l] = !high_diff[SampleHighWidth-1];
       end
@@ -443,7 +458,7 @@ module lbg_beam_switcher
         exec_q.beam <= pending_beam_q;
         exec_q.slot <= pending_tx_off_q ? '0 : store_switcher_preload_slot;
         exec_q.generation <= pending_tx_off_q ? '0 : store_switcher_preload_generation;
-        exec_q.start <= beat_late_s2_q ? beat_number_s2_q : pending_start_q;
+        exec_q.start <= SampleNumWidth'(beat_late_s2_q ? beat_number_s2_q : pending_start_q);
       end
     end
   end
@@ -537,7 +552,7 @@ module lbg_beam_switcher
     end else if (slope_valid_q) begin
       lut_write_q.valid <= 1'b1;
       lut_write_q.half  <= write_half_q;
-      lut_write_q.entry <= slope_entry_q;
+      lut_write_q.entry <= LutIndexWidth'(slope_entry_q);
       for (int b = 0; b < NumBranches; b++) begin
         lut_write_q.data[b].base <= slope_base_q[b];
         lut_write_q.data[b].slope.i <= halve(slope_sum_q[b][0]);
@@ -545,7 +560,7 @@ module lbg_beam_switcher
       end
       tail_q <= (slope_entry_q == TailSource);
     end else if (tail_q) begin
-      lut_write_q.entry <= LastEntry;
+      lut_write_q.entry <= LutIndexWidth'(LastEntry);
       for (int b = 0; b < NumBranches; b++) begin
         lut_write_q.data[b].base <= preload_prev_q[b];
       end
@@ -559,7 +574,7 @@ module lbg_beam_switcher
 
   // Status
   always_comb begin
-    switcher_chain_status.sample_num   = {sample_high_q, sample_low_q};
+    switcher_chain_status.sample_num   = SampleNumWidth'({sample_high_q, sample_low_q});
     switcher_chain_status.active_beam  = blank_now ? BeamTxOff : active_beam_q;
     switcher_chain_status.active_slot  = active_slot_q;
     switcher_chain_status.active_valid = active_valid_q;
