@@ -142,21 +142,33 @@ PNR_ARGS = WORK_HOME=$(abspath $(BUILD_DIR)/pnr/$(PNR_BUILD)_$(1)) LBG_TOP=$(1) 
 coverage:
 	$(PYTHON) dv/coverage.py --build-dir $(BUILD_DIR)/cov -j $(JOBS)
 
-# SymbiYosys proofs at small sizes and the random run of their concurrent forms. The FIFO,
-# skid and switcher queue properties are full proofs (abc pdr). The switcher's LUT and preload
-# properties are bounded at the depth in lbg_beam_switcher.sby, and a cover run shows that the
-# first beam switch lies inside that depth. A failed, undecided or timed-out proof fails the target.
+# SymbiYosys proofs and the random run of their concurrent forms. The FIFO, skid and switcher
+# queue properties are full proofs (abc pdr), and so are the beam store's write and preload rules
+# and the switcher's take rules at 2 beams and 4-entry LUTs. The switcher's LUT and preload
+# properties at full size and its switch, lane and read properties at 2 beams are bounded at the
+# depths in lbg_beam_switcher.sby and lbg_beam_switch.sby, and cover runs show what lies inside
+# those depths. A failed, undecided or timed-out proof fails the target.
 FORMAL_DIR = $(abspath $(BUILD_DIR))/formal
 SBY ?= sby
 FORMAL_TIMEOUT ?= 600
-FORMAL_PROOFS = formal-fifo-prove_d4 formal-fifo-prove_d3 formal-skid-prove \
-	formal-beam_switcher-queue formal-beam_switcher-lut formal-beam_switcher-reach
-FORMAL_SIM_FILES = rtl/common/lbg_ram_1r1w.sv rtl/common/lbg_fifo.sv rtl/common/lbg_skid.sv \
-	dv/formal/lbg_fifo_formal.sv dv/formal/lbg_skid_formal.sv dv/formal/tb_formal.sv
+FORMAL_PROOFS = formal-beam_switcher-lut formal-beam_switch-select formal-beam_switch-switch \
+	formal-beam_switcher-reach formal-beam_switch-preload formal-beam_switch-sched \
+	formal-beam_switch-reach formal-beam_store-prove formal-beam_store-reach \
+	formal-beam_switcher-queue formal-fifo-prove_d4 formal-fifo-prove_d3 formal-skid-prove
+FORMAL_SIM_FILES = rtl/common/lbg_pkg.sv rtl/common/lbg_ram_1r1w.sv rtl/common/lbg_ram_1rw.sv \
+	rtl/macro_models/fakeram7_256x256.sv rtl/common/lbg_fifo.sv rtl/common/lbg_skid.sv \
+	rtl/beam/lbg_beam_store.sv rtl/beam/lbg_beam_switcher.sv dv/chk/lbg_beam_switch_chk.sv \
+	dv/chk/lbg_beam_store_chk.sv dv/formal/lbg_fifo_formal.sv dv/formal/lbg_skid_formal.sv \
+	dv/formal/lbg_beam_switch_formal.sv dv/formal/lbg_beam_store_formal.sv dv/formal/tb_formal.sv
 
 .PHONY: formal formal-sim $(FORMAL_PROOFS)
 
-formal: $(FORMAL_PROOFS) formal-sim
+# The proofs run FORMAL_JOBS at a time, because the beam proofs are each a minute or two
+FORMAL_JOBS ?= 3
+
+formal:
+	@$(MAKE) --no-print-directory -j $(FORMAL_JOBS) $(FORMAL_PROOFS) BUILD_DIR=$(BUILD_DIR)
+	@$(MAKE) --no-print-directory formal-sim BUILD_DIR=$(BUILD_DIR)
 	@echo "formal: every proof passed, see $(FORMAL_DIR)"
 
 $(FORMAL_PROOFS): formal-%:

@@ -330,6 +330,44 @@ Integration
 The switcher and the store of a chain connect to each other through the ``switcher_store_*``
 and ``store_switcher_*`` ports, names matching.
 
+Both modules take their sizes as parameters. The chain leaves every parameter at its default,
+so both builds have the sizes and clock numbers given above. Other values exist for the formal
+proofs, which run at 2 beams, 4 slots, 4 entries, a 2-deep queue and an 8-bit sample count.
+
+.. list-table:: Parameters
+   :header-rows: 1
+
+   * - Parameter
+     - Module
+     - Default
+     - Meaning
+   * - ``BeamCount``
+     - both
+     - ``NumBeams`` (16 large, 8 small)
+     - beams in the table, at most 31
+   * - ``SlotCount``
+     - store
+     - ``NumSlots`` (18 large, 10 small)
+     - physical slots, at most 31
+   * - ``EntryCount``
+     - both
+     - ``LutEntries`` (64)
+     - words per slot and entries per working LUT, a power of two
+   * - ``QueueDepth``
+     - switcher
+     - ``CmdQueueDepth`` (8)
+     - command queue depth, a power of two
+   * - ``SampleCountWidth``
+     - switcher
+     - ``SampleNumWidth`` (48)
+     - bits of the sample counter and of the start compare
+
+With E entries the preload takes E+6 clocks (``preload_busy`` in clocks D+1 to D+E+6), the slot
+is read and locked in clocks D+2 to D+E+1, and a beam command is eligible from the beat with
+``t >= D + max(1, E-16)``. The ports keep the package widths. With a narrower sample count a
+command uses only the low bits of its start, the compare is taken modulo 2^SampleCountWidth,
+and ``sample_num`` and the start of the execution record are zero-extended.
+
 .. list-table:: ``lbg_beam_switcher``
    :header-rows: 1
 

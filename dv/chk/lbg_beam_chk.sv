@@ -2,6 +2,8 @@
 module lbg_beam_chk
   import lbg_pkg::*;
 #(
+    parameter int unsigned EntryCount      = LutEntries,
+    parameter int unsigned QueueDepth      = CmdQueueDepth,
     parameter int unsigned QueueLevelWidth = 4
 ) (
     input logic                                 clk,
@@ -19,7 +21,7 @@ module lbg_beam_chk
     input logic                                 pending_armed
 );
 
-  localparam int unsigned PreloadWriteClocks = 69;
+  localparam int unsigned PreloadWriteClocks = EntryCount + 5;
 
   logic write_hits_read;
   logic read_unfilled;
@@ -28,6 +30,8 @@ module lbg_beam_chk
 
   // One-expression forms of the same invariants, with the helper state the forms below share
   lbg_beam_formal #(
+      .EntryCount     (EntryCount),
+      .QueueDepth     (QueueDepth),
       .QueueLevelWidth(QueueLevelWidth)
   ) u_formal (
       .clk                         (clk),
@@ -50,14 +54,14 @@ module lbg_beam_chk
 
   // Queue
   a_queue_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) queue_level_q <= CmdQueueDepth);
+  assert property (@(posedge clk) disable iff (!rst_n) queue_level_q <= QueueDepth);
   a_ready_low_when_full :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (queue_level_q == CmdQueueDepth) |-> !s_axis_beam_tready);
+      (queue_level_q == QueueDepth) |-> !s_axis_beam_tready);
   a_no_push_when_full :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (queue_level_q == CmdQueueDepth) && !queue_pop && !disabled |=>
-      (queue_level_q == CmdQueueDepth));
+      (queue_level_q == QueueDepth) && !queue_pop && !disabled |=>
+      (queue_level_q == QueueDepth));
   a_ready_low_when_disabled :
   assert property (@(posedge clk) disable iff (!rst_n) disabled |-> !s_axis_beam_tready);
   a_no_pop_when_empty :
@@ -73,7 +77,7 @@ module lbg_beam_chk
       switcher_store_preload_start |-> ##[1:PreloadWriteClocks] (preload_done || disabled));
   a_preload_arm_bound :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (preload_age == 7'd48) && !disabled |=> pending_armed);
+      (preload_age == u_formal.ArmAge - 7'd1) && !disabled |=> pending_armed);
 
   // Set selection
   a_sel_known :

@@ -2,6 +2,8 @@
 module lbg_beam_formal
   import lbg_pkg::*;
 #(
+    parameter int unsigned EntryCount      = LutEntries,
+    parameter int unsigned QueueDepth      = CmdQueueDepth,
     parameter int unsigned QueueLevelWidth = 4
 ) (
     input  logic                                 clk,
@@ -23,11 +25,14 @@ module lbg_beam_formal
 );
 
   // Preload start (D+1) to the first clock a switch may be decided (D+50) and to the write of
-  // entry 63 (D+70)
-  localparam logic [6:0] ArmAge = 7'd49;
-  localparam logic [6:0] DoneAge = 7'd69;
+  // the last entry (D+70), for 64 entries. A short preload is armed as soon as a TX-off command.
+  localparam int unsigned ArmAfterWrite = EntryCount + 9;
+  localparam int unsigned ArmFloor = 2;
+  localparam logic [6:0] ArmAge = 7'((ArmAfterWrite > ActLutReadDelay + ArmFloor) ?
+      ArmAfterWrite - ActLutReadDelay : ArmFloor);
+  localparam logic [6:0] DoneAge = 7'(EntryCount + 5);
   localparam int unsigned ReadAfterSel = ActLutReadDelay - SwitchLead;
-  localparam logic [LutIndexWidth-1:0] LastEntry = LutIndexWidth'(LutEntries - 1);
+  localparam logic [LutIndexWidth-1:0] LastEntry = LutIndexWidth'(EntryCount - 1);
 
   logic [ActLutReadDelay-1:0] beat_valid_pipe_q;
   lbg_beat_sel_t [ReadAfterSel-1:0] sel_pipe_q;
@@ -95,10 +100,10 @@ module lbg_beam_formal
   end
 
   f_queue_bound :
-  assert property (@(posedge clk) !rst_n || (queue_level_q <= QueueLevelWidth'(CmdQueueDepth)));
+  assert property (@(posedge clk) !rst_n || (queue_level_q <= QueueLevelWidth'(QueueDepth)));
   f_ready_low_when_full :
   assert property (@(posedge clk) !rst_n ||
-      !((queue_level_q == QueueLevelWidth'(CmdQueueDepth)) && s_axis_beam_tready));
+      !((queue_level_q == QueueLevelWidth'(QueueDepth)) && s_axis_beam_tready));
   f_ready_low_when_disabled :
   assert property (@(posedge clk) !rst_n || !(disabled && s_axis_beam_tready));
   f_push_only_ready :

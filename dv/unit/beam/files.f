@@ -6,5 +6,6 @@ rtl/beam/lbg_beam_switcher.sv
 dv/chk/lbg_beam_formal.sv
 dv/chk/lbg_beam_chk.sv
 dv/chk/lbg_beam_store_chk.sv
+dv/chk/lbg_beam_switch_chk.sv
 dv/chk/lbg_beam_binds.sv
 dv/unit/beam/tb_beam.sv
