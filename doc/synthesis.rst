@@ -149,12 +149,12 @@ a shared 8-core machine under load.
      - Synthesis time
    * - ``make synth``
      - ``lbg_top``, large
-     - 2,741,392
-     - 236
-     - 506,218
-     - +527.7
+     - 4,434,126
+     - 252
+     - 751,441
+     - +334.9
      - +1.1
-     - 24 min
+     - 2 h
    * - ``make synth BUILD=small``
      - ``lbg_top``, small
      - 427,247
@@ -180,16 +180,24 @@ a shared 8-core machine under load.
      - +32.9
      - 16 s
 
-No endpoint fails at either corner in any of these runs. In the three runs that contain the
-datapath, each of the ten worst setup paths is a multiplier stage. In both builds they are
-the gain products of the GMP branches (``gain_s28`` to ``product_s29``, 30 to 31 cells deep),
-followed in the small build by the peak gain products of the CFR detector (``gain_q27`` to
-``amp_product_i_q28``, 28 cells deep). The worst hold paths run from a flop straight into a
+No endpoint fails at either corner in any of these runs. The large build's run contains the
+capture engine and the adaptation engine, and its ten worst setup paths are in the engine: the
+first adder stage of the quality monitor's filter tree (``taps_q2`` to ``sum_q_q``, 35 to 37
+cells deep, +334.9 ps), its energy squares, and the solver's issue queue from its pop register
+into the queue RAM's read register (38 cells deep, +355.9 ps). The small build's and the
+chain's runs predate the capture and adaptation RTL and have not been repeated. In them each
+of the ten worst setup paths is a multiplier stage, the gain products of the GMP branches
+(``gain_s28`` to ``product_s29``, 30 to 31 cells deep), followed in the small build by the
+peak gain products of the CFR detector (``gain_q27`` to ``amp_product_i_q28``, 28 cells
+deep). The worst hold paths run from a flop straight into a
 macro input pin. They are checked again once the clock tree is built, and the flow repairs
 hold there.
 
-Most of the cells are in the CFR. A CPG of the large build has about 17,000 cells, and the 64
-CPGs of the four chains take 1.09 million of the 2.74 million cells.
+A CPG of the large build has about 17,000 cells, so the 64 CPGs of the four chains take about
+1.09 million of the 4.43 million cells. The adaptation engine takes most of the 1.69 million
+cells that the capture and adaptation RTL added, its accumulator alone about 837,000. The
+synthesis of the large build spends about 70 minutes in ABC, about half of it on the accumulator's
+32 MACs, which are mapped one by one.
 
 .. list-table:: Layout, routed and extracted
    :header-rows: 1
@@ -279,9 +287,9 @@ queue pop, and the compiler's FMA result split. The two worst paths of ``lbg_obs
 at its equalizer-tap and weight ports and end in its first multiplier stage. A unit run delays
 every input by 20 % of the period, while in the block ``lbg_adapt_regs`` drives those ports
 straight from its job-settings flops, so the block's path is a flop-to-multiplier stage like the
-others. The figure has not been checked by a synthesis of ``lbg_adapt``. The accumulator's cells are mostly its 83,000
-flops of sums and their read multiplexers. The whole block has not been synthesized with the
-engine in, so the figures of ``lbg_top`` above do not contain it.
+others. In the synthesis of the large build no path of ``lbg_obs_model`` is among the ten worst, whose
+slack is +334.9 ps or more. The accumulator's cells are mostly its 83,000 flops of sums and
+their read multiplexers.
 
 Caveats
 -------
