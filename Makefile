@@ -35,7 +35,7 @@ SIM_FLAGS ?=
 .PHONY: lint elab test sim help
 
 help:
-	@echo "make lint | elab | test | sim [SIM_BUILD=large|small] | unit-<name>[-small] | solver-accuracy | closed-loop-model | closed-loop | coverage | formal"
+	@echo "make lint | elab | test | sim [SIM_BUILD=large|small] | unit-<name>[-small] | solver-accuracy | closed-loop-model | closed-loop | coverage | coverage-large | formal"
 
 # Lint
 lint: $(addprefix lint-,$(BUILDS))
@@ -137,10 +137,15 @@ PNR_ARGS = WORK_HOME=$(abspath $(BUILD_DIR)/pnr/$(PNR_BUILD)_$(1)) LBG_TOP=$(1) 
 	LBG_SOURCES=$(abspath $(BUILD_DIR)/pnr/$(PNR_BUILD)_$(1))/sources.mk LBG_RESET_TIMED=1
 
 # Line and branch coverage of rtl/ on coverage builds of the unit testbenches and the top-level
-# testbench, from the tests of dv/tests.py. It fails under 90% of lines or branches.
-.PHONY: coverage
+# testbench, from the tests of dv/tests.py. It fails under 90% of lines or branches and when a
+# cover point of doc/test_plan.rst has no hit.
+.PHONY: coverage coverage-large
 coverage:
 	$(PYTHON) dv/coverage.py --build-dir $(BUILD_DIR)/cov -j $(JOBS)
+
+# The same with the top-level cases of the large build as well, outside CI
+coverage-large:
+	$(PYTHON) dv/coverage.py --build-dir $(BUILD_DIR)/cov_large -j $(JOBS) --large
 
 # SymbiYosys proofs and the random run of their concurrent forms. The FIFO, skid and switcher
 # queue properties are full proofs (abc pdr), and so are the beam store's write and preload rules

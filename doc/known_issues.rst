@@ -56,11 +56,15 @@ tests as known failures without failing the run.
        the store take their sizes from the package and have no parameters for 2 beams and
        4-entry LUTs. The same rules are checked in simulation by the beam checkers.
    * - coverage of the large build
-     - not measured
+     - partly run
      - ``make coverage`` runs the unit tests of both builds and the top-level cases of the small
-       build only, to keep its run time down. Verilator also counts no hit on functions that
+       build only, to keep its run time down. The large build's top-level cases alone
+       (``top_large_*`` and ``metrics_large``, 78 tests on the coverage build of
+       ``dv/coverage.py --large``) reach 92.7% of the lines and 94.2% of the branches of
+       ``rtl/``, measured once. ``make coverage-large``, which runs them together with the CI
+       run's tests, has not been run as a whole. Verilator also counts no hit on functions that
        are evaluated only at elaboration and on some ``return`` lines, so its line figures are
-       pessimistic. The test plan names no cover points yet.
+       pessimistic.
    * - layout
      - not run
      - Only ``lbg_regs`` and ``lbg_gmp_branch`` have been routed (``make pnr-<unit>``). The

@@ -63,9 +63,231 @@ Adaptation loop
      - a stalled observation ended by the capture watchdog with the loop on, and an iteration
        with DAC backpressure and input gaps outside the capture windows
      -
+   * - ``loop_measure_abort``
+     - abort while the capture that opened an iteration is measured; the measurement completes
+       with its results, the spare is freed and the beam is IDLE with no reference
+     -
+   * - ``loop_compile_saturation``
+     - a step size of 256 saturates the compiled entries, ``SATURATION_COUNT`` counts it and
+       the set still goes on trial, matching the model bit for bit
+     -
    * - ``regs_reset_apb``
      - reset inside register and window transfers
      -
+
+Cover points
+------------
+
+Every cover point below is a ``cover property`` named ``cov_*`` in a bound checker, in the
+``lbg_cover_*`` modules of ``dv/chk`` (bound in ``lbg_cover_binds.sv``) and in the CFR checker.
+``make coverage`` adds up the hits of each point over all its tests, builds and instances, and
+prints every count with the tests that hit it most. It fails when a point has no hit, when the
+tests named for a point ran and none of them hit it, when a named test does not exist, and when
+a checker holds a ``cov_*`` point that this table lacks. ``dv/coverage.py`` reads the table, so
+it is the one list of cover points. The unit testbenches of the beam store, capture engine,
+register bank, accumulator, solver, compiler and actuator compile the same cover modules, so
+their points count there too.
+
+We take a switch at its decision clock (two clocks after its beat reaches the actuator), which
+is the clock that ``loop_switch_commit`` places on the MapTrial. ``loop_switch_commit_early``
+and ``loop_switch_commit_late``, one clock either side, do not hit ``cov_switch_on_commit``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 46 24
+
+   * - Cover point
+     - Hit when
+     - Test
+   * - ``cov_slot_free_target``
+     - a FREE slot becomes TARGET (Reserve)
+     - ``unit_beam``, ``top_small_loop_iteration``
+   * - ``cov_slot_target_free``
+     - a TARGET slot becomes FREE (Free after a failed job, a timeout or an abort)
+     - ``unit_beam``, ``top_small_loop_low_power_pivot``
+   * - ``cov_slot_target_mapped``
+     - a TARGET slot is mapped by MapTrial
+     - ``unit_beam``, ``top_small_loop_iteration``
+   * - ``cov_slot_mapped_held``
+     - the old slot of a beam becomes its HELD predecessor (MapTrial)
+     - ``unit_beam``, ``top_small_loop_iteration``
+   * - ``cov_slot_held_free``
+     - a predecessor becomes FREE (Accept or FORCE accept)
+     - ``unit_beam``, ``top_small_loop_iteration``
+   * - ``cov_slot_held_mapped``
+     - a predecessor is mapped again (Rollback or FORCE rollback)
+     - ``unit_beam``, ``top_small_loop_rollback``
+   * - ``cov_slot_mapped_free``
+     - a MAPPED slot becomes FREE (the trial slot of a rollback, the old slot of a REMAP)
+     - ``unit_beam``, ``top_small_loop_rollback``
+   * - ``cov_slot_free_mapped``
+     - a REMAP maps a FREE slot
+     - ``unit_beam``, ``top_small_regs_beam_window``
+   * - ``cov_op_reserve``
+     - Reserve answered with ``ok`` = 1
+     - ``unit_beam``, ``top_small_loop_iteration``
+   * - ``cov_op_free``
+     - Free answered with ``ok`` = 1
+     - ``unit_beam``, ``top_small_loop_low_power_pivot``
+   * - ``cov_op_read``
+     - Read answered
+     - ``unit_beam``, ``top_small_loop_iteration``
+   * - ``cov_op_write``
+     - Write answered with ``ok`` = 1
+     - ``unit_beam``, ``top_small_loop_iteration``
+   * - ``cov_op_map_trial``
+     - MapTrial answered with ``ok`` = 1
+     - ``unit_beam``, ``top_small_loop_iteration``
+   * - ``cov_op_accept``
+     - Accept answered with ``ok`` = 1
+     - ``unit_beam``, ``top_small_loop_iteration``
+   * - ``cov_op_rollback``
+     - Rollback answered with ``ok`` = 1
+     - ``unit_beam``, ``top_small_loop_rollback``
+   * - ``cov_op_refused``
+     - an adaptation op answered with ``ok`` = 0, such as a Reserve with no spare
+     - ``unit_beam``, ``top_small_loop_spares``
+   * - ``cov_force_accept``
+     - a FORCE accept executes
+     - ``unit_beam``, ``top_small_loop_force``
+   * - ``cov_force_rollback``
+     - a FORCE rollback executes
+     - ``unit_beam``, ``top_small_loop_force``
+   * - ``cov_switch_half0``
+     - a beam command switches to half 0
+     - ``unit_beam``, ``top_small_gmp_random``
+   * - ``cov_switch_half1``
+     - a beam command switches to half 1
+     - ``unit_beam``, ``top_small_gmp_random``
+   * - ``cov_switch_tx_off``
+     - a TX-off command switches
+     - ``unit_beam``, ``top_small_tx_off_edges``
+   * - ``cov_switch_late``
+     - a command switches late
+     - ``unit_beam``, ``top_small_late_switch``
+   * - ``cov_beam_invalid``
+     - a command with an invalid beam id is dropped
+     - ``unit_beam``, ``top_small_regs_counters_irq``
+   * - ``cov_beam_queue_full``
+     - the command queue holds 8 commands
+     - ``unit_beam``, ``top_small_gmp_random_heavy``
+   * - ``cov_switch_on_commit``
+     - the switch decision of a beam falls on the clock in which its store executes a MapTrial or
+       Rollback of that beam
+     - ``top_small_loop_switch_commit``
+   * - ``cov_reject_next_command``
+     - a capture is rejected by the next command (reason 1)
+     - ``unit_capture``, ``top_small_capture_reject_next``
+   * - ``cov_reject_ref_missing``
+     - a capture is rejected for a missing reference beat or a disabled chain (reason 2)
+     - ``unit_capture``, ``top_small_capture_reject_gap``
+   * - ``cov_reject_obs_missing``
+     - a capture is rejected for a missing or foreign observation beat (reason 3)
+     - ``unit_capture``, ``top_small_capture_reject_miss``
+   * - ``cov_reject_port_change``
+     - a capture is rejected for a port change (reason 4)
+     - ``unit_capture``, ``top_small_capture_reject_port``
+   * - ``cov_reject_saturation``
+     - a capture is rejected for the over-range flag or a full-scale code (reason 5)
+     - ``unit_capture``, ``top_small_capture_reject_ovr``
+   * - ``cov_reject_watchdog``
+     - a capture is rejected by its watchdog (reason 6)
+     - ``unit_capture``, ``top_small_capture_reject_watchdog``
+   * - ``cov_reject_dac_miss``
+     - a capture is rejected for a clock without a DAC handshake (reason 7)
+     - ``unit_capture``, ``top_small_capture_dac_miss``
+   * - ``cov_capture_both_busy``
+     - a capture request finds both capture slots busy and is declined
+     - ``unit_capture``, ``top_small_capture_decline``
+   * - ``cov_capture_queue_full``
+     - both capture slots are complete and wait in the completion queue
+     - ``unit_capture``, ``top_small_capture_dwell``
+   * - ``cov_capture_obs_stall``
+     - a clock of an observation window has no observation beat at all
+     - ``unit_capture``, ``top_small_capture_obs_stall``
+   * - ``cov_capture_dac_stall``
+     - the DAC holds ``tready`` low while a capture of its chain fills
+     - ``top_small_capture_dac_stall``
+   * - ``cov_loop_measured_only``
+     - a capture is taken with the loop or the beam's adaptation disabled
+     - ``top_small_adapt_lag63``
+   * - ``cov_loop_discard``
+     - a capture is discarded (stale generation, another iteration open, chain disabled)
+     - ``top_small_loop_queued``, ``top_small_loop_stale``
+   * - ``cov_loop_decline``
+     - a capture is declined at dequeue for lack of a spare
+     - ``top_small_loop_spares``
+   * - ``cov_loop_open``
+     - a capture of an IDLE beam opens an iteration
+     - ``top_small_loop_iteration``
+   * - ``cov_loop_join``
+     - a capture of a COLLECTING beam joins the open iteration
+     - ``top_small_loop_queued``
+   * - ``cov_loop_trial``
+     - a new set is put on trial
+     - ``top_small_loop_iteration``
+   * - ``cov_loop_accept``
+     - a trial is accepted by judgment
+     - ``top_small_loop_iteration``
+   * - ``cov_loop_rollback``
+     - a trial is rolled back by judgment
+     - ``top_small_loop_rollback``
+   * - ``cov_loop_low_power``
+     - a capture is rejected as low power
+     - ``top_small_loop_low_power_pivot``
+   * - ``cov_loop_pivot_fail``
+     - a solve of the loop ends with a pivot failure
+     - ``top_small_loop_low_power_pivot``
+   * - ``cov_loop_saturation``
+     - the control counts a saturated accumulator or compile
+     - ``top_small_loop_compile_saturation``
+   * - ``cov_loop_iteration_timeout``
+     - an open iteration is dropped by its timer
+     - ``top_small_loop_remap_timeouts``
+   * - ``cov_loop_trial_timeout``
+     - a trial is rolled back by its timer
+     - ``top_small_loop_remap_timeouts``
+   * - ``cov_loop_abort_measure``
+     - a measurement ends with its job killed by an abort or a chain disable
+     - ``top_small_loop_measure_abort``
+   * - ``cov_loop_abort_solve``
+     - the solver is aborted
+     - ``top_small_loop_solve_abort_reset``
+   * - ``cov_loop_abort_compile``
+     - the compiler is aborted
+     - ``top_small_loop_compile_abort_reset``, ``top_small_loop_disable_compile``
+   * - ``cov_accum_saturation``
+     - the accumulator reports saturation
+     - ``unit_accum``
+   * - ``cov_solver_pivot_fail``
+     - the solver ends with a pivot failure
+     - ``unit_solver``, ``top_small_loop_low_power_pivot``
+   * - ``cov_compiler_saturation``
+     - a compile ends with saturated entries
+     - ``unit_compiler``, ``top_small_loop_compile_saturation``
+   * - ``cov_actuator_saturation``
+     - the actuator saturates an output sample
+     - ``unit_gmp``, ``top_small_gmp_random``
+   * - ``cov_cfr_all_busy``
+     - a peak finds every CPG of its stage busy
+     - ``unit_cfr``, ``top_small_cfr_stress``
+   * - ``cov_apb_error``
+     - an APB transfer is answered with ``pslverr``
+     - ``unit_regs``, ``top_small_regs_unmapped``
+   * - ``cov_apb_reset_in_transfer``
+     - reset is asserted while an APB transfer is open
+     - ``unit_regs``, ``top_small_regs_reset_apb``
+
+Coverage
+--------
+
+``make coverage`` rebuilds the unit testbenches of both builds and the small build's top-level
+testbench with line, branch and user coverage and reruns their tests from ``dv/tests.py``. It
+fails under 90% of the lines or of the branches of ``rtl/``, on an exclusion in
+``dv/coverage_exclusions.txt`` without a reason or matching nothing, and on every cover point
+check above. Tests on the large build's top-level testbench are left out, because their
+coverage build alone takes several minutes. ``make coverage-large`` runs them as well, outside
+CI.
 
 Planned
 -------
@@ -87,7 +309,4 @@ These checks are not written yet.
      - DR-1, DR-11, DR-13
    * - formal proofs
      - the SymbiYosys proofs of the requirements at small sizes
-     -
-   * - coverage
-     - 90% of the RTL's lines and branches over ``make test``
      -

@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
-"""Line and branch coverage of rtl/ from the tests of dv/tests.py, run on coverage builds."""
+"""Line and branch coverage of rtl/ and the test plan's cover points, from the tests of
+dv/tests.py run on coverage builds."""
 
 import argparse
 import concurrent.futures
@@ -16,10 +17,14 @@ from pathlib import Path
 ROOT = Path(__file__).resolve().parent.parent
 TARGET = 90.0
 EXCLUSIONS = ROOT / "dv" / "coverage_exclusions.txt"
+TEST_PLAN = ROOT / "doc" / "test_plan.rst"
+PLAN_SECTION = "Cover points"
+PLAN_PREFIX = "cov_"
 
-# Top-level cases of the large build run in make test only, to keep this run near 25 minutes.
-# The large build's own units are still covered by their unit testbenches.
-SKIP_DEFAULT = ["top_large_*", "metrics_large"]
+# Tests on the large build's top-level testbench run in make test only, because its coverage
+# build alone takes several minutes. The large build's own units are still covered by their
+# unit testbenches, and --large runs those tests as well.
+LARGE_TOP_BUILD = "SIM_BUILD=large"
 
 LINKED = ["rtl", "doc", "sw", "syn", "Makefile", "README.md"]
 BINARIES = ("Vtb", "Vlbg_tb")
@@ -114,6 +119,86 @@ def read_exclusions(path):
     return entries, errors
 
 
+def read_plan(path):
+    """Cover points of the test plan's table, each with the tests that the plan says hit it."""
+    lines = path.read_text().splitlines()
+    start = next((i for i, text in enumerate(lines[:-1])
+                  if text.strip() == PLAN_SECTION and set(lines[i + 1].strip()) == {"-"}), None)
+    if start is None:
+        return {}, [f"{path.name}: no section {PLAN_SECTION!r}"]
+    plan = {}
+    errors = []
+    name = None
+    cells = 0
+    for text in lines[start + 2:]:
+        if re.match(r"^[=~^-]{4,}$", text.strip()):
+            break
+        row = re.match(r"^\s*\* - (.*)$", text)
+        cell = re.match(r"^\s+- (.*)$", text)
+        if row:
+            found = re.fullmatch(rf"``({PLAN_PREFIX}\w+)``", row.group(1).strip())
+            name = found.group(1) if found else None
+            cells = 1
+            if name in plan:
+                errors.append(f"{path.name}: cover point {name} listed twice")
+            elif name:
+                plan[name] = []
+        elif cell and name:
+            cells += 1
+            if cells == 3:
+                plan[name] = re.findall(r"``([\w*]+)``", cell.group(1))
+        elif name and cells == 3 and text.startswith("       "):
+            plan[name] += re.findall(r"``([\w*]+)``", text)
+    if not plan:
+        errors.append(f"{path.name}: the {PLAN_SECTION!r} table names no {PLAN_PREFIX}* point")
+    return plan, errors
+
+
+def cover_counts(data_root):
+    """Count of every labelled cover point in each test's data, merged over instances."""
+    counts = defaultdict(lambda: defaultdict(int))
+    for folder in sorted(p for p in data_root.iterdir() if p.is_dir()):
+        for data in folder.glob("*.dat"):
+            for line in data.read_text(errors="replace").splitlines():
+                if "v_user" not in line:
+                    continue
+                parsed = parse_point(line)
+                if parsed and parsed[0].get("page", "").startswith("v_user"):
+                    counts[parsed[0].get("o", "")][folder.name] += parsed[1]
+    return counts
+
+
+def check_plan(plan, counts, ran, names):
+    """Report lines of the cover points, and the errors: a point with no hit, a labelled point
+    missing from the plan, a test named in the plan that does not exist and tests named for a
+    point that ran and did not hit it."""
+    report = ["", f"cover points of the test plan ({len(plan)})"]
+    errors = []
+    for name, named in plan.items():
+        hits = counts.get(name, {})
+        total = sum(hits.values())
+        by_test = sorted((t for t, c in hits.items() if c), key=lambda t: -hits[t])
+        shown = ", ".join(f"{t} {hits[t]}" for t in by_test[:3])
+        shown += f" and {len(by_test) - 3} more" if len(by_test) > 3 else ""
+        report.append(f"  {name:34} {total:>9}  {shown}")
+        if name not in counts:
+            errors.append(f"cover point {name} is in no coverage data (no such label)")
+        elif not total:
+            errors.append(f"cover point {name} has no hit")
+        matched = [t for t in ran if any(fnmatch.fnmatch(t, pattern) for pattern in named)]
+        for pattern in named:
+            if not any(fnmatch.fnmatch(t, pattern) for t in names):
+                errors.append(f"cover point {name}: the test plan names {pattern}, no such test")
+        if not named:
+            errors.append(f"cover point {name}: the test plan names no test")
+        elif matched and not any(hits.get(t, 0) for t in matched):
+            errors.append(f"cover point {name}: {', '.join(named)} ran without a hit")
+    for name in sorted(set(counts) - set(plan)):
+        if name.startswith(PLAN_PREFIX):
+            errors.append(f"cover point {name} is missing from the test plan")
+    return report, errors
+
+
 def summarize(merged, exclusions):
     """Points of rtl/ merged over instances and builds, by file and kind."""
     points = defaultdict(int)
@@ -131,7 +216,7 @@ def summarize(merged, exclusions):
         fields, count = parsed
         source = os.path.normpath(fields.get("f", ""))
         if fields.get("page", "").startswith("v_user"):
-            cover_points[(source, fields.get("l", ""), fields.get("n", ""))] += count
+            cover_points[(source, fields.get("l", ""), fields.get("o", ""))] += count
         if not source.startswith("rtl/"):
             continue
         kind = fields.get("page", "").split("/")[0].removeprefix("v_") or fields.get("t", "")
@@ -180,15 +265,16 @@ def build_and_run(args, work):
     from run_tests import read_known_issues, run  # noqa: E402
     from tests import TESTS  # noqa: E402
 
-    skip = SKIP_DEFAULT if args.skip is None else args.skip
+    skip = args.skip or []
     tests = [t for t in TESTS if t.build
+             and (args.large or LARGE_TOP_BUILD not in t.build)
              and (not args.select or any(fnmatch.fnmatch(t.name, p) for p in args.select))
              and not any(fnmatch.fnmatch(t.name, p) for p in skip)]
     left_out = [t.name for t in TESTS if t not in tests]
     if not tests:
         sys.exit("coverage: FAIL, no test selected")
     if args.report_only:
-        return shadow, tests, left_out, [], []
+        return shadow, tests, left_out, [], [], [t.name for t in TESTS]
 
     # Coverage builds
     flags = (f"--binary -j {args.build_jobs} --assert --x-assign unique --x-initial unique "
@@ -242,7 +328,7 @@ def build_and_run(args, work):
                 reason = status or "no coverage data written"
                 problems.append(f"{test.name}: {reason}")
                 log(f"FAIL        {test.name} ({reason}, see {logs}/{test.name}.log)")
-    return shadow, tests, left_out, problems, failed_builds
+    return shadow, tests, left_out, problems, failed_builds, [t.name for t in TESTS]
 
 
 def main():
@@ -253,14 +339,16 @@ def main():
     parser.add_argument("-k", "--select", action="append", default=[],
                         help="run only tests whose name matches this pattern")
     parser.add_argument("--skip", action="append", default=None,
-                        help=f"leave out tests matching this pattern (default {SKIP_DEFAULT})")
+                        help="leave out tests matching this pattern")
+    parser.add_argument("--large", action="store_true",
+                        help="also run the tests on the large build's top-level testbench")
     parser.add_argument("--report-only", action="store_true",
                         help="merge and report the data of the last run without running anything")
     args = parser.parse_args()
     start = time.monotonic()
 
     work = (ROOT / args.build_dir).resolve()
-    shadow, tests, left_out, problems, failed_builds = build_and_run(args, work)
+    shadow, tests, left_out, problems, failed_builds, all_names = build_and_run(args, work)
     data_root = shadow / "build" / "cov_data"
 
     # Merge and annotate
@@ -309,12 +397,21 @@ def main():
     report.append(f"{'total rtl/':56} {line_figure:6.1f}% {totals['line'][0]:>4}/"
                   f"{totals['line'][1]:<4} {branch_figure:6.1f}% {totals['branch'][0]:>4}/"
                   f"{totals['branch'][1]:<4}")
-    # Cover points sit in the bound checkers, outside the line and branch figures
-    hit = sorted(f"{f}:{l}" for (f, l, _), c in cover_points.items() if c)
-    unhit = sorted(f"{f}:{l}" for (f, l, _), c in cover_points.items() if not c)
-    report.append(f"cover points: {len(hit)} of {len(cover_points)} hit"
-                  + (f", not hit: {', '.join(unhit)}" if unhit else ""))
     report.append(f"{excluded} points excluded by {EXCLUSIONS.relative_to(ROOT)}")
+
+    # Cover points sit in the bound checkers, outside the line and branch figures. The test
+    # plan's table is the list they are checked against.
+    plan, plan_errors = read_plan(TEST_PLAN)
+    errors += plan_errors
+    ran = [t.name for t in tests if (data_root / t.name).is_dir()]
+    plan_report, plan_errors = check_plan(plan, cover_counts(data_root), ran, all_names)
+    errors += plan_errors
+    report += plan_report
+    # Covers of the checkers that the plan does not track are reported only
+    others = {k: c for k, c in cover_points.items() if k[2] not in plan}
+    unhit = sorted(f"{f}:{l}" for (f, l, _), c in others.items() if not c)
+    report.append(f"  other checker covers: {len(others) - len(unhit)} of {len(others)} hit"
+                  + (f", not hit: {', '.join(unhit)}" if unhit else ""))
     report.append("")
     report.append("least covered (line and branch points missed, worst first)")
     worst = sorted(rows, key=lambda r: (r[1] + r[3]) / max(1, r[2] + r[4]))[:10]

@@ -81,7 +81,7 @@ module lbg_cfr_chk
   assert property (@(posedge clk) disable iff (!rst_n || !active_q)
                    pulse_read_en |-> !(walk_valid && walk_enable && cpg_busy[0]));
 
-  cover_all_busy :
+  cov_cfr_all_busy :
   cover property (@(posedge clk) disable iff (!rst_n || !active_q) request && (cpg_free == '0));
 
   cover_two_dropped :

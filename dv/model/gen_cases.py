@@ -2263,6 +2263,48 @@ class Generator:
         sc.finish(feed_rest=False)
 
 
+    # abort while the engine measures the capture that opened an iteration
+    def loop_measure_abort(self):
+        a = 1
+        cfg = self.loop_config()
+        sc = self.loop_scenario("loop_measure_abort", "abort during the measurement of a capture "
+                                "that opened an iteration", 1432, cfg, [a], 20000)
+        sc.begin()
+        case, control = sc.case, sc.control
+        reference = dict(control.reference)
+        abort = [f"poll {adapt_ctrl.LOOP_STATUS:05X} 00000003 00000003  # job in flight, "
+                 "iteration open",
+                 f"wr {adapt_ctrl.LOOP_CTRL:05X} "
+                 f"{adapt_ctrl.LOOP_CTRL_ENABLE | adapt_ctrl.LOOP_CTRL_ABORT:08X}  # abort during "
+                 "the measurement"]
+        (win, measurement, outcome), = sc.part([dict(beam=a, interrupted=True, during=abort)])
+        assert outcome.kind == adapt_ctrl.INTERRUPTED
+
+        # The model's interrupted job stores the capture as the beam's reference, but an abort
+        # in the measurement uses nothing of it
+        control.reference = reference
+        self.loop_wait_cleanup(case)
+        sc.results(0, measurement, "the aborted measurement completes")
+        sc.check([a], "nothing used, spare freed")
+        sc.finish()
+
+    # a step size large enough that the compile saturates, which is counted and flagged while
+    # the set still goes on trial
+    def loop_compile_saturation(self):
+        a = 1
+        cfg = self.loop_config(step=LOOP_SATURATING_STEP)
+        sc = self.loop_scenario("loop_compile_saturation", "a step size of 256 saturates the "
+                                "compiled entries, counted and flagged, and the set goes on trial",
+                                1433, cfg, [a], 20000)
+        sc.begin()
+        (win, measurement, outcome), = sc.part([dict(beam=a)])
+        assert outcome.kind == adapt_ctrl.ON_TRIAL and outcome.saturated, outcome.kind
+        sc.wait_beam(a, "on trial")
+        sc.results(0, measurement, "the capture")
+        sc.check([a], "saturated set on trial")
+        sc.readback(outcome.target, "saturated")
+        sc.finish()
+
     # with the loop on, captures rejected by the capture engine leave the loop alone
     def loop_rejects(self):
         a = 1
@@ -2549,6 +2591,8 @@ LOOP_SETTLE = 256
 LOOP_LEAD = 1000
 LOOP_GAP = 4000
 LOOP_PAUSE_MARGIN = 600
+# Binary32 256.0 as SOLVE_STEP
+LOOP_SATURATING_STEP = 0x43800000
 LOOP_PLANT = dict(lag=12 + 19 / 64, gain=0.8 * np.exp(0.4j), distortion=0.05, noise_db=-60.0)
 
 
@@ -2608,8 +2652,9 @@ class LoopScenario:
                 for beam in self.luts if store.map[beam] in store.contents}
 
     def part(self, dwells):
-        """Feeds one part. dwells are dicts with beam, capture (default True) and plant.
-        Returns the job outcomes of its captures in completion order."""
+        """Feeds one part. dwells are dicts with beam, capture (default True) and plant, and
+        during, script lines run while the part is fed. Returns the job outcomes of its
+        captures in completion order."""
         gen = self.gen
         start = self.position
         if self.parts:
@@ -2658,7 +2703,7 @@ class LoopScenario:
         # feed up to shortly before the next part's spacer switch, with remaps in the middle
         # of a capture window
         cut = (self.position - LOOP_PAUSE_MARGIN) // 2
-        during = []
+        during = [line for dwell in dwells for line in dwell.get("during", ())]
         for win, _, _ in wins:
             for dwell in dwells:
                 if dwell["beam"] == win.beam and dwell.get("remap"):
@@ -2761,7 +2806,8 @@ CASES = ["regs_reset", "hb_passthrough", "hb_tones", "cfr_ofdm", "cfr_stress", "
          "loop_disable_compile", "loop_low_power_pivot", "loop_solve_abort_reset", "loop_rejects",
          "loop_stale", "loop_force", "loop_switch_commit", "loop_switch_commit_early",
          "loop_switch_commit_late", "loop_busy_refusals",
-         "loop_compile_abort_reset", "loop_obs_watchdog", "loop_iteration_traffic"]
+         "loop_compile_abort_reset", "loop_obs_watchdog", "loop_iteration_traffic",
+         "loop_measure_abort", "loop_compile_saturation"]
 
 
 def main():

@@ -12,4 +12,6 @@ dv/chk/lbg_ram_chk.sv
 dv/chk/lbg_binds.sv
 dv/chk/lbg_accum_chk.sv
 dv/chk/lbg_acc_binds.sv
+dv/chk/lbg_cover_accum.sv
+dv/chk/lbg_cover_binds.sv
 dv/unit/accum/tb_accum.sv

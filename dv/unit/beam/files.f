@@ -8,4 +8,7 @@ dv/chk/lbg_beam_chk.sv
 dv/chk/lbg_beam_store_chk.sv
 dv/chk/lbg_beam_switch_chk.sv
 dv/chk/lbg_beam_binds.sv
+dv/chk/lbg_cover_store.sv
+dv/chk/lbg_cover_switcher.sv
+dv/chk/lbg_cover_binds.sv
 dv/unit/beam/tb_beam.sv

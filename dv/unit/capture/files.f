@@ -8,4 +8,6 @@ rtl/capture/lbg_capture.sv
 dv/chk/lbg_ram_chk.sv
 dv/chk/lbg_capture_chk.sv
 dv/chk/lbg_capture_slot_chk.sv
+dv/chk/lbg_cover_capture.sv
+dv/chk/lbg_cover_binds.sv
 dv/unit/capture/tb_capture.sv

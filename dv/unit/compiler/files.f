@@ -9,4 +9,6 @@ dv/chk/lbg_fma_chk.sv
 dv/chk/lbg_fmaq_binds.sv
 dv/chk/lbg_compiler_chk.sv
 dv/chk/lbg_acc_binds.sv
+dv/chk/lbg_cover_compiler.sv
+dv/chk/lbg_cover_binds.sv
 dv/unit/compiler/tb_compiler.sv

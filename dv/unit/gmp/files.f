@@ -9,4 +9,6 @@ dv/chk/lbg_axis_chk.sv
 dv/chk/lbg_ram_chk.sv
 dv/chk/lbg_gmp_chk.sv
 dv/chk/lbg_binds.sv
+dv/chk/lbg_cover_gmp.sv
+dv/chk/lbg_cover_binds.sv
 dv/unit/gmp/tb_gmp.sv

@@ -23,4 +23,6 @@ dv/chk/lbg_fma_chk.sv
 dv/chk/lbg_fmaq_binds.sv
 dv/chk/lbg_solver_chk.sv
 dv/chk/lbg_solver_binds.sv
+dv/chk/lbg_cover_solver.sv
+dv/chk/lbg_cover_binds.sv
 dv/unit/solver/tb_solver.sv

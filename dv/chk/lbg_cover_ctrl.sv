@@ -1,0 +1,69 @@
+// Cover points of the adaptation control: every outcome of a capture and of a job
+module lbg_cover_ctrl
+  import lbg_adapt_ctrl_pkg::*;
+(
+    input logic            clk,
+    input logic            rst_n,
+    input logic            classify,
+    input logic            loop_enable,
+    input logic            beam_enable,
+    input logic            beam_collecting,
+    input logic            opened,
+    input logic            measuring,
+    input logic            measure_done,
+    input logic            killed,
+    input lbg_loop_event_t event_next,
+    input lbg_loop_event_t event_q,
+    input logic            solver_abort,
+    input logic            compiler_abort
+);
+
+  logic measured_only;
+  logic joined;
+  logic measure_abort;
+
+  assign measured_only = classify && !(loop_enable && beam_enable);
+  assign joined = classify && loop_enable && beam_enable && !event_next.discard && beam_collecting;
+  assign measure_abort = measuring && measure_done && killed;
+
+  // Classification of a capture
+  cov_loop_measured_only :
+  cover property (@(posedge clk) disable iff (!rst_n) measured_only);
+  cov_loop_discard :
+  cover property (@(posedge clk) disable iff (!rst_n) event_q.discard);
+  cov_loop_decline :
+  cover property (@(posedge clk) disable iff (!rst_n) event_q.decline);
+  cov_loop_open :
+  cover property (@(posedge clk) disable iff (!rst_n) opened);
+  cov_loop_join :
+  cover property (@(posedge clk) disable iff (!rst_n) joined);
+
+  // Decisions and their ends
+  cov_loop_trial :
+  cover property (@(posedge clk) disable iff (!rst_n) event_q.trial);
+  cov_loop_accept :
+  cover property (@(posedge clk) disable iff (!rst_n) event_q.accept);
+  cov_loop_rollback :
+  cover property (@(posedge clk) disable iff (!rst_n) event_q.rollback);
+  cov_loop_low_power :
+  cover property (@(posedge clk) disable iff (!rst_n) event_q.low_power);
+  cov_loop_pivot_fail :
+  cover property (@(posedge clk) disable iff (!rst_n) event_q.pivot_fail);
+  cov_loop_saturation :
+  cover property (@(posedge clk) disable iff (!rst_n) event_q.saturation);
+
+  // Timers
+  cov_loop_iteration_timeout :
+  cover property (@(posedge clk) disable iff (!rst_n) event_q.iteration_timeout);
+  cov_loop_trial_timeout :
+  cover property (@(posedge clk) disable iff (!rst_n) event_q.trial_timeout);
+
+  // Abort or chain disable with a job in flight
+  cov_loop_abort_measure :
+  cover property (@(posedge clk) disable iff (!rst_n) measure_abort);
+  cov_loop_abort_solve :
+  cover property (@(posedge clk) disable iff (!rst_n) solver_abort);
+  cov_loop_abort_compile :
+  cover property (@(posedge clk) disable iff (!rst_n) compiler_abort);
+
+endmodule

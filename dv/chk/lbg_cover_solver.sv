@@ -1,0 +1,11 @@
+// Cover point of the solver: a pivot failure
+module lbg_cover_solver (
+    input logic clk,
+    input logic rst_n,
+    input logic pivot_fail
+);
+
+  cov_solver_pivot_fail :
+  cover property (@(posedge clk) disable iff (!rst_n) pivot_fail);
+
+endmodule

@@ -87,7 +87,9 @@ list.
 | CFR PAPR at 1e-4 CCDF, from unclipped OFDM (about 9.4 dB) | 8.0 dB | 7.73 dB | 7.73 dB | `make test` (`metrics_large`, `metrics_small`) |
 | CFR EVM, demodulated against the unclipped signal | 3% or less | 1.99% | 2.08% | `make test` (`metrics_large`, `metrics_small`) |
 | fixed-point actuator error against float64 GMP, -32 to -12 dBFS rms | -60 dB or less | -67.2 dB | -67.2 dB | `make test` (`metrics_model`); the top-level cases check the design against the fixed-point model bit for bit |
-| line and branch coverage of `rtl/`, unit tests of both builds and top-level cases of the small build | 90% or more | in the unit tests only | 96.6% lines, 98.1% branches | `make coverage` |
+| line and branch coverage of `rtl/`, unit tests of both builds and top-level cases of the small build | 90% or more | in the unit tests only | 96.6% lines, 98.2% branches | `make coverage` |
+| line and branch coverage of `rtl/`, top-level cases of the large build alone | 90% or more | 92.7% lines, 94.2% branches | not applicable | `dv/coverage.py --large -k 'top_large_*' -k metrics_large`, run once |
+| cover points of the test plan, hit at least once | every point | 59 of 59 | the same run | `make coverage` |
 | solver coefficients against SciPy, worst over 10 matrices per regularized condition up to 1e6 | -70 dB or less | -116.3 dB at 1e6, -150.1 dB or better up to 1e5 | the same unit | `make solver-accuracy` (`make test` runs 3 matrices per condition as `solver_accuracy`) |
 | Farrow filter, worst band-averaged error over the 64 delays (half a sample) | -46.0 dB or less (alignment section) | -47.3 dB | -47.3 dB | `make test` (`farrow_coeffs`) |
 | closed-loop main-lobe NMSE and ACLR within 6 iterations, design's coefficients on the reference model's plant, N = 2,048, beam 0 (untapered) and beam 1 (tapered) | -35 dB, -40 dBc | -39.5 dB, -39.2 dBc (missed); beam 1 not run | -38.5 dB, -37.4 dBc (missed); -44.6 dB, -42.7 dBc | `dv/model/closed_loop_rtl.py --count 2048` with `--beams 1` (large) and `--beams 2` (small); `make closed-loop` (both builds, two beams) not run as a whole |
@@ -119,13 +121,14 @@ python3 dv/run_tests.py -k 'top_small_*'   # a subset of the tests
 Yosys and fails on a latch, a combinational loop, an undriven or a multiply driven net, and
 `make test` runs the unit testbenches, the top-level cases of both builds against the NumPy
 reference model, and the measurements above. `make coverage` rebuilds the unit testbenches and
-the small build's top-level testbench with line and branch coverage, reruns their tests and
-fails under 90% of the RTL's lines or branches. `make formal` runs the SymbiYosys proofs of the
-FIFO, the skid buffer and the beam switcher (full proofs, except the switcher's preload and LUT
-invariants, which are bounded at 80 clocks) and the simulation of their concurrent forms. It all
-needs Verilator 5, slang, Yosys with `read_slang`, SymbiYosys, Python 3 with NumPy, SciPy and
-softfloatpy. `make solver-accuracy` runs the full solver accuracy sweep, and
-`make closed-loop-model` the reference model's closed loop.
+the small build's top-level testbench with line, branch and user coverage, reruns their tests
+and fails under 90% of the RTL's lines or branches or when a cover point of the test plan has
+no hit (`make coverage-large` adds the large build's top-level cases, outside CI). `make formal`
+runs the SymbiYosys proofs of the FIFO, the skid buffer and the beam switcher (full proofs,
+except the switcher's preload and LUT invariants, which are bounded at 80 clocks) and the
+simulation of their concurrent forms. It all needs Verilator 5, slang, Yosys with `read_slang`,
+SymbiYosys, Python 3 with NumPy, SciPy and softfloatpy. `make solver-accuracy` runs the full
+solver accuracy sweep, and `make closed-loop-model` the reference model's closed loop.
 
 ## Layout
 
