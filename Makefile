@@ -35,7 +35,7 @@ SIM_FLAGS ?=
 .PHONY: lint elab test sim help
 
 help:
-	@echo "make lint | elab | test | sim [SIM_BUILD=large|small] | unit-<name>[-small] | solver-accuracy | closed-loop-model | closed-loop | coverage | coverage-large | formal"
+	@echo "make lint | elab | test | sim [SIM_BUILD=large|small] | unit-<name>[-small] | solver-accuracy | closed-loop-model | closed-loop | coverage | coverage-large | formal | mutants"
 
 # Lint
 lint: $(addprefix lint-,$(BUILDS))
@@ -202,3 +202,10 @@ closed-loop:
 	  --sim $(BUILD_DIR)/sim_large/V$(TB_TOP) --out $(BUILD_DIR)/closed_loop
 	$(PYTHON) dv/model/closed_loop_rtl.py --build small --beams 2 --iterations 6 --seed 1 \
 	  --sim $(BUILD_DIR)/sim_small/V$(TB_TOP) --out $(BUILD_DIR)/closed_loop
+
+# Planted one-line RTL faults of dv/mutants/mutants.rst, each built and run against its test in
+# its own copy under BUILD_DIR/mutants. It fails when a mutant survives that the table does not
+# waive or prove equivalent, or when a mutant cannot be built or run.
+.PHONY: mutants
+mutants:
+	$(PYTHON) dv/mutants.py --work $(BUILD_DIR)/mutants -j $(JOBS)
