@@ -29,7 +29,7 @@ VERILATOR_SIM_FLAGS ?= --binary -j $(JOBS) --assert --x-assign unique --x-initia
 # Top-level testbench
 SIM_BUILD ?= large
 TB_TOP ?= lbg_tb
-TB_FILES ?= dv/tb/lbg_tb_pkg.sv dv/tb/lbg_tb_if.sv dv/tb/lbg_tb.sv
+TB_FILES ?= dv/tb/lbg_tb_plant_pkg.sv dv/tb/lbg_tb_pkg.sv dv/tb/lbg_tb_if.sv dv/tb/lbg_tb.sv
 SIM_FLAGS ?=
 
 .PHONY: lint elab test sim help
@@ -59,7 +59,7 @@ elab-%:
 # Top-level testbench against one build
 sim:
 	$(VERILATOR) $(VERILATOR_SIM_FLAGS) --top-module $(TB_TOP) --Mdir $(BUILD_DIR)/sim_$(SIM_BUILD) \
-	  -o V$(TB_TOP) $(SIM_FLAGS) -f $(LIST_$(SIM_BUILD)) -f $(MODELS) $(CHECKERS) $(TB_FILES)
+	  -o V$(TB_TOP) $(SIM_FLAGS) +incdir+dv/tb -f $(LIST_$(SIM_BUILD)) -f $(MODELS) $(CHECKERS) $(TB_FILES)
 
 # Unit testbenches: dv/unit/<name>/files.f lists everything, the top is tb_<name>
 unit-%-small:

@@ -71,6 +71,16 @@ TESTS += [
     Test("metrics_small", metrics_run("small"), build=TOP_BUILD["small"], timeout=1800),
 ]
 
+# Testbench plant against the Python plant on the same DAC stream, with a capture of its
+# observation read back through APB and one rejected for clipping
+TESTS += [
+    Test(f"plant_check_{build}",
+         f"python3 dv/model/plant_check.py --build {build} --sim {TOP_SIM[build]}"
+         f" --out build/plant_check/{build}",
+         build=TOP_BUILD[build])
+    for build in ("large", "small")
+]
+
 # GMP actuator: bit-exact unit runs against dv/unit/gmp/gmp_model.py and the accuracy target
 TESTS += [
     Test(

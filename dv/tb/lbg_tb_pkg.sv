@@ -454,18 +454,69 @@ package lbg_tb_pkg;
     int unsigned clock_fault_chain[$];
     obs_fault_e clock_fault_kind[$];
     longint unsigned clock_fault_clock[$];
+    lbg_tb_plant_pkg::lbg_plant plants[NumChains];
+    int unsigned plant_delay[NumChains];
+    int adc_chain;
 
     function new(tb_vif_t vif_handle);
       vif = vif_handle;
       cycle = 0;
       fill_tid = 0;
       fill_percent = 0;
+      adc_chain = -1;
       for (int c = 0; c < NumChains; c++) begin
         plays[c] = new(c);
         dac_beats[c] = 0;
         latency[c] = 0;
         latency_known[c] = 1'b0;
+        plants[c] = null;
+        plant_delay[c] = 0;
       end
+    endfunction
+
+    // The plant takes every DAC beat of its chain, and while the ADC is on that chain its
+    // beat goes out DELAY clocks after the handshake
+    function void plant_attach(int unsigned chain, lbg_tb_plant_pkg::lbg_plant plant,
+                               int unsigned delay);
+      if (delay == 0)
+        lbg_tb_log::error($sformatf("plant %0d: DELAY must be at least one clock", chain));
+      if (plants[chain] != null) begin
+        plants[chain].record_close();
+        plants[chain].probe_close();
+      end
+      plants[chain] = plant;
+      plant_delay[chain] = delay;
+    endfunction
+
+    function void adc_select(int chain);
+      if (chain >= 0 && (chain >= NumChains || plants[chain] == null)) begin
+        lbg_tb_log::error($sformatf("adc %0d: no plant on that chain", chain));
+        return;
+      end
+      adc_chain = chain;
+    endfunction
+
+    static function void plant_errors();
+      while (lbg_tb_plant_pkg::lbg_plant_log::errors.size() > 0) begin
+        lbg_tb_log::error(lbg_tb_plant_pkg::lbg_plant_log::errors.pop_front());
+      end
+    endfunction
+
+    function void plant_beat(int unsigned chain);
+      obs_timed_t timed;
+      logic [DacWidth-1:0] data;
+      bit over_range;
+      plants[chain].transmit(vif.m_axis_dac_tdata[chain]);
+      if (adc_chain != int'(chain)) return;
+      plants[chain].receive(data, over_range);
+      timed.clock = cycle + 64'(plant_delay[chain]);
+      timed.beat.valid = 1'b1;
+      timed.beat.tid = ChainIdWidth'(chain);
+      timed.beat.user.port = PortWidth'(plants[chain].selected());
+      timed.beat.user.over_range = over_range;
+      timed.beat.data = data;
+      clock_faults(chain, timed);
+      if (timed.beat.valid) schedule(timed);
     endfunction
 
     function void mark_tx(int unsigned chain);
@@ -635,6 +686,7 @@ package lbg_tb_pkg;
           if (vif.rst_n === 1'b1 && vif.m_axis_dac_tvalid[c] === 1'b1
               && vif.m_axis_dac_tready[c] === 1'b1) begin
             dac_handshake(c);
+            if (plants[c] != null) plant_beat(c);
             if (plays[c].active()) begin
               timed.clock = cycle + 64'(plays[c].delay);
               timed.beat  = plays[c].next_beat();
@@ -643,6 +695,7 @@ package lbg_tb_pkg;
             end
           end
         end
+        plant_errors();
       end
     endtask
   endclass
@@ -665,10 +718,12 @@ package lbg_tb_pkg;
     longint unsigned received_base;
     longint unsigned stall_beat[$];
     int unsigned stall_clocks[$];
+    bit free_running;
 
     function new(tb_vif_t vif_handle, int unsigned chain_index);
       vif = vif_handle;
       chain = chain_index;
+      free_running = 1'b0;
       bp_percent = 0;
       expecting = 1'b0;
       switching = 1'b0;
@@ -681,6 +736,11 @@ package lbg_tb_pkg;
 
     function longint unsigned taken();
       return received - received_base;
+    endfunction
+
+    // Beats without an expectation are taken silently
+    function void free_run(bit on);
+      free_running = on;
     endfunction
 
     // Holds tready low for CLOCKS clocks from the clock in which beat BEAT
@@ -796,7 +856,7 @@ package lbg_tb_pkg;
       received++;
       if (dump_fd != 0) $fdisplay(dump_fd, "%h", beat);
       if (!expecting) begin
-        if (dump_fd == 0)
+        if (dump_fd == 0 && !free_running)
           report($sformatf("chain %0d: unexpected DAC beat %h (beat %0d)", chain, beat, received - 1
                  ));
       end else if (index >= expected.size()) begin
@@ -832,6 +892,8 @@ package lbg_tb_pkg;
     endtask
   endclass
 
+  `include "lbg_tb_fw.svh"
+
   // Case script player
   class lbg_case_player;
     tb_vif_t vif;
@@ -847,6 +909,7 @@ package lbg_tb_pkg;
     string lines[$];
     int unsigned line_numbers[$];
     bit build_match;
+    lbg_tb_firmware firmware;
 
     function new(tb_vif_t vif_handle, string case_path, string out_path, int unsigned op_limit);
       vif = vif_handle;
@@ -869,6 +932,7 @@ package lbg_tb_pkg;
       end
       out_dir = out_path == "" ? case_dir : out_path;
       build_match = 1'b1;
+      firmware = new(apb, tx, beam, dac, obs, case_dir, out_dir);
     endfunction
 
     static function string dirname(string path);
@@ -949,6 +1013,48 @@ package lbg_tb_pkg;
         return 1'b0;
       end
       return 1'b1;
+    endfunction
+
+    function bit plant_ready(int chain, string where);
+      if (!valid_chain(chain, where)) return 1'b0;
+      if (obs.plants[chain] == null) begin
+        lbg_tb_log::error($sformatf("%s: no plant on chain %0d", where, chain));
+        return 1'b0;
+      end
+      return 1'b1;
+    endfunction
+
+    function string out_file(string kind, string name, int chain, string extension);
+      return $sformatf("%s/%s_%s_%0d.%s", out_dir, kind, name, chain, extension);
+    endfunction
+
+    // Every kept main-lobe sample at the DPD rate, one line each: DAC sample index, re, im
+    function void write_history(int chain, string file_name);
+      int fd;
+      real re;
+      real im;
+      lbg_tb_plant_pkg::lbg_plant plant;
+      plant = obs.plants[chain];
+      fd = $fopen(file_name, "w");
+      if (fd == 0) begin
+        lbg_tb_log::error($sformatf("cannot write %s", file_name));
+        return;
+      end
+      for (longint unsigned k = plant.history_first(); k < plant.history_end(); k++) begin
+        plant.history_sample(k, re, im);
+        $fdisplay(fd, "%0d %.17e %.17e", k, re, im);
+      end
+      $fclose(fd);
+    endfunction
+
+    function void close_plants();
+      for (int c = 0; c < NumChains; c++) begin
+        if (obs.plants[c] != null) begin
+          obs.plants[c].record_close();
+          obs.plants[c].probe_close();
+        end
+      end
+      obs.plant_errors();
     endfunction
 
     function bit drained();
@@ -1187,6 +1293,7 @@ package lbg_tb_pkg;
       obs_fault_e fault;
       obs_beat_t obs_beats[$];
       int chain;
+      lbg_tb_plant_pkg::lbg_plant plant;
 
       if (!load_script()) lbg_tb_log::finish("");
       foreach (lines[i]) begin
@@ -1354,10 +1461,50 @@ package lbg_tb_pkg;
             if (valid_chain(chain, where))
               dac[chain].dump_open($sformatf("%s/out_%s_%0d.hex", out_dir, args[1], chain));
           end
+          "plant": begin
+            if (valid_chain(chain, where)) begin
+              plant = new(chain, args[1].atoi());
+              obs.plant_attach(chain, plant, args[2].atoi());
+            end
+          end
+          "plantbeam": if (plant_ready(chain, where)) obs.plants[chain].point(args[1].atoi());
+          "plantport": if (plant_ready(chain, where)) obs.plants[chain].select(args[1].atoi());
+          "plantgain": begin
+            if (plant_ready(chain, where))
+              obs.plants[chain].set_gain(args[1].atoi(), args[2].atoi(), args[3].atoreal());
+          end
+          "plantdelay":
+          if (plant_ready(chain, where)) obs.plants[chain].set_loop_delay(args[1].atoreal());
+          "plantsave":
+          if (plant_ready(chain, where))
+            obs.plants[chain].save(out_file("plant", args[1], chain, "txt"));
+          "plantprobe": begin
+            if (plant_ready(chain, where)) begin
+              if (args[1] == "-") obs.plants[chain].probe_close();
+              else
+                obs.plants[chain].probe_open(out_file("ports", args[1], chain, "txt"), out_file(
+                                             "adc", args[1], chain, "txt"));
+            end
+          end
+          "adc": begin
+            if (args[0] == "-") obs.adc_select(-1);
+            else if (plant_ready(chain, where)) obs.adc_select(chain);
+          end
+          "mlrec":
+          if (plant_ready(chain, where))
+            obs.plants[chain].record_open(out_file("ml", args[1], chain, "txt"));
+          "mlstop": if (plant_ready(chain, where)) obs.plants[chain].record_close();
+          "histstart": if (plant_ready(chain, where)) obs.plants[chain].history_start();
+          "histwrite":
+          if (plant_ready(chain, where))
+            write_history(chain, out_file("hist", args[1], chain, "txt"));
+          "dacfree": if (valid_chain(chain, where)) dac[chain].free_run(args[1].atoi() != 0);
+          "fw": firmware.run(where, args);
           "end": begin
             wait_feeders(where);
             wait_drain(where, -1);
             wait_clocks(EndSettleClocks);
+            close_plants();
             for (int c = 0; c < NumChains; c++) dac[c].dump_close();
             lbg_tb_log::finish("");
             return;

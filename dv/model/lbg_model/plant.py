@@ -106,15 +106,46 @@ class Transmission:
     ports: np.ndarray            # (4, n) at the DPD rate, before the loop delay and the ADC
 
 
-class Subarray:
-    """The 64 elements behind one chain, with their steering for the beams of a run."""
+def draw(rng):
+    """Random parameters of one subarray, in the order the default generator gives them."""
+    values = {"gain_db": uniform(rng, GAIN_SPREAD_DB, ELEMENTS),
+              "phase_deg": uniform(rng, PHASE_SPREAD_DEG, ELEMENTS)}
+    for order in PA_ORDERS[1:]:
+        values[f"nonlinear_spread_{order}"] = uniform(rng, NONLINEAR_SPREAD, ELEMENTS)
+        values[f"nonlinear_phase_deg_{order}"] = uniform(rng, NONLINEAR_PHASE_DEG, ELEMENTS)
+        values[f"memory_spread_{order}"] = uniform(rng, MEMORY_SPREAD, (ELEMENTS, PA_MEMORY))
+    values["element_phase_deg"] = uniform(rng, ELEMENT_PHASE_ERROR_DEG, ELEMENTS)
+    values["shifter_spread_db"] = uniform(rng, SHIFTER_SPREAD_DB, ELEMENTS)
+    values["routing_gain_db"] = uniform(rng, ROUTING_GAIN_DB, ELEMENTS)
+    values["routing_phase_deg"] = uniform(rng, ROUTING_PHASE_DEG, ELEMENTS)
+    values["coupling_gain_db"] = uniform(rng, 2.0, PORTS)
+    values["coupling_phase"] = rng.uniform(0, 2 * np.pi, PORTS)
+    magnitude = np.ones((PORTS, 3))
+    phase = np.zeros((PORTS, 3))
+    for port in range(PORTS):
+        magnitude[port, 1] = rng.uniform(0.05, 0.12)
+        phase[port, 1] = rng.uniform(0, 2 * np.pi)
+        magnitude[port, 2] = rng.uniform(0.01, 0.03)
+        phase[port, 2] = rng.uniform(0, 2 * np.pi)
+    values["path_magnitude"] = magnitude
+    values["path_phase"] = phase
+    return values
 
-    def __init__(self, build, chain, seed, beams, loop_delay):
+
+class Subarray:
+    """The 64 elements behind one chain, with their steering for the beams of a run.
+
+    The random parameters come from (seed, chain), or from draws given in the layout of
+    draw(), which is how the testbench's own plant is checked against this one.
+    """
+
+    def __init__(self, build, chain, seed, beams, loop_delay, draws=None):
         self.build = BUILDS[build]
         self.chain = chain
         self.beams = list(beams)
         self.loop_delay = loop_delay
-        rng = np.random.default_rng([seed, chain, 0x5eed])
+        if draws is None:
+            draws = draw(np.random.default_rng([seed, chain, 0x5eed]))
 
         rows, columns = np.divmod(np.arange(ELEMENTS), COLUMNS)
         self.rows = rows
@@ -122,8 +153,8 @@ class Subarray:
         self.port_of = 2 * (rows // 4) + columns // 4
 
         # PAs with their gain, phase and nonlinear spread
-        gain = 10 ** (uniform(rng, GAIN_SPREAD_DB, ELEMENTS) / 20)
-        phase = np.deg2rad(uniform(rng, PHASE_SPREAD_DEG, ELEMENTS))
+        gain = 10 ** (draws["gain_db"] / 20)
+        phase = np.deg2rad(draws["phase_deg"])
         self.element_gain = gain * np.exp(1j * phase)
         self.pa = np.zeros((ELEMENTS, len(PA_ORDERS), PA_MEMORY), dtype=np.complex128)
         for index, order in enumerate(PA_ORDERS):
@@ -131,27 +162,26 @@ class Subarray:
             if order == 1:
                 self.pa[:, index, :] = nominal
                 continue
-            spread = ((1 + uniform(rng, NONLINEAR_SPREAD, ELEMENTS))
-                      * np.exp(1j * np.deg2rad(uniform(rng, NONLINEAR_PHASE_DEG, ELEMENTS))))
-            memory = 1 + uniform(rng, MEMORY_SPREAD, (ELEMENTS, PA_MEMORY))
+            spread = ((1 + draws[f"nonlinear_spread_{order}"])
+                      * np.exp(1j * np.deg2rad(draws[f"nonlinear_phase_deg_{order}"])))
+            memory = 1 + draws[f"memory_spread_{order}"]
             memory[:, 0] = 1.0
             self.pa[:, index, :] = nominal[None, :] * memory * spread[:, None]
         self.pa *= self.element_gain[:, None, None]
 
         # far-field errors of each element and the phase shifters' gain error
-        self.element_error = np.exp(1j * np.deg2rad(uniform(rng, ELEMENT_PHASE_ERROR_DEG,
-                                                            ELEMENTS)))
-        self.shifter_spread = uniform(rng, SHIFTER_SPREAD_DB, ELEMENTS)
+        self.element_error = np.exp(1j * np.deg2rad(draws["element_phase_deg"]))
+        self.shifter_spread = draws["shifter_spread_db"]
 
         # coupler network
-        self.routing = (10 ** (uniform(rng, ROUTING_GAIN_DB, ELEMENTS) / 20)
-                        * np.exp(1j * np.deg2rad(uniform(rng, ROUTING_PHASE_DEG, ELEMENTS))))
-        self.coupling = (10 ** ((-20 + uniform(rng, 2.0, PORTS)) / 20)
-                         * np.exp(1j * rng.uniform(0, 2 * np.pi, PORTS)))
+        self.routing = (10 ** (draws["routing_gain_db"] / 20)
+                        * np.exp(1j * np.deg2rad(draws["routing_phase_deg"])))
+        self.coupling = (10 ** ((-20 + draws["coupling_gain_db"]) / 20)
+                         * np.exp(1j * draws["coupling_phase"]))
         self.port_path = []
-        for _ in range(PORTS):
-            first = rng.uniform(0.05, 0.12) * np.exp(1j * rng.uniform(0, 2 * np.pi))
-            second = rng.uniform(0.01, 0.03) * np.exp(1j * rng.uniform(0, 2 * np.pi))
+        for port in range(PORTS):
+            first = draws["path_magnitude"][port, 1] * np.exp(1j * draws["path_phase"][port, 1])
+            second = draws["path_magnitude"][port, 2] * np.exp(1j * draws["path_phase"][port, 2])
             self.port_path.append(np.array([1.0, first, second]))
         self.receiver_gain = {}
         self.noise_rng = np.random.default_rng([seed, chain, 0xad0])
