@@ -192,16 +192,21 @@ formal-sim:
 	  || { echo "ERROR: formal-sim build failed, see $(FORMAL_DIR)/sim_build.log"; exit 1; }
 	$(FORMAL_DIR)/sim/Vtb +verilator+seed+1 +verilator+rand+reset+2
 
-# Closed loop with the new slots compiled by the design, both builds with two beams, outside
-# CI. It fails when a beam misses a target or a new slot differs from the model's.
+# Closed loop of the design on the testbench plant, calibrated and scheduled by the testbench
+# firmware, two beams per build with N = 2,048, outside CI. The small build runs both beams in
+# one simulation, and the large build one simulation per chain side by side. It fails when a
+# beam misses a target after its six iterations or a run does not complete.
+CLOSED_LOOP = $(PYTHON) dv/model/closed_loop_tb.py --beams 2 --iterations 6 --seed 1 \
+	--count 2048 --out $(BUILD_DIR)/closed_loop_tb
+
 .PHONY: closed-loop
 closed-loop:
-	$(MAKE) sim SIM_BUILD=large BUILD_DIR=$(BUILD_DIR)
 	$(MAKE) sim SIM_BUILD=small BUILD_DIR=$(BUILD_DIR)
-	$(PYTHON) dv/model/closed_loop_rtl.py --build large --beams 2 --iterations 6 --seed 1 \
-	  --sim $(BUILD_DIR)/sim_large/V$(TB_TOP) --out $(BUILD_DIR)/closed_loop
-	$(PYTHON) dv/model/closed_loop_rtl.py --build small --beams 2 --iterations 6 --seed 1 \
-	  --sim $(BUILD_DIR)/sim_small/V$(TB_TOP) --out $(BUILD_DIR)/closed_loop
+	$(MAKE) sim SIM_BUILD=large BUILD_DIR=$(BUILD_DIR)
+	@status=0; \
+	$(CLOSED_LOOP) --build small --sim $(BUILD_DIR)/sim_small/V$(TB_TOP) || status=1; \
+	$(CLOSED_LOOP) --build large --split --sim $(BUILD_DIR)/sim_large/V$(TB_TOP) || status=1; \
+	exit $$status
 
 # Planted one-line RTL faults of dv/mutants/mutants.rst, each built and run against its test in
 # its own copy under BUILD_DIR/mutants. It fails when a mutant survives that the table does not

@@ -25,9 +25,9 @@ been run, the row says so.
      - the model-level DR-13 tests in ``model_selftest``, its clean-capture test (a delayed,
        scaled observation without distortion measures below -44 dB) and its loop test of a
        distortion-free plant, and the reference model's closed loop (``make closed-loop-model``)
-       with weights from 0.81 to 1.57, which reaches the NMSE target, as do the design's own
-       coefficients on the same plant (``dv/model/closed_loop_rtl.py``, one beam large and two
-       small, N = 2,048).
+       with weights from 0.81 to 1.57, which reaches the NMSE target, as does the design's own
+       loop on the testbench plant (``make closed-loop``, weights from 0.76 to 1.51, every beam
+       of both builds at -38.7 dB or better).
    * - DR-2
      - A trial was judged against the last accepted quality, which does not exist for a beam's first
        set and does not follow drift. After a 1.5 dB drive increase every trial rolled back.
@@ -118,8 +118,9 @@ been run, the row says so.
        case with four taps), and the NMSE budget has a line for it.
      - ``farrow_coeffs`` (error of every delay over the band), ``unit_align`` (fractions 0,
        1/64, 1/2 and 63/64) and the top-level cases ``adapt_half_sample`` of both builds. The
-       reference model's closed loop at a half-sample loop delay misses the ACLR target on
-       untapered beams (see the known issues).
+       closed loops of the reference model (``make closed-loop-model``) and of the design
+       (``make closed-loop``) at a half-sample loop delay miss the ACLR target on untapered
+       beams (see the known issues).
    * - DR-12
      - The slope of two 16-bit LUT entries needs 17 bits and did not fit the 64-bit working-LUT word,
        so large steps saturated or wrapped.
@@ -140,8 +141,8 @@ been run, the row says so.
        top-level ``adapt_eq_weight`` cases (weight 0.75 at 23 degrees against the model), and
        the capture cases, which check x, u and o of every buffer. The reference model's closed
        loop (``make closed-loop-model``) on a plant with weights from 0.81 to 1.57 reaches the
-       NMSE target, and so do the design's own coefficients on the same plant
-       (``dv/model/closed_loop_rtl.py``).
+       NMSE target, and so does the design's own loop on the testbench plant
+       (``make closed-loop``), whose calibrated weights run from 0.76 to 1.51.
    * - DR-14
      - A 40-clock DAC stall leaves 40 more beats in the output FIFO, so every later observation
        arrives 80 samples late, past the 64-lag search, and no rejection fires.

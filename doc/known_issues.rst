@@ -12,49 +12,60 @@ tests as known failures without failing the run.
    * - Item
      - Kind
      - Reason
-   * - closed loop of the design
-     - partly run
-     - The plant model of the subarray, combiner and coupler network is the reference model's
-       Python plant (``dv/model/lbg_model/plant.py``), not a SystemVerilog model inside the
-       testbench, and firmware calibration is done by the script, not through a capture run.
-       ``dv/model/closed_loop_rtl.py`` runs one simulation per iteration and beam with the
-       design's own new slot read back each time (every slot matched the model bit for bit),
-       at N = 2,048 instead of 8,064. It was run on one beam of the large build and two of the
-       small build, and ``make closed-loop`` (both builds, two beams, about an hour) was not run
-       as a whole. Every run starts from reset, so the trial decision is never exercised there.
-   * - whole-block synthesis with the engine
-     - not run
-     - ``make synth`` of the large build has not been run with the adaptation engine in, so the
-       block's figures in ``doc/synthesis.rst`` are from before it, and the engine's units have
-       been timed one by one only.
    * - closed-loop ACLR
      - missed target
-     - In the reference model's closed loop (``make closed-loop-model``) the untapered beams end
-       at -39.5 dBc (large) and -37.5 dBc (small) after six iterations against -40 dBc, while
-       NMSE meets -35 dB on every beam and the tapered beams meet both targets. The Farrow filter
-       is fitted over the occupied band only, and at a half-sample loop delay its error at 0.25
-       to 0.30 of the DPD rate, where the adjacent-channel distortion lies, is -23 to -15 dB.
-       With an ideal delay or an integer loop delay the large beam meets both targets. The
-       plant's own floor with a perfect observation is near -41 dBc. The design's coefficients
-       in the same loop miss in the same way: -39.2 dBc (large) and -37.4 dBc (small) on beam 0.
-   * - trial judged across ports
+     - In the design's closed loop on the testbench plant (``make closed-loop``, N = 2,048) the
+       untapered beam 0 ends at -39.90 dBc (large) and -38.96 dBc (small) after six iterations
+       against -40 dBc, while NMSE meets -35 dB on every beam (-39.14 dB and -38.73 dB) and the
+       tapered beams meet both targets. The best figure of an untapered beam is -40.48 dBc, on
+       the small build's sixth set, which its trial rolled back. The reference model's loop
+       (``make closed-loop-model``) misses the same way, at -39.5 dBc and -37.5 dBc. Two fixes
+       were tried on the model. A wider fit of the Farrow filter (to 0.30 or 0.35 of the DPD
+       rate) changes ACLR by 0.1 dB at most, because at a half sample the four symmetric taps
+       have no gain at half the DPD rate, and the error that costs ACLR lies above 0.30 of it.
+       With the plant's own main-lobe error as the observation the loop still ends near -41.0
+       dBc (large) and -40.2 dBc (small), and the adjacent-channel power beyond half the DPD rate,
+       which no predistorter at this rate reaches, rises to -44 to -45.5 dBc a side once the loop
+       has adapted. A single dwell's ACLR also varies by about 0.5 dB.
+   * - trial decision noise
      - weakness
-     - The reference quality of a beam is one figure, but the captures of one set come from
-       different coupler ports, whose adjacent-channel estimates differ by up to 10 dB. In the
-       model's loop four of five trials of one beam would roll back although the main lobe
-       improved. The control keeps one reference per beam, and it needs one per beam and port.
-   * - mutants
-     - not run
-     - The table of 30 planted one-line RTL faults and its make target do not exist yet.
+     - The control keeps one reference quality per beam. The testbench firmware therefore
+       captures a trial on the port of the predecessor's latest used capture, so a trial is
+       compared within one port. The engine's figures for one set still spread by up to 8 dB
+       (NMSE) and 14 dB (adjacent-channel power) from capture to capture, and with a margin of 0
+       sets that were better on the main lobe rolled back, so the untapered beams stall near
+       -39 dB after four iterations. One reference per beam and port, or a trial judged over
+       several captures, would help.
+   * - closed-loop testbench
+     - weakness
+     - ``make closed-loop`` runs N = 2,048 rather than 8,064 to keep each build near 15 minutes,
+       and the transmit input repeats every 70,144 DPD samples. The large build runs one chain
+       per simulation, so two chains never adapt together there. The firmware takes command
+       starts from the feeder's count rather than ``SAMPLE_LO``, steers the plant itself rather
+       than the plant following the beam schedule, and reads the main lobe from the plant's
+       history. The iteration and trial timeouts are never reached, and the CI smoke tests
+       (``closed_loop_smoke_large``, ``closed_loop_smoke_small``) see only an accepted trial.
+   * - mutant equivalence
+     - weakness
+     - Two of the 30 rows of ``dv/mutants/mutants.rst`` are shown equivalent by a Yosys miter
+       solved with ABC from a common all-zero state, not by eqy or mcy as the requirements name
+       them, because eqy compares from every matched state and these faults are equivalent only
+       from reset. Two more rows are waived, the most the requirements allow: row 3, whose proof
+       gave no answer in 39 minutes, and row 10, which is invisible at the ports of ``lbg_top``
+       by reasoning only. The draw holds no line of ``rtl/chain``, ``rtl/common``, ``rtl/gmp``,
+       ``rtl/hb``, ``rtl/regs`` or ``rtl/top``.
    * - formal proofs of the beam store and switch
-     - not proven
-     - ``make formal`` proves the FIFO, the skid buffer and the switcher's queue invariants in
-       full, and bounds the switcher's preload and LUT invariants at 80 clocks, which reaches the
-       first switch but not a second preload. The rule that every sample switches on its
-       scheduled sample, the bound on a requested swap and the store's rule that no slot is
-       written while active or preloading are not written as proofs, because the switcher and
-       the store take their sizes from the package and have no parameters for 2 beams and
-       4-entry LUTs. The same rules are checked in simulation by the beam checkers.
+     - partly bounded
+     - At 2 beams, 4 slots and 4-entry LUTs ``make formal`` proves in full the store's write and
+       preload rules and the switcher's take rules, command order and preload schedule. The
+       rules that each lane switches on its scheduled sample and that every sample reads a
+       complete half of its own beam are bounded, at 28 clocks for the switch timing and 50
+       clocks for the lane selects and reads, because abc pdr does not converge on them in
+       minutes. The switcher proofs run at an 8-bit sample count and a 2-deep queue, so the
+       48-bit wrap and a full queue of 8 are not proven, and at 4 entries a beam command is
+       eligible one clock after its take, so the 48-clock arm wait of the full size is bounded
+       only by the 80-clock run of ``lbg_beam_switcher.sby``. The store words of the switcher
+       harness carry a tag and no data, so the slope arithmetic is checked in simulation only.
    * - coverage of the large build
      - partly run
      - ``make coverage`` runs the unit tests of both builds and the top-level cases of the small
@@ -75,7 +86,7 @@ tests as known failures without failing the run.
    * - CPG area
      - weakness
      - A CPG of the large build synthesizes to about 17,100 cells, so the 64 CPGs hold 1.09 of the
-       2.74 million cells of the large build.
+       4.43 million cells of the large build (``make synth``).
    * - reciprocal seed table
      - weakness
      - The 512-entry reciprocal-square-root seed table costs about 7,300 generic cells per
@@ -125,3 +136,18 @@ tests as known failures without failing the run.
      - ``lbg_adapt_ctrl`` keeps one table op in flight for all chains, and the engine stays busy
        through the solve and the compile, so no other capture is measured then. A MapTrial that
        the store refuses is handled by a Free, but no test makes the store refuse it.
+   * - test-only model repair
+     - weakness
+     - The reference model has no operation for an abort during a measurement, so the case
+       ``loop_measure_abort`` puts the model's reference quality back by hand after the
+       interrupted job.
+   * - compiled LUT saturation
+     - weakness
+     - In the model's closed loop 18 to 36 LUT components saturate on every iteration, so
+       ``LOOP_SATURATION`` is set on nearly every compile and says little. Which entries they
+       are has not been looked at.
+   * - solver regularization margin
+     - weakness
+     - At a regularization of 1e-8 of the order-1 diagonal the binary32 solve fails a pivot in
+       column 20 on the first iteration of the model's loop, so the 1e-6 used there has about
+       two decades of margin.

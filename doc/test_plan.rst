@@ -289,24 +289,100 @@ check above. Tests on the large build's top-level testbench are left out, becaus
 coverage build alone takes several minutes. ``make coverage-large`` runs them as well, outside
 CI.
 
-Planned
--------
+Formal proofs
+-------------
 
-These checks are not written yet.
+``make formal`` runs the SymbiYosys tasks below, three at a time, and then drives the same
+harnesses with random stimulus in Verilator (``make formal-sim``), where every property runs again
+as a concurrent assertion. The beam proofs run at 2 beams, 4 slots (2 spares), 4-entry LUTs, a
+2-deep command queue and an 8-bit sample count, with both lanes of the large build. The switcher's
+harness replaces the store by a model with the store's preload timing whose words carry the
+preload's beam, its number and the entry, and the schedule checker ``lbg_beam_switch_chk`` keeps
+its own model of the queue, the take rules and the half that every lane reads. The same checker
+is bound to every switcher in the unit and top-level testbenches at full size.
 
 .. list-table::
    :header-rows: 1
-   :widths: 24 54 22
+   :widths: 22 50 28
 
-   * - Case
-     - Stimulus and expected outcome
-     - Finding
-   * - closed loop (``make closed-loop``, outside CI)
-     - six iterations per beam, two beams per build with different plants, on subarray,
-       combiner and coupler models in the testbench, calibrated through APB as firmware
-       would; main-lobe NMSE of -35 dB or better and ACLR of -40 dBc or better on the far-field
-       combiner's output
-     - DR-1, DR-11, DR-13
-   * - formal proofs
-     - the SymbiYosys proofs of the requirements at small sizes
-     -
+   * - Task
+     - Properties
+     - Engine and result
+   * - ``beam_store prove``
+     - no RAM write to a MAPPED or HELD slot while the chain is enabled, to a locked slot, or to
+       the slot a preload reads, whatever the window and adaptation traffic; the window writes
+       only FREE slots and the adaptation port only TARGET slots; the table points only at
+       MAPPED slots and every trial's predecessor is HELD; a preload reads its slot in clocks
+       D+2 to D+5 and presents word k in D+4+k, from the slot the table held at its start; one
+       answer per request
+     - abc pdr, full proof
+   * - ``beam_switch sched``
+     - every take and drop on exactly the clock the take rules give, the preload request with
+       the head's beam, ``invalid_beam``, ``s_axis_beam_tready`` and the status fields; the
+       pending register holds the oldest accepted command from its take to its switch, so
+       commands execute in order and none is lost or repeated
+     - abc pdr, full proof
+   * - ``beam_switch preload``
+     - a beam take writes every entry of the idle half once, in order, entry k in D+7+k, so the
+       preload ends D+EntryCount+6 clocks after the take (70 at full size) and no other write
+       reaches the working LUTs; each write carries word k of that preload
+     - abc pdr, full proof, with the ``sched`` properties assumed
+   * - ``beam_switch switch``
+     - the execution record names the oldest command with its start, or the lane-0 sample of
+       the switch beat when late, and ``late`` is raised exactly when the start has passed; the
+       switch comes on exactly the first eligible beat whose last lane reaches the start
+     - abc bmc3, bounded at 28 clocks, with ``sched`` and ``preload`` assumed
+   * - ``beam_switch select``
+     - each lane of the switch beat takes the new half exactly when its sample has reached the
+       start, other beats keep the active setting; every sample that is not blanked reads a half
+       whose every entry, as seen by a read two clocks after its write, came from the preload of
+       the command active for that sample
+     - abc bmc3, bounded at 50 clocks, with ``sched`` and ``preload`` assumed
+   * - ``beam_switch reach``, ``beam_store reach``
+     - cover traces: a split switch on an odd start (step 7), a late switch, the switches of the
+       second (step 26) and third (step 45) preloads; window and adaptation slot writes beside a preload
+     - smtbmc, every cover reached
+
+The bounds are chosen from the switcher's timing at these sizes. The second beam switch is
+reached at step 26, so 28 clocks cover a take, a preload, an on-time and a late switch, and the
+spacing before the next take. 50 clocks reach the reads of the second switch beat, which read the
+old half 2 clocks before the third preload's first write into it, the closest a write comes to a
+read. Four planted faults were run against copies: switching every lane of the switch beat
+(caught by ``f_lane_select``), a retake 15 instead of 17 clocks after a switch (caught by
+``sched``), window writes to any slot in range (caught by ``f_slot_writer_legal``), and a store
+with no slot lock, which ``beam_store prove`` still passes because the preload owns the RAM port
+in every clock that it reads.
+
+Mutants
+-------
+
+``make mutants`` checks the tests rather than the design. It plants 30 one-line faults in copies
+of the repository, on lines drawn at random from the logic of ``rtl/`` and half of them in
+control logic, and runs against each the test of ``dv/tests.py`` that should catch it. The
+faults, how their lines were drawn, the catching tests and the outcome of each are in
+``dv/mutants/mutants.rst``, where two rows are proved equivalent to the design and two are
+waived with their reasons.
+
+Closed loop
+-----------
+
+``make closed-loop`` (outside CI) closes the design's own loop on the SystemVerilog plant of the
+testbench for two beams per build: beams 0 (untapered) and 1 (tapered) of the small build's one
+chain, and beam 0 of chain 0 and beam 1 of chain 1 of the large build, with N = 2,048 and four
+captures an iteration on the team's 200 MHz and 400 MHz OFDM. The testbench firmware
+(``lbg_tb_firmware``) calibrates the receiver gains, CAP_DELAY, the equalizers and the weights
+from firmware-mode captures and loads them through APB. It then sets ``LOOP_CTRL.ENABLE`` and
+requests every capture with a beam command whose capture flag is set. The design measures,
+accumulates, solves, compiles, puts each set on trial and judges it, so both acceptance and
+rollback occur. A beam on trial is captured on the port of its predecessor's latest used
+capture. ``dv/model/closed_loop_tb.py`` measures the main-lobe NMSE against the reference
+model's actuator input after the best delay and gain, and the ACLR of the far-field combiner's
+output, over the capture windows of each set. It fails when the set on air after six iterations
+misses -35 dB or -40 dBc. The findings it bears on are DR-1, DR-11 and DR-13.
+
+The CI tests ``closed_loop_smoke_small`` and ``closed_loop_smoke_large`` calibrate one beam and
+run one iteration of one capture with N = 1,024. They check that the beam reaches TRIAL, that
+the engine's NMSE and adjacent-channel words of both captures equal the reference model's on the
+same buffers, and that the trial is accepted or rolled back as the model decides. The plant
+itself is checked against the reference model's Python plant by ``plant_check_large`` and
+``plant_check_small``.

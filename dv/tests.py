@@ -314,3 +314,13 @@ TESTS += [
          f"build/unit_adapt_reader_small/Vtb +seed=1 +verilator+seed+1 {RANDOM_INIT}",
          build="make -s unit-adapt_reader-small"),
 ]
+
+# Closed loop on the testbench plant in miniature: firmware calibration of one beam, then one
+# iteration of one capture run by the design, its trial decision against the reference model
+TESTS += [
+    Test(f"closed_loop_smoke_{build}",
+         f"python3 dv/model/closed_loop_tb.py --smoke --build {build} --count 1024"
+         f" --sim {TOP_SIM[build]} --out build/closed_loop_smoke",
+         build=TOP_BUILD[build], timeout=1800)
+    for build in ("large", "small")
+]

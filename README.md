@@ -9,8 +9,10 @@ actuator input and output beside a coupler observation. The adaptation engine al
 capture, maps it onto the main lobe and measures its quality, and with the loop enabled it
 accumulates the normal equations, solves them on a binary32 FMA, compiles a new coefficient set
 into a spare slot and puts it on trial against its predecessor. Every iteration is checked
-against the reference model bit for bit. In a closed loop on the reference model's plant, the
-untapered beams still miss the ACLR target (see [known issues](doc/known_issues.rst)).
+against the reference model bit for bit. The testbench closes the loop on its own model of the
+64-element subarray, the far-field combiner and the coupler network, calibrated through APB as
+firmware would, and there the untapered beams still miss the ACLR target by about 1 dB (see
+[known issues](doc/known_issues.rst)).
 
 ```
                  +----------------------------- lbg_chain x NumChains ------------------------------+
@@ -53,7 +55,8 @@ list.
   64-entry complex LUT with linear interpolation, saturating output.
 - Beam coefficient store with an indirection table and slot states, ping-pong working LUTs
   preloaded in 70 clocks, switches resolved per lane, TX-off blanking, late and invalid command
-  flags, and an adaptation port for the engine to come.
+  flags, and an adaptation port for the engine's reservations, compile writes, commits,
+  rollbacks and releases.
 - Capture engine with two slots of paired 8,192-sample buffers holding the actuator input x and
   output u beside the observation, triggers aligned to the beam schedule, the observation window
   timed from the DAC handshake, and rejection on a beam switch, TX off, a missing beat, a DAC
@@ -92,19 +95,21 @@ list.
 | cover points of the test plan, hit at least once | every point | 59 of 59 | the same run | `make coverage` |
 | solver coefficients against SciPy, worst over 10 matrices per regularized condition up to 1e6 | -70 dB or less | -116.3 dB at 1e6, -150.1 dB or better up to 1e5 | the same unit | `make solver-accuracy` (`make test` runs 3 matrices per condition as `solver_accuracy`) |
 | Farrow filter, worst band-averaged error over the 64 delays (half a sample) | -46.0 dB or less (alignment section) | -47.3 dB | -47.3 dB | `make test` (`farrow_coeffs`) |
-| closed-loop main-lobe NMSE and ACLR within 6 iterations, design's coefficients on the reference model's plant, N = 2,048, beam 0 (untapered) and beam 1 (tapered) | -35 dB, -40 dBc | -39.5 dB, -39.2 dBc (missed); beam 1 not run | -38.5 dB, -37.4 dBc (missed); -44.6 dB, -42.7 dBc | `dv/model/closed_loop_rtl.py --count 2048` with `--beams 1` (large) and `--beams 2` (small); `make closed-loop` (both builds, two beams) not run as a whole |
+| closed-loop main-lobe NMSE and ACLR within 6 iterations, design's own loop on the testbench plant, N = 2,048, beam 0 (untapered) and beam 1 (tapered), set on air after the sixth iteration | -35 dB, -40 dBc | -39.1 dB, -39.9 dBc (missed); -45.2 dB, -43.5 dBc | -38.7 dB, -39.0 dBc (missed); -43.5 dB, -42.3 dBc | `make closed-loop` |
 | the same, reference model with the engine's formats bit for bit on the testbench plant, beam 0 (untapered) and beam 1 (tapered) | -35 dB, -40 dBc | -39.8 dB, -39.5 dBc (missed); -44.8 dB, -46.7 dBc | -38.8 dB, -37.5 dBc (missed); -44.5 dB, -42.6 dBc | `make closed-loop-model` |
-| worst setup slack at 491.52 MHz, slow corner, before placement | 0 or more | +527.7 ps (2.74 M cells) | +592.2 ps (0.43 M cells) | `make synth`, `make synth BUILD=small` |
+| worst setup slack at 491.52 MHz, slow corner, before placement | 0 or more | +334.9 ps (4.43 M cells) | +592.2 ps (0.43 M cells, before the capture and adaptation RTL) | `make synth`, `make synth BUILD=small` |
+| planted one-line RTL faults caught | 30, at most 2 waived | 26 killed, 2 proved equivalent, 2 waived | the same run | `make mutants` |
 | routed unit `lbg_regs`, setup and hold slack at both corners | 0 or more | not run | +1,177.4 ps, +28.9 ps | `make pnr-lbg_regs` |
 | routed unit `lbg_gmp_branch`, setup and hold slack at both corners | 0 or more | not run | +382.1 ps, +20.5 ps | `make pnr-lbg_gmp_branch` |
 
 The CFR figures come from the design's DAC output in simulation, on 15 OFDM symbols (large) and
 31 (small) of the team's own generated signals. The solver figure comes from the solver's unit
 testbench, whose coefficients match the softfloatpy model bit for bit, on random Hermitian
-matrices of regularized conditions 1 to 1e6. The whole-block synthesis figures predate
-this version's capture and adaptation RTL (see `doc/synthesis.rst`). Neither build has been
-laid out as a whole, because at 2.74 million cells (large) and 0.43 million (small) both are far
-past what the flow routes in reasonable time. `make pnr` therefore lays out the units listed in
+matrices of regularized conditions 1 to 1e6. The closed-loop figures are measured on the
+testbench plant's far-field main lobe, not on the engine's own estimate. The large build's
+synthesis contains every unit, while the small build's figure predates the capture and
+adaptation RTL (see `doc/synthesis.rst`). Neither build has been laid out as a whole, because
+at 4.43 million cells (large) both are far past what the flow routes in reasonable time. `make pnr` therefore lays out the units listed in
 its `PNR_UNITS` variable one by one on the small build, and only `lbg_regs` and
 `lbg_gmp_branch` have been routed so far. `doc/synthesis.rst` gives the flow, the constraints
 and every figure.
@@ -112,7 +117,7 @@ and every figure.
 ## Running
 
 ```
-make lint test elab coverage formal   # what CI runs (.ci/run installs SciPy and softfloatpy first)
+make lint test elab coverage formal mutants   # what CI runs (.ci/run installs SciPy and softfloatpy first)
 make sim SIM_BUILD=small   # top-level testbench, then build/sim_small/Vlbg_tb +case=...
 python3 dv/run_tests.py -k 'top_small_*'   # a subset of the tests
 ```
@@ -124,11 +129,15 @@ reference model, and the measurements above. `make coverage` rebuilds the unit t
 the small build's top-level testbench with line, branch and user coverage, reruns their tests
 and fails under 90% of the RTL's lines or branches or when a cover point of the test plan has
 no hit (`make coverage-large` adds the large build's top-level cases, outside CI). `make formal`
-runs the SymbiYosys proofs of the FIFO, the skid buffer and the beam switcher (full proofs,
-except the switcher's preload and LUT invariants, which are bounded at 80 clocks) and the
-simulation of their concurrent forms. It all needs Verilator 5, slang, Yosys with `read_slang`,
+runs the SymbiYosys proofs of the FIFO, the skid buffer, and the beam store and switcher at
+2 beams and 4-entry LUTs (full proofs, except the switch timing and lane selects, bounded at 28
+and 50 clocks, and the full-size switcher's preload and LUT invariants, bounded at 80), and the
+simulation of their concurrent forms. `make mutants` plants the 30 faults of
+`dv/mutants/mutants.rst` in copies and runs each against its test. It all needs Verilator 5, slang, Yosys with `read_slang`,
 SymbiYosys, Python 3 with NumPy, SciPy and softfloatpy. `make solver-accuracy` runs the full
-solver accuracy sweep, and `make closed-loop-model` the reference model's closed loop.
+solver accuracy sweep, `make closed-loop-model` the reference model's closed loop, and
+`make closed-loop` the design's closed loop on the testbench plant (both builds, about half an
+hour).
 
 ## Layout
 
