@@ -36,7 +36,8 @@ been run, the row says so.
        is judged against its predecessor's latest figure.
      - top-level cases ``loop_iteration`` of both builds (the first capture of a beam is its
        baseline, then a gain and drive drift of 1.5 dB between iterations followed by an
-       acceptance)
+       acceptance), ``loop_rollback``, and ``make closed-loop``, where every beam of both builds
+       has trials accepted and rolled back over six iterations
    * - DR-3
      - After enable, samples ahead of the first switch read a working-LUT half that no preload had
        written, and unknown history reached the CPG allocation.
