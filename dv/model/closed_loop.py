@@ -53,6 +53,20 @@ DB_PER_LOG2_Q88 = 10 * np.log10(2) / 256
 FLOAT_STAGES = ("farrow", "front", "accum", "solver", "oracle", "actuator")
 
 
+def spectrum(main_lobe, rate):
+    """Two-sided Welch power spectrum of the main lobe at the plant rate."""
+    return welch(main_lobe, fs=rate, nperseg=8192, window="hann", return_onesided=False)
+
+
+def aclr_db(frequency, power, carrier, build):
+    """Worse adjacent channel against the carrier, both over the occupied bandwidth."""
+    width = carrier.subcarriers * carrier.spacing
+    offset = CHANNEL_BANDWIDTH[build]
+    inside = np.sum(power[np.abs(frequency) <= width / 2])
+    sides = [np.sum(power[np.abs(frequency - side) <= width / 2]) for side in (-offset, offset)]
+    return 10 * np.log10(max(sides) / inside)
+
+
 def log_db(value):
     return DB_PER_LOG2_Q88 * value
 
@@ -175,14 +189,8 @@ class Loop:
         rate = plant.OVERSAMPLE * self.build.dpd_rate
         main_lobe = stream.sent.main_lobe[plant.OVERSAMPLE * inner.start:
                                           plant.OVERSAMPLE * inner.stop]
-        frequency, power = welch(main_lobe, fs=rate, nperseg=8192, window="hann",
-                                 return_onesided=False)
-        width = self.carrier.subcarriers * self.carrier.spacing
-        offset = CHANNEL_BANDWIDTH[self.args.build]
-        inside = np.sum(power[np.abs(frequency) <= width / 2])
-        sides = [np.sum(power[np.abs(frequency - side) <= width / 2])
-                 for side in (-offset, offset)]
-        return 10 * np.log10(error), 10 * np.log10(max(sides) / inside)
+        frequency, power = spectrum(main_lobe, rate)
+        return 10 * np.log10(error), aclr_db(frequency, power, self.carrier, self.args.build)
 
     def aligned_main_lobe(self, target, stream):
         """ML(n + d) / G with d and G the main lobe's best delay and gain against u, and d."""

@@ -14,13 +14,12 @@ import time
 from pathlib import Path
 
 import numpy as np
-from scipy.signal import welch
 
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 
 import closed_loop  # noqa: E402
-from closed_loop import (CAP_SETTLE, CFR_EDGE, CHANNEL_BANDWIDTH, ITERATION_LIMIT,  # noqa: E402
-                         RMS_DBFS, TARGET_ACLR_DB, TARGET_NMSE_DB)
+from closed_loop import (CAP_SETTLE, CFR_EDGE, ITERATION_LIMIT, RMS_DBFS,  # noqa: E402
+                         TARGET_ACLR_DB, TARGET_NMSE_DB, aclr_db, spectrum)
 from gen_cases import CAPTURE_IRQS, enable_and_commit  # noqa: E402
 from lbg_model import adapt, adapt_ctrl, chain, fixed, fp32, gmp, hb, plant  # noqa: E402
 from lbg_model import regmap, stimulus  # noqa: E402
@@ -51,7 +50,8 @@ def shift_word(shifts):
 
 def split_word(word):
     """(I, Q) of a register word, I in 15:0 and Q in 31:16."""
-    return adapt_ctrl.signed16(word), adapt_ctrl.signed16(word >> 16)
+    i, q = fixed.unpack_iq(word)
+    return int(i), int(q)
 
 
 def targets(build, beams):
@@ -175,15 +175,11 @@ class Run:
         for entry in entries:
             error, inner = self.window(entry)
             errors.append(error)
-            frequency, power = welch(inner, fs=rate, nperseg=8192, window="hann",
-                                     return_onesided=False)
+            frequency, power = spectrum(inner, rate)
             spectra.append(power)
         power = np.mean(spectra, axis=0)
-        width = self.carrier.subcarriers * self.carrier.spacing
-        offset = CHANNEL_BANDWIDTH[self.args.build]
-        inside = np.sum(power[np.abs(frequency) <= width / 2])
-        sides = [np.sum(power[np.abs(frequency - side) <= width / 2]) for side in (-offset, offset)]
-        return 10 * np.log10(np.mean(errors)), 10 * np.log10(max(sides) / inside)
+        return (10 * np.log10(np.mean(errors)),
+                aclr_db(frequency, power, self.carrier, self.args.build))
 
     def measure(self, folders):
         captures = []
@@ -253,10 +249,10 @@ class Run:
         figures = []
         for number, found in enumerate(lines[:2]):
             port = int(found.group(5))
-            data = [[int(v, 16) for v in line.split()] for line in
-                    (folder / f"cap_b{b}_n{number}_{c}.hex").read_text().splitlines()]
-            x, u, o = (tuple(np.array([split_word(row[k])[part] for row in data], dtype=np.int64)
-                             for part in (0, 1)) for k in range(3))
+            data = np.array([[int(v, 16) for v in line.split()] for line in
+                             (folder / f"cap_b{b}_n{number}_{c}.hex").read_text().splitlines()],
+                            dtype=np.int64)
+            x, u, o = (fixed.unpack_iq(data[:, k]) for k in range(3))
             settings = adapt.Settings(count=self.args.count, eq_taps=taps[port],
                                       weight=weights[b, port])
             quality = adapt.measure(x, u, o, settings).quality.words()[:2]

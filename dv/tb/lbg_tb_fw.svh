@@ -420,9 +420,9 @@ class lbg_tb_firmware;
     for (int k = -int'(SincHalfWidth) + 1; k <= int'(SincHalfWidth); k++) begin
       if (base + k < 0 || base + k >= re.size()) continue;
       arg = real'(k) - frac;
-      tap = arg == 0.0 ? 1.0 : $sin(3.14159265358979 * arg) / (3.14159265358979 * arg);
-      window = 0.42 + 0.5 * $cos(3.14159265358979 * arg / SincHalfWidth) +
-          0.08 * $cos(2.0 * 3.14159265358979 * arg / SincHalfWidth);
+      tap = lbg_tb_plant_pkg::sinc(arg);
+      window = 0.42 + 0.5 * $cos(lbg_tb_plant_pkg::Pi * arg / SincHalfWidth) +
+          0.08 * $cos(2.0 * lbg_tb_plant_pkg::Pi * arg / SincHalfWidth);
       out_re += tap * window * re[base+k];
       out_im += tap * window * im[base+k];
     end
@@ -913,7 +913,7 @@ class lbg_tb_firmware;
          ),
          $atan2(
              w_im, w_re
-         ) * 180.0 / 3.14159265358979,
+         ) * 180.0 / lbg_tb_plant_pkg::Pi,
          iq_word(
              w_re * OneQ14, w_im * OneQ14
          ),
