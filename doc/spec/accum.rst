@@ -65,6 +65,16 @@ The delays d_b and e_b (0 to 7) come from ``adapt_accum_x_delay`` and ``adapt_ac
 branch b in bits ``3b+2:3b``, in the format of the actuator's ``GMP_X_DELAY`` and
 ``GMP_MAG_DELAY``. The engine drives them with the active values of the capture's chain.
 
+Populated range
+~~~~~~~~~~~~~~~
+
+The accumulator keeps ``k_max``, the highest LUT index that the samples it has accumulated since
+the last clear reach. The LUT index of a sample is the actuator's, the top six bits of its
+magnitude m (``min(m >> 9, 63)``), and it is taken for every beat with ``hist`` clear, so
+``k_max`` covers exactly the samples whose products are in the sums. A clear and reset set it to
+0. It is a flop on ``accum_compiler_k_max`` and in ``ACCUM_STATUS``, and the LUT compiler holds
+its update constant above it.
+
 Column scale
 ~~~~~~~~~~~~
 

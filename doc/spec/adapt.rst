@@ -277,6 +277,11 @@ read as zero.
      - RW
      - ``0``
      - bits 4p+3:4p column shift of order p+1 (p = 0 to 4), 20 automatic shift
+   * - ``0x024``
+     - ``ACCUM_STATUS``
+     - RO
+     - ``0``
+     - 5:0 k_max (highest LUT index of the samples accumulated since the last clear)
    * - ``0x100 + 0x20*s``
      - ``RES_STATUS``
      - RO
@@ -321,7 +326,9 @@ read as zero.
 Signed fields (the gain mantissas and exponent, and the three logarithms) are two's complement
 within their bits. ``ADAPT_STATUS.BUSY`` is high from T+1 to R, and ``RES_STATUS.BUSY`` of slot s
 is ``adapt_capture_busy[s]``. A write of ``ADAPT_COUNT`` outside 1,024 to 8,064 is refused with
-an error and leaves the register as it was. Clearing ``MEASURE`` stops the engine from taking
+an error and leaves the register as it was, and so is a write of ``SOLVE_STEP`` whose value is
+not a finite, non-negative binary32 (exponent field 255, or sign bit set with any other bit set).
+A step of -0 is accepted. Clearing ``MEASURE`` stops the engine from taking
 new captures, which then wait in the queue for firmware. A measurement under way completes.
 
 The solver and accumulator registers (``SOLVE_*`` and ``ACCUM_SHIFT``) feed the solver and the

@@ -16,6 +16,14 @@ per component, the real parts of the coefficients updating I and the imaginary p
 polynomial is evaluated by Horner's rule on the shared binary32 FMA, and the compiler keeps the
 FMA busy on every clock by interleaving the 16 independent chains of one entry.
 
+The update is only fitted where samples fell. Above the data the polynomial grows without bound,
+saturates and bends the slope of the top populated interval, so the compiler holds the update
+constant there. With ``h = min(k_max + 1, 63)``, where ``k_max`` is the accumulator's highest
+populated index sampled at the start, entry k uses ``r = min(k, h)/64``. Entries above h
+therefore keep the old shape shifted by the update of entry h, and the FMA work and the clock
+count are the same for every ``k_max``. The clamp to 63 keeps ``k_max`` = 63 from wrapping the
+6-bit index to 0.
+
 FMA operations
 ~~~~~~~~~~~~~~
 
@@ -88,8 +96,9 @@ So -0, subnormals and values below 0.5 in magnitude give 0, 2.5 gives 2, -32768.
 -32768 and is not counted, and 32767.5 gives 32767 and is counted. This equals
 ``f32_to_i32(F, round_near_even)`` followed by the clamp, with NaN taken out first. A NaN
 keeps the old value, so a corrupt coefficient can never reach the air as a full-scale step.
-``compiler_adapt_sat_count`` counts the counted components of the compile (0 to 1,024). It
-clears at the start and holds its value after the done pulse.
+``compiler_adapt_sat_count`` counts the counted components of entries 0 to h of the compile
+(0 to 1,024). Entries above h are converted and written by the same rules but never counted.
+The count clears at the start and holds its value after the done pulse.
 
 Schedule
 ~~~~~~~~

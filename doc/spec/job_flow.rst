@@ -15,11 +15,28 @@ while the loop is enabled, so firmware can still calibrate those beams.
 State
 ~~~~~
 
-The control keeps, for every chain c and beam b, a state, the predecessor slot of a beam on
-trial and the reference quality (the NMSE and adjacent-channel power of the latest capture that
-was used for the beam, with a valid bit). Both are flops, cleared by reset to IDLE, predecessor
-0 and no reference. At most one iteration is open in the engine. It belongs to one chain and
-beam, holds one TARGET slot of that chain and counts the captures accumulated so far.
+The control keeps, for every chain c and beam b, a state and the predecessor slot of a beam on
+trial, both in flops that reset clears to IDLE and predecessor 0. For every chain, beam and
+coupler port p it keeps a reference: the NMSE and adjacent-channel power of the latest capture
+on port p that was used in the beam's current iteration, with a valid bit. The valid bits are
+flops, and the figures sit in a RAM whose contents mean nothing while their bit is clear. A
+beam's four valid bits are cleared when its iteration opens, by reset, by abort and, for the
+beams of a chain, by the disable of that chain. A trial is therefore judged only against figures
+that the iteration which produced it measured with the predecessor set, on the same port.
+
+The references are per port because every coupler port sees its own group of PAs, and the
+engine's figures for one set differ between ports by several dB. So a trial capture is only ever
+compared with a capture of the same port.
+
+Each chain has two trial records t = 0 and 1, one per spare. A record is given to a beam when
+MapTrial puts it on trial and is freed when the trial ends. It holds the trial timer, the number
+of trial captures K sampled from ``LOOP_TRIAL_CAPTURES`` in the clock of the MapTrial answer, the
+count k of trial captures judged so far and two 20-bit signed sums of differences, ``S_n`` for
+NMSE and ``S_a`` for adjacent-channel power. Count and sums are zero when the beam enters TRIAL
+and are cleared whenever the record is freed.
+
+At most one iteration is open in the engine. It belongs to one chain and beam, holds one TARGET
+slot of that chain and counts the captures accumulated so far.
 
 .. list-table::
    :header-rows: 1
@@ -86,52 +103,69 @@ store moves the lowest FREE unlocked slot to TARGET in the clock the op executes
 window write can take it. When the answer in clock A is ``ok`` = 0 there is no spare: the
 capture is declined before any alignment work, its job ends in clock A+1 and ``DECLINE_COUNT``
 advances. On ``ok`` = 1 the iteration opens and the measurement starts in clock A+1. The beam is
-COLLECTING from then on, ``LOOP_CAPTURES`` is sampled for the iteration in clock A, and the
-accumulator is cleared in clock A+2. A capture of a beam on TRIAL reserves nothing, because the
-predecessor of an accepted trial becomes the new reservation. It starts its measurement in clock
-T+2 and clears the accumulator in clock T+3. A capture that joins the open iteration starts its
-measurement in clock T+2 without a clear.
+COLLECTING from then on, ``LOOP_CAPTURES`` is sampled for the iteration in clock A, the beam's
+four reference valid bits are cleared in clock A and the accumulator is cleared in clock A+2. A
+capture that joins the open iteration starts its measurement in clock T+2 without a clear. A
+capture of a beam on TRIAL reserves nothing, because the predecessor of an accepted trial becomes
+the next reservation. It starts its measurement in clock T+2, and its error stream is dropped as
+for a measured-only capture, because trial captures are never accumulated.
 
 **Measurement.** The engine runs the steps of the engine section, with the history pass one
 clock after the measurement start and the settings still taken in clock T+1. The main-lobe error
 stream goes to the normal-equation accumulator, so the apply pass runs at the accumulator's rate
 (27 clocks a sample). With ``quality_adapt_done`` in clock R and ``accum_adapt_done`` in clock
-R_a, the job decides in clock R' = max(R, R_a) + 2. For a measured-only capture the error stream
-is dropped, which keeps the timing of the engine section.
+R_a, the job decides in clock R' = max(R, R_a) + 2. For a trial capture, whose error stream is
+dropped, the job decides in clock R' = R + 2. For a measured-only capture the error stream is
+dropped too, which keeps the timing of the engine section.
 
 **Decision in clock R'.** The quality figures of the capture (``RES_NMSE``, ``RES_ACP`` and
 ``RES_ENERGY``) are written in R as the engine section says, and the control uses the same
 values.
 
-1. A capture whose generation is no longer current is discarded and counted as above. Its error
-   stream has already entered the accumulator, so the iteration that holds it is dropped (Free
-   of the reservation, beam IDLE). A beam on TRIAL stays on TRIAL. 2. A capture whose reference
-   energy is under ``LOOP_ENERGY_FLOOR`` (signed compare of Q8.8 values) is rejected as low
-   power and ``LOW_POWER_COUNT`` advances. The error stream of the capture has already entered
-   the accumulator, so the iteration that holds it is dropped: its reservation is freed and the
-   beam returns to IDLE. A beam on TRIAL stays on TRIAL, and its trial timer resumes. 3. A
-   capture of a beam on TRIAL is judged against the beam's reference, which is the quality of
-   the latest capture used with the predecessor set. With NMSE n and adjacent-channel power a of
-   the capture and reference n_r and a_r, the set is accepted when ``n <= n_r - LOOP_MARGIN``
-   and ``a <= a_r + LOOP_ACP_TOL``, computed in 18-bit signed integers without overflow. A beam
-   without a valid reference is accepted. On acceptance the control sends Accept (the
-   predecessor becomes FREE, ``ACCEPT_COUNT`` advances) and then Reserve, which takes the lowest
-   FREE slot and opens the beam's next iteration with this capture as its first. If a REMAP took
-   the freed slot between the two ops and no other slot is FREE, the Reserve fails, the beam
-   becomes IDLE and the accumulator is left to the next clear. On rejection the control sends
-   Rollback (the table points at the predecessor again, the generation advances and the trial
-   slot becomes FREE), ``ROLLBACK_COUNT`` advances, the ``LOOP_ROLLBACK`` interrupt bit is set
-   and the beam is IDLE. The capture is not used. 4. A used capture (every capture not ended by
-   steps 1 to 3) stores its NMSE and adjacent-channel power as the beam's reference, and its
-   sums stay in the accumulator. 5. When the iteration now holds the sampled number of captures
-   (1 to 4), the beam becomes SOLVING (from R'+1) and the solver is started in clock R'+1.
-   Otherwise the job ends and the iteration waits for the next capture of its beam.
+1. A capture whose generation is no longer current is discarded and counted as above. Its
+   error stream has already entered the accumulator, so the iteration that holds it is dropped
+   (Free of the reservation, beam IDLE). A beam on TRIAL stays on TRIAL.
+2. A capture whose reference energy is under ``LOOP_ENERGY_FLOOR`` (signed compare of Q8.8
+   values) is rejected as low power and ``LOW_POWER_COUNT`` advances. The error stream of the
+   capture has already entered the accumulator, so the iteration that holds it is dropped: its
+   reservation is freed and the beam returns to IDLE. A beam on TRIAL stays on TRIAL.
+3. A capture of a beam on TRIAL is a trial capture of port p, the port of its record. When the
+   beam's reference of port p is not valid, the capture is discarded, ``TRIAL_NOREF_COUNT``
+   advances and the trial goes on unchanged. Otherwise, with NMSE n and adjacent-channel power a
+   of the capture and the reference figures n_p and a_p, the record adds ``n - n_p`` to ``S_n``
+   and ``a - a_p`` to ``S_a`` and counts the capture (k + 1). The differences and sums are exact
+   in signed integers. While k + 1 is below K the job ends there. When k + 1 reaches K the trial
+   is decided with the new sums and the ``LOOP_MARGIN`` and ``LOOP_ACP_TOL`` values of clock R'.
+   The set is accepted when ``S_n <= -K * LOOP_MARGIN`` and ``S_a <= K * LOOP_ACP_TOL``, and
+   rolled back otherwise. On acceptance the control sends Accept (the predecessor becomes FREE,
+   ``ACCEPT_COUNT`` advances) and then Reserve, which takes the lowest FREE slot and opens the
+   beam's next iteration with no capture accumulated, with the Reserve rules above (valid bits
+   cleared in the answer clock, accumulator cleared two clocks later). If a REMAP took the freed
+   slot between the two ops and no other slot is FREE, the Reserve fails and the beam becomes
+   IDLE. On rejection the control sends Rollback (the table points at the predecessor again, the
+   generation advances and the trial slot becomes FREE), ``ROLLBACK_COUNT`` advances, the
+   ``LOOP_ROLLBACK`` interrupt bit is set and the beam is IDLE. Either decision frees the trial
+   record. A trial capture's figures never become a reference.
+4. A used capture (a capture of a COLLECTING beam, or one that opened the iteration, not ended by
+   steps 1 and 2) stores its NMSE and adjacent-channel power as the reference of its port and
+   sets that port's valid bit, and its sums stay in the accumulator.
+5. When the iteration now holds the sampled number of captures (1 to 4), the beam becomes
+   SOLVING (from R'+1) and the solver is started in clock R'+1. Otherwise the job ends and the
+   iteration waits for the next capture of its beam.
+
+For example, with K = 2, a margin of 0.5 (``0x0080``) and a tolerance of 0, two trial captures
+on ports 0 and 2 that come out 0.4 and 0.7 better in NMSE than the references of their ports
+and 0.1 and 0.2 lower in adjacent-channel power give ``S_n = -1.1 <= -1.0`` and
+``S_a = -0.3 <= 0``, and the set is accepted. Had the second capture been only 0.5 better, the
+sum -0.9 would miss -1.0 and the set would roll back, although each capture alone was better.
 
 **Solve and compile.** The solver runs on the accumulator with the ``SOLVE_*`` settings. When
 the accumulator reports saturation at the solver start, ``SATURATION_COUNT`` advances and the
 ``LOOP_SATURATION`` bit is set, and the solve goes on. A pivot failure frees the reservation,
 leaves the table as it was, makes the beam IDLE, advances ``PIVOT_FAIL_COUNT`` and sets
-``LOOP_PIVOT``. After a successful solve the compiler is started in the clock after the solver's
+``LOOP_PIVOT``. A solve whose coefficients are not all finite (the solver's ``nonfinite``
+flag) ends the same way, but advances ``NONFINITE_COUNT`` and sets ``LOOP_NONFINITE``, and no
+compile runs on it. ``SOLVE_STATUS`` shows which of the two ended the last solve. After a successful solve the compiler is started in the clock after the solver's
 done pulse with the capture's chain, the beam's current slot as the source and the TARGET slot.
 A compile that reports saturated entries counts and flags saturation as above. A compile that
 ends with an error frees the reservation and makes the beam IDLE. After a clean compile the
@@ -183,9 +217,10 @@ expires inside the job that would decide its beam.
 Each chain has one trial timer per spare. A timer is given to a beam when MapTrial puts it on
 trial and counts every clock in which no job holds a capture of that beam. When it reaches
 ``LOOP_TRIAL_TIMEOUT`` the control sends Rollback, the beam becomes IDLE,
-``TRIAL_TIMEOUT_COUNT`` advances and ``LOOP_TIMEOUT`` is set. A trial timer that has stopped for
-a job resumes, with its count kept, when the job ends without judging the trial (a low-power
-capture). A timer expiry is acted on in the clock after it, and no take happens in that clock,
+``TRIAL_TIMEOUT_COUNT`` advances, ``LOOP_TIMEOUT`` is set and the trial record is freed with its
+count and sums. A trial timer that has stopped for a job resumes, with its count kept, whenever
+that job ends without deciding the trial: a stale or low-power capture, a capture with no
+reference on its port, or a trial capture that is counted but is not the last. A timer expiry is acted on in the clock after it, and no take happens in that clock,
 so a job never starts on a beam whose timer has expired.
 
 A timeout of 0 expires in the first clock the timer counts.
@@ -199,12 +234,14 @@ error stream is dropped and the measurement completes with its results, during a
 is aborted, during a compile the compiler is aborted and its outstanding store request is
 answered first. No further op of the job is sent. Then the control sends Free for the TARGET
 slot of the open iteration and Rollback for every beam on trial, chain by chain and beam by beam
-in increasing order, releases the job's capture slot and returns every beam to IDLE. References
-are kept. No take happens until the cleanup has ended, and the datapath keeps running.
+in increasing order, releases the job's capture slot and returns every beam to IDLE. Every reference valid bit and
+every trial record is cleared. No take happens until the cleanup has ended, and the datapath
+keeps running.
 
 A chain whose ``CHAIN_ENABLE`` bit is low gets the same cleanup for its own work only: the job in
 flight if it holds a capture of that chain, the open iteration if it is that chain's, and the
-trials of that chain. The beam store's window lets firmware write every slot of a disabled
+trials of that chain, whose records are cleared, and the reference valid bits of its beams are
+cleared. The beam store's window lets firmware write every slot of a disabled
 chain, so in ``lbg_top`` every window request of chain c is held back while ``CHAIN_ENABLE`` of c
 is low and the control still has work on that chain (a job, an iteration, a trial or an op). The
 request is passed on in the clock after that work has ended, which makes the APB access wait.
@@ -217,7 +254,7 @@ Firmware commands
 Firmware may REMAP a beam through its beam store only while it is IDLE and outside every job
 (``adapt_store_beam_busy`` low), and FORCE a beam on trial only while ``adapt_store_job_idle``
 is high. The control follows an accepted FORCE from the store's answer: the beam is IDLE from the
-clock after the answer, its trial timer is freed, and a rollback advances its tracked
+clock after the answer, its trial record is freed with its count and sums, and a rollback advances its tracked
 generation. An accepted REMAP advances the generation. Every other REMAP or FORCE is refused
 by the store with ``pslverr``.
 
@@ -254,8 +291,13 @@ Collisions
    * - timer expiry and a queue head on one clock
      - the expiry is handled first and the head is taken later
    * - acceptance when the freed predecessor was taken by a REMAP
-     - Reserve takes another FREE slot or fails, and the beam is then IDLE with its new
-       reference
+     - Reserve takes another FREE slot or fails, and the beam is then IDLE
+   * - trial capture on a port with no valid reference
+     - discarded and counted in ``TRIAL_NOREF_COUNT``, the trial timer resumes
+   * - trial timeout, abort or force between the captures of a multi-capture trial
+     - decided as for a single-capture trial, and the record's count and sums are cleared
+   * - solve with a NaN or infinite coefficient
+     - the job ends like a pivot failure with ``LOOP_NONFINITE``, nothing is compiled
    * - loop disabled with work in the engine
      - same as abort
 
@@ -265,7 +307,9 @@ Registers
 The control's registers are in the adaptation range and follow the access rules of the engine
 section. Register accesses are answered in clock Q+1, a ``BEAM_STATE`` or ``BEAM_REF`` read in
 clock Q+2. The Q8.8 fields (``LOOP_MARGIN``, ``LOOP_ACP_TOL``, ``LOOP_ENERGY_FLOOR``,
-``BEAM_REF``) are signed base-2 logarithms in the units of the quality section. Counters are 16
+``BEAM_REF``) are base-2 logarithms in the units of the quality section, signed except for
+``LOOP_MARGIN`` and ``LOOP_ACP_TOL``, which must not be negative, so a write with bit 15 set is
+refused with an error and leaves the register as it was. The trial sums are in the same units. Counters are 16
 bits, saturate at ``0xFFFF`` and are cleared by ``LOOP_COUNT_CLEAR``. An event decided in clock
 d is in its counter from clock d+2, and a clear on the same clock wins. ``LOOP_STATUS`` shows
 whether a job is in flight, whether an iteration is open, its chain, beam and captures
@@ -328,6 +372,17 @@ Offsets are from ``0x08000``.
      - RW
      - ``0``
      - 15:0 beams (0 to 3 for c), bit b adapts beam b of chain c
+   * - ``0x074``
+     - ``LOOP_TRIAL_CAPTURES``
+     - RW
+     - ``0x00000001``
+     - 2:0 count (trial captures per trial, 1 to 4, other values refused)
+   * - ``0x078``
+     - ``SOLVE_STATUS``
+     - RO
+     - ``0``
+     - 0 pivot, 1 nonfinite (the last solve ended by a pivot failure or by a coefficient that
+       is not finite, both cleared when a solve starts)
    * - ``0x070``
      - ``LOOP_COUNT_CLEAR``
      - WO
@@ -383,19 +438,42 @@ Offsets are from ``0x08000``.
      - RO
      - ``0``
      - 15:0 value (trials accepted by judgment)
+   * - ``0x0A8``
+     - ``TRIAL_NOREF_COUNT``
+     - RO
+     - ``0``
+     - 15:0 value (trial captures discarded for want of a reference on their port)
+   * - ``0x0AC``
+     - ``NONFINITE_COUNT``
+     - RO
+     - ``0``
+     - 15:0 value (solves ended by a coefficient that is not finite)
+   * - ``0x0C0 + 8*j``
+     - ``TRIAL_NMSE_SUM``
+     - RO
+     - ``0``
+     - 19:0 ``S_n`` of trial record t of chain c, j = 2*c + t (0 to 7 for j)
+   * - ``0x0C4 + 8*j``
+     - ``TRIAL_ACP_SUM``
+     - RO
+     - ``0``
+     - 19:0 ``S_a`` of the same record
    * - ``0x800 + 8*i``
      - ``BEAM_STATE``
      - RO
      - ``0``
-     - 1:0 state (0 IDLE, 1 COLLECTING, 2 SOLVING, 3 TRIAL), 2 ref valid, 12:8 predecessor
-       (0 unless on TRIAL), 23:16 generation (0 to 63 for i)
-   * - ``0x804 + 8*i``
+     - 1:0 state (0 IDLE, 1 COLLECTING, 2 SOLVING, 3 TRIAL), 7:4 ref valid (bit 4+p for port
+       p), 12:8 predecessor (0 unless on TRIAL), 23:16 generation, 26:24 trial captures counted
+       (k, 0 unless on TRIAL), 27 trial record t (0 unless on TRIAL) (0 to 63 for i)
+   * - ``0xC00 + 16*i + 4*p``
      - ``BEAM_REF``
      - RO
-     - ``0``
-     - 15:0 nmse, 31:16 acp (0 to 63 for i)
+     - undefined
+     - 15:0 nmse, 31:16 acp of the reference of port p (0 to 63 for i, 0 to 3 for p)
 
-Chains and beams that the build does not have answer with an error. Interrupt bits of the
-control in ``IRQ_STATUS`` (register section) are ``LOOP_ROLLBACK`` (19), ``LOOP_TIMEOUT`` (20),
-``LOOP_PIVOT`` (21), ``LOOP_SATURATION`` (22) and ``LOOP_TRIAL`` (23). Each is set by the event
+Chains and beams that the build does not have answer with an error, and so do the offsets
+``0x804 + 8*i``. A ``BEAM_REF`` whose valid bit is clear reads whatever its RAM word holds.
+Interrupt bits of the control in ``IRQ_STATUS`` (register section) are ``LOOP_ROLLBACK`` (19),
+``LOOP_TIMEOUT`` (20), ``LOOP_PIVOT`` (21), ``LOOP_SATURATION`` (22), ``LOOP_TRIAL`` (23) and
+``LOOP_NONFINITE`` (24). Each is set by the event
 that advances the matching counter.

@@ -124,9 +124,12 @@ the large build and ``0x000A0811`` in the small build.
    * - 23
      - ``LOOP_TRIAL``
      - a new coefficient set was put on trial
+   * - 24
+     - ``LOOP_NONFINITE``
+     - a solve gave a coefficient that is not finite
 
-The control bits (19 to 23) are set from clock d+3 for an event decided in clock d, one clock
-after the counters of the adaptation control. Bits 31:24 are reserved.
+The control bits (19 to 24) are set from clock d+3 for an event decided in clock d, one clock
+after the counters of the adaptation control. Bits 31:25 are reserved.
 
 Chain registers
 ~~~~~~~~~~~~~~~

@@ -124,6 +124,7 @@ module lbg_adapt
   lbg_accum_rd_rsp_t accum_solver_rd_rsp;
   logic [NumBasis-1:0][ShiftWidth-1:0] accum_solver_shift;
   logic accum_solver_saturated;
+  logic [LutIndexWidth-1:0] accum_compiler_k_max;
   logic accum_adapt_clipped;
   logic accum_adapt_overflow;
   logic accum_adapt_idle;
@@ -134,6 +135,7 @@ module lbg_adapt
   lbg_fma_rsp_t fma_solver_rsp;
   logic solver_adapt_done;
   logic solver_adapt_pivot_fail;
+  logic solver_adapt_nonfinite;
   logic solver_adapt_busy;
   lbg_cfp32_t [NumBasis-1:0] solver_coef_packed;
   lbg_cfp32_t solver_compiler_coef[NumBasis];
@@ -380,6 +382,7 @@ module lbg_adapt
       .accum_solver_rd       (accum_solver_rd_rsp),
       .accum_solver_shift    (accum_solver_shift),
       .accum_solver_saturated(accum_solver_saturated),
+      .accum_compiler_k_max  (accum_compiler_k_max),
       .accum_adapt_clipped   (accum_adapt_clipped),
       .accum_adapt_overflow  (accum_adapt_overflow),
       .accum_adapt_idle      (accum_adapt_idle),
@@ -400,6 +403,7 @@ module lbg_adapt
       .fma_solver_rsp         (fma_solver_rsp),
       .solver_adapt_done      (solver_adapt_done),
       .solver_adapt_pivot_fail(solver_adapt_pivot_fail),
+      .solver_adapt_nonfinite (solver_adapt_nonfinite),
       .solver_adapt_busy      (solver_adapt_busy),
       .solver_compiler_coef   (solver_coef_packed)
   );
@@ -420,6 +424,7 @@ module lbg_adapt
       .adapt_compiler_target   (ctrl_compiler_target),
       .adapt_compiler_abort    (ctrl_compiler_abort),
       .solver_compiler_coef    (solver_compiler_coef),
+      .accum_compiler_k_max    (accum_compiler_k_max),
       .compiler_fma_req        (compiler_fma_req),
       .fma_compiler_rsp        (fma_compiler_rsp),
       .compiler_store_req      (compiler_store_req),
@@ -523,6 +528,7 @@ module lbg_adapt
       .ctrl_solver_abort       (ctrl_solver_abort),
       .solver_ctrl_done        (solver_adapt_done),
       .solver_ctrl_pivot_fail  (solver_adapt_pivot_fail),
+      .solver_ctrl_nonfinite   (solver_adapt_nonfinite),
       .solver_ctrl_busy        (solver_adapt_busy),
       .ctrl_compiler_start     (ctrl_compiler_start),
       .ctrl_compiler_abort     (ctrl_compiler_abort),

@@ -44,6 +44,7 @@ module lbg_adapt_ctrl
     output logic          ctrl_solver_abort,
     input  logic          solver_ctrl_done,
     input  logic          solver_ctrl_pivot_fail,
+    input  logic          solver_ctrl_nonfinite,
     input  logic          solver_ctrl_busy,
     output logic          ctrl_compiler_start,
     output logic          ctrl_compiler_abort,

@@ -18,6 +18,7 @@ module lbg_lut_compiler
     input  lbg_slot_id_t                       adapt_compiler_target,
     input  logic                               adapt_compiler_abort,
     input  lbg_cfp32_t                         solver_compiler_coef    [NumBasis],
+    input  logic           [LutIndexWidth-1:0] accum_compiler_k_max,
     output lbg_fma_req_t                       compiler_fma_req,
     input  lbg_fma_rsp_t                       fma_compiler_rsp,
     output lbg_store_req_t                     compiler_store_req,

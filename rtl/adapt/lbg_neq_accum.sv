@@ -20,6 +20,7 @@ module lbg_neq_accum
     output lbg_accum_rd_rsp_t                                         accum_solver_rd,
     output logic              [   NumBasis-1:0][      ShiftWidth-1:0] accum_solver_shift,
     output logic                                                      accum_solver_saturated,
+    output logic              [              LutIndexWidth-1:0]       accum_compiler_k_max,
     output logic                                                      accum_adapt_clipped,
     output logic                                                      accum_adapt_overflow,
     output logic                                                      accum_adapt_idle,
@@ -289,6 +290,7 @@ module lbg_neq_accum
   assign accum_adapt_clipped = clipped_q;
   assign accum_adapt_overflow = overflow_q;
   assign accum_solver_saturated = saturated_q;
+  assign accum_compiler_k_max = '1;
 
   // Done, six clocks after the lead of the last slot of a last sample
   logic [DoneDelay-1:0] done_q;

@@ -22,6 +22,7 @@ module lbg_solver
     input  lbg_fma_rsp_t                                     fma_solver_rsp,
     output logic                                             solver_adapt_done,
     output logic                                             solver_adapt_pivot_fail,
+    output logic                                             solver_adapt_nonfinite,
     output logic                                             solver_adapt_busy,
     output lbg_cfp32_t        [NumBasis-1:0]                 solver_compiler_coef
 );
@@ -91,6 +92,7 @@ module lbg_solver
   assign solver_adapt_busy       = (state_q == SolverRun) || (state_q == SolverFlush);
   assign solver_adapt_done       = (state_q == SolverDone);
   assign solver_adapt_pivot_fail = (state_q == SolverDone) && failed_q;
+  assign solver_adapt_nonfinite = 1'b0;
 
   // Configuration taken with the start. The inputs are sampled on every clock and copied one
   // clock after the start, so that the wide load enable comes from a flop.
