@@ -104,6 +104,10 @@ module lbg_adapt
   lbg_slot_mask_t ctrl_capture_busy;
   lbg_beam_mask_t ctrl_capture_decline;
   lbg_beam_view_t [NumChains-1:0][NumBeams-1:0] ctrl_regs_view;
+  lbg_trial_rec_t [NumChains-1:0][NumSpares-1:0] ctrl_regs_trial;
+  logic regs_ctrl_ref_read;
+  logic [RefIndexWidth-1:0] regs_ctrl_ref_index;
+  lbg_ref_figures_t ctrl_regs_ref;
   lbg_loop_status_t ctrl_regs_status;
   lbg_loop_event_t ctrl_regs_event;
   lbg_ctrl_op_t ctrl_store_op;
@@ -289,6 +293,7 @@ module lbg_adapt
       .engine_cfg_no_peak     (align_adapt_no_peak),
       .engine_cfg_no_gain     (align_adapt_no_gain),
       .engine_cfg_quality     (quality_adapt_result),
+      .accum_cfg_k_max        (accum_compiler_k_max),
       .cfg_engine_measure     (cfg_engine_measure),
       .cfg_engine_count       (cfg_engine_count),
       .cfg_engine_eq_taps     (cfg_engine_eq_taps),
@@ -548,20 +553,28 @@ module lbg_adapt
       .ctrl_store_job_idle     (adapt_store_job_idle),
       .ctrl_chain_hold         (adapt_chain_hold),
       .ctrl_regs_view          (ctrl_regs_view),
+      .ctrl_regs_trial         (ctrl_regs_trial),
+      .regs_ctrl_ref_read      (regs_ctrl_ref_read),
+      .regs_ctrl_ref_index     (regs_ctrl_ref_index),
+      .ctrl_regs_ref           (ctrl_regs_ref),
       .ctrl_regs_status        (ctrl_regs_status),
       .ctrl_regs_event         (ctrl_regs_event)
   );
 
   lbg_adapt_ctrl_regs u_ctrl_regs (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .regs_ctrl_win_req(regs_ctrl_win_req),
-      .ctrl_regs_win_rsp(ctrl_regs_win_rsp),
-      .cfg_ctrl_loop    (cfg_ctrl_loop),
-      .cfg_ctrl_abort   (cfg_ctrl_abort),
-      .ctrl_regs_view   (ctrl_regs_view),
-      .ctrl_regs_status (ctrl_regs_status),
-      .ctrl_regs_event  (ctrl_regs_event)
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .regs_ctrl_win_req  (regs_ctrl_win_req),
+      .ctrl_regs_win_rsp  (ctrl_regs_win_rsp),
+      .cfg_ctrl_loop      (cfg_ctrl_loop),
+      .cfg_ctrl_abort     (cfg_ctrl_abort),
+      .ctrl_regs_view     (ctrl_regs_view),
+      .ctrl_regs_trial    (ctrl_regs_trial),
+      .regs_ctrl_ref_read (regs_ctrl_ref_read),
+      .regs_ctrl_ref_index(regs_ctrl_ref_index),
+      .ctrl_regs_ref      (ctrl_regs_ref),
+      .ctrl_regs_status   (ctrl_regs_status),
+      .ctrl_regs_event    (ctrl_regs_event)
   );
 
   assign adapt_regs_irq.rollback = ctrl_regs_event.rollback;
@@ -570,6 +583,7 @@ module lbg_adapt
   assign adapt_regs_irq.pivot_fail = ctrl_regs_event.pivot_fail;
   assign adapt_regs_irq.saturation = ctrl_regs_event.saturation;
   assign adapt_regs_irq.trial = ctrl_regs_event.trial;
+  assign adapt_regs_irq.nonfinite = ctrl_regs_event.nonfinite;
 
   // The alignment's busy flag and the accumulator's idle flag are watched by the binds, and the
   // two sticky flags reach the control through the saturated flag

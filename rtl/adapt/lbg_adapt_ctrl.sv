@@ -2,10 +2,11 @@
 //
 // The job machine decides what happens to every capture the engine takes: it classifies the
 // record, reserves a spare when the capture opens an iteration, waits for the measurement and
-// the accumulator, judges trials, and runs the solver, the compiler and MapTrial. A second
-// machine handles what happens between jobs (timer expiries, abort and chain disable cleanup)
-// and shares the one table-op port with the job machine. The per (chain, beam) records and the
-// trial timers sit in a table that both machines update once their op is answered.
+// the accumulator, judges trial captures against the reference of their port, and runs the
+// solver, the compiler and MapTrial. A second machine handles what happens between jobs (timer
+// expiries, abort and chain disable cleanup) and shares the one table-op port with the job
+// machine. The per (chain, beam) records, the trial records and the references sit in a table
+// that both machines update once their op is answered.
 module lbg_adapt_ctrl
   import lbg_pkg::*;
   import lbg_capture_pkg::*;
@@ -69,14 +70,18 @@ module lbg_adapt_ctrl
     output logic         [NumChains-1:0]               ctrl_chain_hold,
 
     // Readback and events
-    output lbg_beam_view_t   [NumChains-1:0][NumBeams-1:0] ctrl_regs_view,
-    output lbg_loop_status_t                               ctrl_regs_status,
-    output lbg_loop_event_t                                ctrl_regs_event
+    output lbg_beam_view_t   [    NumChains-1:0][ NumBeams-1:0] ctrl_regs_view,
+    output lbg_trial_rec_t   [    NumChains-1:0][NumSpares-1:0] ctrl_regs_trial,
+    input  logic                                                regs_ctrl_ref_read,
+    input  logic             [RefIndexWidth-1:0]                regs_ctrl_ref_index,
+    output lbg_ref_figures_t                                    ctrl_regs_ref,
+    output lbg_loop_status_t                                    ctrl_regs_status,
+    output lbg_loop_event_t                                     ctrl_regs_event
 );
 
   localparam int unsigned ChainBits = (NumChains > 1) ? $clog2(NumChains) : 1;
   localparam int unsigned BeamBits = $clog2(NumBeams);
-  localparam int unsigned JudgeWidth = LogWidth + 2;
+  localparam int unsigned DiffWidth = LogWidth + 1;
 
   typedef enum logic [3:0] {
     JobIdle,
@@ -102,18 +107,21 @@ module lbg_adapt_ctrl
 
   // Beam records
   lbg_beam_view_t                          table_job_view;
+  lbg_trial_rec_t                          table_job_trial;
+  lbg_ref_figures_t                        table_job_ref;
   logic                                    table_iter_collecting;
-  lbg_trial_timer_t                        table_trial            [NumChains][NumSpares];
+  lbg_trial_rec_t                          table_trial               [NumChains][NumSpares];
 
   // Table updates
   logic                                    job_table_open;
-  logic                                    job_table_open_solving;
   logic                                    job_table_reopen_fail;
   logic                                    job_table_accept;
   logic                                    job_table_rollback;
   logic                                    job_table_drop;
   logic                                    job_table_map;
   logic                                    job_table_use;
+  logic                                    job_table_judge;
+  logic                                    job_table_ref_read;
 
   // Open iteration
   logic                                    iter_open_q;
@@ -131,6 +139,7 @@ module lbg_adapt_ctrl
   logic                                    job_started_q;
   logic                                    job_loop_q;
   logic                                    job_clear_q;
+  logic                                    job_trial_q;
   logic             [CaptureSlotWidth-1:0] job_slot_q;
   lbg_capture_rec_t                        job_rec_q;
   logic                                    job_quality_done_q;
@@ -145,6 +154,21 @@ module lbg_adapt_ctrl
   logic                                    accum_clear_q;
   logic                                    release_q;
 
+  // Trial judgment pipeline: differences and products in R, sums and limits in R+1, compare in
+  // R+2 from flops
+  logic                                    judge_diff_valid_q;
+  logic signed      [       DiffWidth-1:0] judge_nmse_diff_q;
+  logic signed      [       DiffWidth-1:0] judge_acp_diff_q;
+  logic             [   TrialSumWidth-1:0] judge_margin_product_q;
+  logic             [   TrialSumWidth-1:0] judge_tolerance_product_q;
+  logic signed      [   TrialSumWidth-1:0] judge_nmse_sum_q;
+  logic signed      [   TrialSumWidth-1:0] judge_acp_sum_q;
+  logic signed      [   TrialSumWidth-1:0] judge_nmse_limit_q;
+  logic signed      [   TrialSumWidth-1:0] judge_acp_limit_q;
+  logic                                    judge_last_q;
+  logic             [   TrialSumWidth-1:0] margin_product;
+  logic             [   TrialSumWidth-1:0] tolerance_product;
+
   // Background ops
   logic                                    job_op_taken;
   logic                                    job_rsp;
@@ -158,8 +182,8 @@ module lbg_adapt_ctrl
   logic                                    cleanup;
   logic                                    iter_counting;
   logic                                    iter_expired;
-  logic                                    trial_held             [NumChains][NumSpares];
-  logic                                    trial_expired          [NumChains][NumSpares];
+  logic                                    trial_held                [NumChains][NumSpares];
+  logic                                    trial_expired             [NumChains][NumSpares];
 
   // Flag flops
   lbg_beam_mask_t                          decline_q;
@@ -174,41 +198,74 @@ module lbg_adapt_ctrl
   lbg_beam_id_t                            job_beam;
   logic             [       ChainBits-1:0] jc;
   logic             [        BeamBits-1:0] jb;
+  logic             [       ChainBits-1:0] hc;
+  logic             [        BeamBits-1:0] hb;
   lbg_beam_state_e                         job_beam_state;
   logic                                    job_stale;
   logic                                    job_low_power;
+  logic                                    job_ref_valid;
   logic                                    job_accept;
-  logic signed      [      JudgeWidth-1:0] judge_nmse_limit;
-  logic signed      [      JudgeWidth-1:0] judge_acp_limit;
   logic                                    job_on_iteration;
   logic             [   CapturesWidth-1:0] captures_next;
+  logic                                    take_loop;
 
   assign job_chain = job_rec_q.chain;
   assign job_beam = job_rec_q.beam;
   assign jc = ChainBits'(job_chain);
   assign jb = BeamBits'(job_beam);
+  assign hc = ChainBits'(capture_ctrl_head.rec.chain);
+  assign hb = BeamBits'(capture_ctrl_head.rec.beam);
   assign job_beam_state = table_job_view.state;
   assign job_on_iteration = iter_open_q && iter_chain_q == job_chain && iter_beam_q == job_beam;
-  assign job_stale = job_rec_q.generation != table_job_view.generation;
-  assign job_low_power = $signed(job_quality_q.ref_energy) < $signed(regs_ctrl_cfg.energy_floor);
-  assign captures_next = iter_captures_q + CapturesWidth'(1);
 
-  // Judgment, in 18 bits so that neither limit wraps
-  assign judge_nmse_limit = JudgeWidth'($signed(
-      table_job_view.ref_nmse
-  )) - JudgeWidth'($signed(
-      regs_ctrl_cfg.margin
-  ));
-  assign judge_acp_limit = JudgeWidth'($signed(
-      table_job_view.ref_acp
-  )) + JudgeWidth'($signed(
-      regs_ctrl_cfg.acp_tolerance
-  ));
-  assign job_accept = !table_job_view.ref_valid || (JudgeWidth'($signed(
-      job_quality_q.nmse
-  )) <= judge_nmse_limit && JudgeWidth'($signed(
-      job_quality_q.acp
-  )) <= judge_acp_limit);
+  // A trial capture whose beam a FORCE took off trial during the take is stale as well
+  assign job_stale = job_rec_q.generation != table_job_view.generation
+      || (job_trial_q && job_beam_state != BeamTrial);
+  assign job_low_power = $signed(job_quality_q.ref_energy) < $signed(regs_ctrl_cfg.energy_floor);
+  assign job_ref_valid = table_job_view.ref_valid[job_rec_q.port];
+  assign job_accept = judge_nmse_sum_q <= judge_nmse_limit_q
+      && judge_acp_sum_q <= judge_acp_limit_q;
+  assign captures_next = iter_captures_q + CapturesWidth'(1);
+  assign take_loop = engine_ctrl_take && regs_ctrl_cfg.enable && regs_ctrl_cfg.beam_enable[hc][hb];
+
+  // K times the margin and the tolerance, with K from 1 to 4
+  always_comb begin
+    logic [CapturesWidth-1:0] captures;
+    captures = table_job_trial.captures;
+    if (captures[2]) begin
+      margin_product = TrialSumWidth'($unsigned(regs_ctrl_cfg.margin)) << 2;
+      tolerance_product = TrialSumWidth'($unsigned(regs_ctrl_cfg.acp_tolerance)) << 2;
+    end else begin
+      margin_product = (captures[0] ? TrialSumWidth'($unsigned(regs_ctrl_cfg.margin)) : '0) +
+          (captures[1] ? TrialSumWidth'($unsigned(regs_ctrl_cfg.margin)) << 1 : '0);
+      tolerance_product = (captures[0] ? TrialSumWidth'($unsigned(regs_ctrl_cfg.acp_tolerance)) : '0
+          ) + (captures[1] ? TrialSumWidth'($unsigned(regs_ctrl_cfg.acp_tolerance)) << 1 : '0);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      judge_diff_valid_q <= 1'b0;
+    end else begin
+      judge_diff_valid_q <= engine_ctrl_quality_done && job_trial_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (engine_ctrl_quality_done && job_trial_q) begin
+      judge_nmse_diff_q <= DiffWidth'(engine_ctrl_quality.nmse) - DiffWidth'(table_job_ref.nmse);
+      judge_acp_diff_q <= DiffWidth'(engine_ctrl_quality.acp) - DiffWidth'(table_job_ref.acp);
+      judge_margin_product_q <= margin_product;
+      judge_tolerance_product_q <= tolerance_product;
+    end
+    if (judge_diff_valid_q) begin
+      judge_nmse_sum_q <= table_job_trial.nmse_sum + TrialSumWidth'(judge_nmse_diff_q);
+      judge_acp_sum_q <= table_job_trial.acp_sum + TrialSumWidth'(judge_acp_diff_q);
+      judge_nmse_limit_q <= -$signed(judge_margin_product_q);
+      judge_acp_limit_q <= $signed(judge_tolerance_product_q);
+      judge_last_q <= table_job_trial.judged + CapturesWidth'(1) >= table_job_trial.captures;
+    end
+  end
 
   // Background ops and the op port
   lbg_adapt_ctrl_bg u_bg (
@@ -285,6 +342,7 @@ module lbg_adapt_ctrl
       job_started_q <= 1'b0;
       job_loop_q <= 1'b0;
       job_clear_q <= 1'b0;
+      job_trial_q <= 1'b0;
       job_slot_q <= '0;
       job_rec_q <= '0;
       job_quality_done_q <= 1'b0;
@@ -339,6 +397,7 @@ module lbg_adapt_ctrl
             job_kill_q <= 1'b0;
             job_started_q <= 1'b0;
             job_clear_q <= 1'b0;
+            job_trial_q <= 1'b0;
             job_slot_q <= capture_ctrl_head.slot;
             job_rec_q <= capture_ctrl_head.rec;
             job_quality_done_q <= 1'b0;
@@ -367,7 +426,7 @@ module lbg_adapt_ctrl
             };
           end else begin
             job_state_q <= JobStart;
-            job_clear_q <= job_beam_state == BeamTrial;
+            job_trial_q <= job_beam_state == BeamTrial;
           end
         end
 
@@ -397,12 +456,9 @@ module lbg_adapt_ctrl
                 end
               end
               PurposeReopen: begin
-                if (store_ctrl_rsp.ok && !job_kill_q && regs_ctrl_cfg.captures == CapturesWidth'(1)) begin
-                  job_state_q <= JobSolve;
-                  solver_start_q <= 1'b1;
-                end else begin
-                  job_state_q <= JobEnd;
-                end
+                // The next iteration opens with no capture, its accumulator cleared at the end
+                job_state_q <= JobEnd;
+                job_clear_q <= store_ctrl_rsp.ok;
               end
               PurposeMap: begin
                 if (!store_ctrl_rsp.ok && !job_kill_q) begin
@@ -426,8 +482,9 @@ module lbg_adapt_ctrl
         JobStart: begin
           job_state_q   <= JobMeasure;
           job_started_q <= 1'b1;
-          accumulate_q  <= !job_kill_q;
+          accumulate_q  <= !job_kill_q && !job_trial_q;
           accum_clear_q <= job_clear_q;
+          job_clear_q   <= 1'b0;
         end
 
         JobMeasure: begin
@@ -454,17 +511,21 @@ module lbg_adapt_ctrl
             end else begin
               job_state_q <= JobEnd;
             end
-          end else if (job_beam_state == BeamTrial) begin
-            job_state_q <= JobWait;
-            job_purpose_q <= job_accept ? PurposeAccept : PurposeRollback;
-            job_op_q <= '{
-                valid: 1'b1,
-                chain: job_chain,
-                op: job_accept ? StoreOpAccept : StoreOpRollback,
-                beam: job_beam,
-                slot: '0
-            };
-          end else if (captures_next >= iter_need_q) begin
+          end else if (job_trial_q) begin
+            if (job_ref_valid && judge_last_q) begin
+              job_state_q <= JobWait;
+              job_purpose_q <= job_accept ? PurposeAccept : PurposeRollback;
+              job_op_q <= '{
+                  valid: 1'b1,
+                  chain: job_chain,
+                  op: job_accept ? StoreOpAccept : StoreOpRollback,
+                  beam: job_beam,
+                  slot: '0
+              };
+            end else begin
+              job_state_q <= JobEnd;
+            end
+          end else if (job_beam_state == BeamCollecting && captures_next >= iter_need_q) begin
             job_state_q <= JobSolve;
             solver_start_q <= 1'b1;
           end else begin
@@ -478,7 +539,7 @@ module lbg_adapt_ctrl
               job_state_q <= JobEnd;
             end
           end else if (solver_ctrl_done) begin
-            if (solver_ctrl_pivot_fail) begin
+            if (solver_ctrl_pivot_fail || solver_ctrl_nonfinite) begin
               job_state_q <= JobWait;
               job_purpose_q <= PurposeDrop;
               job_op_q <= '{
@@ -514,11 +575,14 @@ module lbg_adapt_ctrl
         end
 
         JobEnd: begin
-          job_state_q  <= JobIdle;
-          job_active_q <= 1'b0;
-          job_loop_q   <= 1'b0;
-          release_q    <= 1'b1;
-          accumulate_q <= 1'b0;
+          job_state_q   <= JobIdle;
+          job_active_q  <= 1'b0;
+          job_loop_q    <= 1'b0;
+          job_clear_q   <= 1'b0;
+          job_trial_q   <= 1'b0;
+          release_q     <= 1'b1;
+          accumulate_q  <= 1'b0;
+          accum_clear_q <= job_clear_q;
         end
 
         default: job_state_q <= JobIdle;
@@ -529,8 +593,6 @@ module lbg_adapt_ctrl
   // Table updates, one per answered op
   assign job_table_open = job_state_q == JobWait && job_rsp
       && (job_purpose_q == PurposeOpen || job_purpose_q == PurposeReopen) && store_ctrl_rsp.ok;
-  assign job_table_open_solving = job_purpose_q == PurposeReopen
-      && regs_ctrl_cfg.captures == CapturesWidth'(1) && !job_kill_q;
   assign job_table_reopen_fail = job_state_q == JobWait && job_rsp
       && job_purpose_q == PurposeReopen && !store_ctrl_rsp.ok;
   assign job_table_accept = job_state_q == JobWait && job_rsp && job_purpose_q == PurposeAccept;
@@ -540,22 +602,30 @@ module lbg_adapt_ctrl
   assign job_table_map = job_state_q == JobWait && job_rsp && job_purpose_q == PurposeMap
       && store_ctrl_rsp.ok;
   assign job_table_use = job_state_q == JobDecide && !job_kill_q && !job_stale && !job_low_power
-      && job_beam_state == BeamCollecting;
+      && !job_trial_q && job_beam_state == BeamCollecting;
+  assign job_table_judge = job_state_q == JobDecide && !job_kill_q && !job_stale && !job_low_power
+      && job_trial_q && job_ref_valid;
+  assign job_table_ref_read = job_state_q == JobClassify && regs_ctrl_cfg.enable
+      && regs_ctrl_cfg.beam_enable[jc][jb] && job_beam_state == BeamTrial;
 
-  // Beam records and trial timers
+  // Beam records, trial records and references
   lbg_adapt_ctrl_table u_table (
       .clk(clk),
       .rst_n(rst_n),
+      .regs_ctrl_enable(regs_ctrl_cfg.enable),
+      .regs_ctrl_chain_enable(regs_ctrl_chain_enable),
+      .regs_ctrl_trial_captures(regs_ctrl_cfg.trial_captures),
+      .cleanup(cleanup),
       .regs_store_win_req(regs_store_win_req),
       .store_regs_win_rsp(store_regs_win_rsp),
       .job_chain(job_chain),
       .job_beam(job_beam),
+      .job_port(job_rec_q.port),
       .job_source(job_rec_q.beam_slot),
-      .job_nmse(job_quality_q.nmse),
-      .job_acp(job_quality_q.acp),
+      .job_figures('{acp: job_quality_q.acp, nmse: job_quality_q.nmse}),
       .job_view(table_job_view),
+      .job_trial(table_job_trial),
       .job_open(job_table_open),
-      .job_open_solving(job_table_open_solving),
       .job_reopen_fail(job_table_reopen_fail),
       .job_accept(job_table_accept),
       .job_rollback(job_table_rollback),
@@ -563,6 +633,11 @@ module lbg_adapt_ctrl
       .job_map(job_table_map),
       .job_use(job_table_use),
       .job_use_solving(captures_next >= iter_need_q),
+      .job_judge(job_table_judge),
+      .job_judge_nmse_sum(judge_nmse_sum_q),
+      .job_judge_acp_sum(judge_acp_sum_q),
+      .job_ref_read(job_table_ref_read),
+      .job_ref(table_job_ref),
       .store_ctrl_rsp_ok(store_ctrl_rsp.ok),
       .store_ctrl_rsp_generation(store_ctrl_rsp.generation),
       .bg_rsp(bg_rsp),
@@ -575,7 +650,11 @@ module lbg_adapt_ctrl
       .trial_held(trial_held),
       .trial_expired(trial_expired),
       .trial(table_trial),
-      .ctrl_regs_view(ctrl_regs_view)
+      .regs_ref_read(regs_ctrl_ref_read),
+      .regs_ref_index(regs_ctrl_ref_index),
+      .ref_regs_figures(ctrl_regs_ref),
+      .ctrl_regs_view(ctrl_regs_view),
+      .ctrl_regs_trial(ctrl_regs_trial)
   );
 
   // Open iteration
@@ -598,7 +677,7 @@ module lbg_adapt_ctrl
         iter_chain_q <= job_chain;
         iter_beam_q <= job_beam;
         iter_target_q <= store_ctrl_rsp.slot;
-        iter_captures_q <= (job_purpose_q == PurposeReopen) ? CapturesWidth'(1) : '0;
+        iter_captures_q <= '0;
         iter_need_q <= regs_ctrl_cfg.captures;
         iter_count_q <= '0;
       end else if (job_table_drop || job_table_map) begin
@@ -620,6 +699,7 @@ module lbg_adapt_ctrl
       end
     end
   end
+
   // Events
   always_comb begin
     event_next = '0;
@@ -631,6 +711,8 @@ module lbg_adapt_ctrl
     event_next.decline = job_state_q == JobWait && job_rsp && job_purpose_q == PurposeOpen
         && !store_ctrl_rsp.ok;
     event_next.low_power = job_state_q == JobDecide && !job_kill_q && !job_stale && job_low_power;
+    event_next.trial_noref = job_state_q == JobDecide && !job_kill_q && !job_stale
+        && !job_low_power && job_trial_q && !job_ref_valid;
     event_next.accept = job_state_q == JobWait && job_rsp && job_purpose_q == PurposeAccept
         && store_ctrl_rsp.ok;
     event_next.rollback = job_state_q == JobWait && job_rsp && job_purpose_q == PurposeRollback
@@ -639,6 +721,9 @@ module lbg_adapt_ctrl
         && store_ctrl_rsp.ok;
     event_next.pivot_fail = job_state_q == JobSolve && !job_kill_q && solver_ctrl_done
         && solver_ctrl_pivot_fail;
+    event_next.nonfinite = job_state_q == JobSolve && !job_kill_q && solver_ctrl_done
+        && !solver_ctrl_pivot_fail && solver_ctrl_nonfinite;
+    event_next.solve_start = solver_start_q;
     event_next.saturation = (solver_start_q && accum_ctrl_saturated)
         || (job_state_q == JobCompile && !job_kill_q && compiler_ctrl_done
             && compiler_ctrl_saturated);
@@ -646,7 +731,8 @@ module lbg_adapt_ctrl
     event_next.trial_timeout = bg_rsp && bg_purpose == BgTrialTimeout && store_ctrl_rsp.ok;
   end
 
-  // Flags toward the capture engine and the stores, all from flops
+  // Flags toward the capture engine and the stores, all from flops. A take of an adapting beam
+  // counts as a job from T+1 on, so a REMAP or FORCE that would meet it is refused.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       decline_q <= '0;
@@ -656,13 +742,13 @@ module lbg_adapt_ctrl
       event_q <= '0;
     end else begin
       event_q <= event_next;
-      job_idle_q <= !job_active_q && !op_busy && !job_op_q.valid && bg_idle;
+      job_idle_q <= !job_active_q && !take_loop && !op_busy && !job_op_q.valid && bg_idle;
       for (int c = 0; c < NumChains; c++) begin
         chain_work_q[c] <= (iter_open_q && iter_chain_q == lbg_chain_id_t'(c))
             || (job_active_q && job_loop_q && job_chain == lbg_chain_id_t'(c))
             || (op_busy && ctrl_store_op.chain == lbg_chain_id_t'(c));
-        for (int k = 0; k < NumSpares; k++) begin
-          if (table_trial[c][k].valid) begin
+        for (int t = 0; t < NumSpares; t++) begin
+          if (table_trial[c][t].valid) begin
             chain_work_q[c] <= 1'b1;
           end
         end
@@ -674,7 +760,8 @@ module lbg_adapt_ctrl
           beam_busy_q[c][b] <= ctrl_regs_view[c][b].state == BeamCollecting
               || ctrl_regs_view[c][b].state == BeamSolving
               || (job_active_q && job_loop_q && job_chain == lbg_chain_id_t'(c)
-                  && job_beam == lbg_beam_id_t'(b));
+                  && job_beam == lbg_beam_id_t'(b))
+              || (take_loop && hc == ChainBits'(c) && hb == BeamBits'(b));
         end
       end
     end
@@ -701,11 +788,18 @@ module lbg_adapt_ctrl
     ctrl_regs_status.cleanup = cleanup;
   end
 
-  // The head's valid is the take, the port is not needed, answers carry no data for table ops
-  // and the job machine never reads a predecessor
+  // The head's valid is the take, answers carry no data for table ops, and the job machine
+  // reads neither the predecessor, the trial fields of its view nor the trial timer
   logic unused_ctrl;
   assign unused_ctrl = ^{
-    capture_ctrl_head.valid, store_ctrl_rsp.rdata, job_rec_q.port, table_job_view.predecessor
+    capture_ctrl_head.valid,
+    store_ctrl_rsp.rdata,
+    table_job_view.predecessor,
+    table_job_view.trial_judged,
+    table_job_view.trial_record,
+    table_job_trial.valid,
+    table_job_trial.beam,
+    table_job_trial.count
   };
 
 endmodule

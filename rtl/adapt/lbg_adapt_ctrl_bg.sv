@@ -16,13 +16,13 @@ module lbg_adapt_ctrl_bg
     input logic          [NumChains-1:0] regs_ctrl_chain_enable,
 
     // Open iteration and trial timers
-    input logic                              iter_open,
-    input lbg_chain_id_t                     iter_chain,
-    input lbg_beam_id_t                      iter_beam,
-    input lbg_slot_id_t                      iter_target,
-    input logic             [TimerWidth-1:0] iter_count,
-    input logic                              iter_collecting,
-    input lbg_trial_timer_t                  trial          [NumChains][NumSpares],
+    input logic                            iter_open,
+    input lbg_chain_id_t                   iter_chain,
+    input lbg_beam_id_t                    iter_beam,
+    input lbg_slot_id_t                    iter_target,
+    input logic           [TimerWidth-1:0] iter_count,
+    input logic                            iter_collecting,
+    input lbg_trial_rec_t                  trial          [NumChains][NumSpares],
 
     // Job machine
     input  logic          job_active,
@@ -227,7 +227,8 @@ module lbg_adapt_ctrl_bg
 
   // Only the enable and the two timeouts are used here
   logic unused_cfg;
-  assign unused_cfg = ^{regs_ctrl_cfg.captures, regs_ctrl_cfg.margin, regs_ctrl_cfg.acp_tolerance,
-                        regs_ctrl_cfg.energy_floor, regs_ctrl_cfg.beam_enable};
+  assign unused_cfg = ^{regs_ctrl_cfg.captures, regs_ctrl_cfg.trial_captures, regs_ctrl_cfg.margin,
+                        regs_ctrl_cfg.acp_tolerance, regs_ctrl_cfg.energy_floor,
+                        regs_ctrl_cfg.beam_enable};
 
 endmodule

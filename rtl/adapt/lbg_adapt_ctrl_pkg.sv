@@ -9,6 +9,7 @@ package lbg_adapt_ctrl_pkg;
   localparam int unsigned TimerWidth = 32;
   localparam int unsigned CapturesWidth = 3;
   localparam int unsigned LoopCounterWidth = 16;
+  localparam int unsigned TrialSumWidth = 20;
   localparam logic [TimerWidth-1:0] TimeoutReset = 32'h0100_0000;
   localparam logic [LogWidth-1:0] EnergyFloorReset = 16'h8000;
   localparam logic [CapturesWidth-1:0] CapturesReset = 3'd1;
@@ -24,6 +25,7 @@ package lbg_adapt_ctrl_pkg;
   typedef struct packed {
     logic                               enable;
     logic [CapturesWidth-1:0]           captures;
+    logic [CapturesWidth-1:0]           trial_captures;
     lbg_log2_t                          margin;
     lbg_log2_t                          acp_tolerance;
     lbg_log2_t                          energy_floor;
@@ -44,12 +46,16 @@ package lbg_adapt_ctrl_pkg;
     logic decline;
     logic trial;
     logic accept;
+    logic trial_noref;
+    logic nonfinite;
+    logic solve_start;
   } lbg_loop_event_t;
 
   localparam int unsigned LoopEvents = $bits(lbg_loop_event_t);
 
   // IRQ_STATUS bits of the control, in lbg_regs order from LOOP_ROLLBACK
   typedef struct packed {
+    logic nonfinite;
     logic trial;
     logic saturation;
     logic pivot_fail;
@@ -59,13 +65,22 @@ package lbg_adapt_ctrl_pkg;
 
   // Readback of one beam
   typedef struct packed {
-    lbg_beam_state_e state;
-    logic            ref_valid;
-    lbg_slot_id_t    predecessor;
-    lbg_gen_t        generation;
-    lbg_log2_t       ref_nmse;
-    lbg_log2_t       ref_acp;
+    lbg_beam_state_e              state;
+    logic [PortsPerChain-1:0]     ref_valid;
+    lbg_slot_id_t                 predecessor;
+    lbg_gen_t                     generation;
+    logic [CapturesWidth-1:0]     trial_judged;
+    logic [$clog2(NumSpares)-1:0] trial_record;
   } lbg_beam_view_t;
+
+  // Reference figures of one (chain, beam, port), as the reference RAM holds them
+  typedef struct packed {
+    lbg_log2_t acp;
+    lbg_log2_t nmse;
+  } lbg_ref_figures_t;
+
+  localparam int unsigned RefEntries = NumChains * NumBeams * PortsPerChain;
+  localparam int unsigned RefIndexWidth = $clog2(RefEntries);
 
   // Status of the open iteration and the job
   typedef struct packed {
@@ -85,12 +100,16 @@ package lbg_adapt_ctrl_pkg;
     BgIterationTimeout
   } lbg_bg_purpose_e;
 
-  // Trial timer of one spare of a chain
+  // Trial record of one spare of a chain: timer, captures to judge, captures judged and sums
   typedef struct packed {
-    logic                  valid;
-    lbg_beam_id_t          beam;
-    logic [TimerWidth-1:0] count;
-  } lbg_trial_timer_t;
+    logic                            valid;
+    lbg_beam_id_t                    beam;
+    logic [TimerWidth-1:0]           count;
+    logic [CapturesWidth-1:0]        captures;
+    logic [CapturesWidth-1:0]        judged;
+    logic signed [TrialSumWidth-1:0] nmse_sum;
+    logic signed [TrialSumWidth-1:0] acp_sum;
+  } lbg_trial_rec_t;
 
   // One table op of the control toward a chain's beam store
   typedef struct packed {

@@ -13,9 +13,13 @@ module lbg_adapt_ctrl_regs
     output lbg_loop_cfg_t cfg_ctrl_loop,
     output logic          cfg_ctrl_abort,
 
-    input lbg_beam_view_t   [NumChains-1:0][NumBeams-1:0] ctrl_regs_view,
-    input lbg_loop_status_t                               ctrl_regs_status,
-    input lbg_loop_event_t                                ctrl_regs_event
+    input  lbg_beam_view_t   [    NumChains-1:0][ NumBeams-1:0] ctrl_regs_view,
+    input  lbg_trial_rec_t   [    NumChains-1:0][NumSpares-1:0] ctrl_regs_trial,
+    output logic                                                regs_ctrl_ref_read,
+    output logic             [RefIndexWidth-1:0]                regs_ctrl_ref_index,
+    input  lbg_ref_figures_t                                    ctrl_regs_ref,
+    input  lbg_loop_status_t                                    ctrl_regs_status,
+    input  lbg_loop_event_t                                     ctrl_regs_event
 );
 
   localparam int unsigned DataWidth = ApbDataWidth;
@@ -34,14 +38,37 @@ module lbg_adapt_ctrl_regs
   localparam logic [OffsetWidth-1:0] StatusOffset = 12'h05C;
   localparam logic [OffsetWidth-1:0] BeamEnableOffset = 12'h060;
   localparam logic [OffsetWidth-1:0] CountClearOffset = 12'h070;
+  localparam logic [OffsetWidth-1:0] TrialCapturesOffset = 12'h074;
+  localparam logic [OffsetWidth-1:0] SolveStatusOffset = 12'h078;
   localparam logic [OffsetWidth-1:0] CounterOffset = 12'h080;
+  localparam logic [OffsetWidth-1:0] TrialSumOffset = 12'h0C0;
   localparam int unsigned CounterWordLsb = 2;
+  localparam int unsigned GroupLsb = 6;
 
-  // Beam readback from 0x800, chain in bits 10:7, beam in 6:3, word in 2
+  // Trial sums from 0x0C0: chain in bits 5:4, record in 3, word in 2
+  localparam int unsigned SumChainLsb = 4;
+  localparam int unsigned SumRecordBit = 3;
+  localparam int unsigned SumWordBit = 2;
+
+  // Beam states from 0x800: chain in bits 10:7, beam in 6:3, word in 2
   localparam int unsigned ViewTopBit = 11;
   localparam int unsigned ViewChainLsb = 7;
   localparam int unsigned ViewBeamLsb = 3;
   localparam int unsigned ViewWordBit = 2;
+
+  // References from 0xC00: chain in bits 9:8, beam in 7:4, port in 3:2
+  localparam int unsigned RefTopBit = 10;
+  localparam int unsigned RefChainLsb = 8;
+  localparam int unsigned RefBeamLsb = 4;
+  localparam int unsigned RefPortLsb = 2;
+
+  // Fields of BEAM_STATE and SOLVE_STATUS
+  localparam int unsigned ViewValidLsb = 4;
+  localparam int unsigned ViewPredecessorLsb = 8;
+  localparam int unsigned ViewGenerationLsb = 16;
+  localparam int unsigned ViewJudgedLsb = 24;
+  localparam int unsigned ViewRecordLsb = 27;
+  localparam int unsigned PositiveBit = LogWidth - 1;
 
   // Counter order follows the offsets from 0x080
   typedef enum logic [3:0] {
@@ -54,10 +81,12 @@ module lbg_adapt_ctrl_regs
     CountDiscard,
     CountDecline,
     CountTrial,
-    CountAccept
+    CountAccept,
+    CountTrialNoref,
+    CountNonfinite
   } counter_e;
 
-  localparam int unsigned NumCounters = 10;
+  localparam int unsigned NumCounters = 12;
 
   logic                                  req_valid;
   logic                                  req_write;
@@ -67,6 +96,10 @@ module lbg_adapt_ctrl_regs
   logic                                  view_hit;
   logic           [       ChainBits-1:0] view_chain_field;
   logic           [        BeamBits-1:0] view_beam_field;
+  logic                                  ref_hit;
+  logic                                  sum_hit;
+  logic           [       ChainBits-1:0] sum_chain_field;
+  logic                                  sum_record_field;
   logic                                  counter_hit;
   logic           [                 3:0] counter_index;
   logic                                  enable_hit;
@@ -79,19 +112,22 @@ module lbg_adapt_ctrl_regs
   logic                                  enable_q;
   logic                                  abort_q;
   logic           [   CapturesWidth-1:0] captures_q;
+  logic           [   CapturesWidth-1:0] trial_captures_q;
+  logic                                  solve_pivot_q;
+  logic                                  solve_nonfinite_q;
   lbg_log2_t                             margin_q;
   lbg_log2_t                             acp_tol_q;
   lbg_log2_t                             floor_q;
   logic           [      TimerWidth-1:0] iter_timeout_q;
   logic           [      TimerWidth-1:0] trial_timeout_q;
-  logic           [        NumBeams-1:0] beam_enable_q    [  NumChains];
-  logic           [LoopCounterWidth-1:0] counter_q        [NumCounters];
+  logic           [        NumBeams-1:0] beam_enable_q     [  NumChains];
+  logic           [LoopCounterWidth-1:0] counter_q         [NumCounters];
   logic           [     NumCounters-1:0] counter_event;
   logic                                  count_clear;
 
   lbg_win_rsp_t                          rsp_q;
   logic                                  view_pending_q;
-  logic                                  view_word_q;
+  logic                                  ref_pending_q;
   lbg_beam_view_t                        view_q;
 
   // Decode
@@ -101,12 +137,21 @@ module lbg_adapt_ctrl_regs
   assign req_wdata = regs_ctrl_win_req.wdata;
   assign req_aligned = req_offset[1:0] == 2'b00;
 
-  assign view_hit = req_offset[ViewTopBit] && 32'(req_offset[ViewChainLsb+:4]) < NumChains
+  assign view_hit = req_offset[ViewTopBit] && !req_offset[ViewWordBit]
+      && 32'(req_offset[ViewChainLsb+:4]) < NumChains
       && 32'(req_offset[ViewBeamLsb+:4]) < NumBeams;
   assign view_chain_field = view_hit ? req_offset[ViewChainLsb+:ChainBits] : '0;
   assign view_beam_field = view_hit ? req_offset[ViewBeamLsb+:BeamBits] : '0;
 
-  assign counter_hit = req_offset[OffsetWidth-1:6] == CounterOffset[OffsetWidth-1:6]
+  assign ref_hit = req_offset[ViewTopBit] && req_offset[RefTopBit]
+      && 32'(req_offset[RefChainLsb+:2]) < NumChains && 32'(req_offset[RefBeamLsb+:4]) < NumBeams;
+
+  assign sum_hit = req_offset[OffsetWidth-1:GroupLsb] == TrialSumOffset[OffsetWidth-1:GroupLsb]
+      && 32'(req_offset[SumChainLsb+:2]) < NumChains;
+  assign sum_chain_field = sum_hit ? req_offset[SumChainLsb+:ChainBits] : '0;
+  assign sum_record_field = req_offset[SumRecordBit];
+
+  assign counter_hit = req_offset[OffsetWidth-1:GroupLsb] == CounterOffset[OffsetWidth-1:GroupLsb]
       && 32'(req_offset[CounterWordLsb+:4]) < NumCounters;
   assign counter_index = counter_hit ? req_offset[CounterWordLsb+:4] : '0;
   assign enable_hit = req_offset[OffsetWidth-1:4] == BeamEnableOffset[OffsetWidth-1:4]
@@ -126,10 +171,25 @@ module lbg_adapt_ctrl_regs
           reg_rdata[LoopCounterWidth-1:0] = counter_q[i];
         end
       end
+    end else if (sum_hit) begin
+      reg_writable = 1'b0;
+      for (int t = 0; t < NumSpares; t++) begin
+        if (sum_record_field == 1'(t)) begin
+          reg_rdata[TrialSumWidth-1:0] = req_offset[SumWordBit]
+              ? ctrl_regs_trial[sum_chain_field][t].acp_sum
+              : ctrl_regs_trial[sum_chain_field][t].nmse_sum;
+        end
+      end
     end else begin
       unique case (req_offset)
         LoopCtrlOffset: reg_rdata[0] = enable_q;
         CapturesOffset: reg_rdata[CapturesWidth-1:0] = captures_q;
+        TrialCapturesOffset: reg_rdata[CapturesWidth-1:0] = trial_captures_q;
+        SolveStatusOffset: begin
+          reg_writable = 1'b0;
+          reg_rdata[0] = solve_pivot_q;
+          reg_rdata[1] = solve_nonfinite_q;
+        end
         MarginOffset: reg_rdata[LogWidth-1:0] = margin_q;
         AcpTolOffset: reg_rdata[LogWidth-1:0] = acp_tol_q;
         FloorOffset: reg_rdata[LogWidth-1:0] = floor_q;
@@ -150,36 +210,59 @@ module lbg_adapt_ctrl_regs
     end
   end
 
-  // Captures per iteration must be 1 to 4
-  assign value_ok = !(req_offset == CapturesOffset && req_write
-      && (req_wdata[CapturesWidth-1:0] == '0
-          || req_wdata[CapturesWidth-1:0] > CapturesWidth'(MaxCapturesPerIter)
-          || req_wdata[DataWidth-1:CapturesWidth] != '0));
+  // Capture counts must be 1 to 4, and the margin and the tolerance must not be negative
+  always_comb begin
+    value_ok = 1'b1;
+    if (req_write) begin
+      unique case (req_offset)
+        CapturesOffset, TrialCapturesOffset: begin
+          value_ok = req_wdata[CapturesWidth-1:0] != '0
+              && req_wdata[CapturesWidth-1:0] <= CapturesWidth'(MaxCapturesPerIter)
+              && req_wdata[DataWidth-1:CapturesWidth] == '0;
+        end
+        MarginOffset, AcpTolOffset: value_ok = !req_wdata[PositiveBit];
+        default: value_ok = 1'b1;
+      endcase
+    end
+  end
 
-  // Answers: registers in the next clock, beam readback one clock later
+  // The reference RAM is read in the request clock
+  assign regs_ctrl_ref_read = req_valid && req_aligned && ref_hit && !req_write;
+  assign regs_ctrl_ref_index = RefIndexWidth'(
+      (32'(req_offset[RefChainLsb+:2]) * NumBeams + 32'(req_offset[RefBeamLsb+:4]))
+      * PortsPerChain + 32'(req_offset[RefPortLsb+:PortWidth]));
+
+  // Answers: registers in the next clock, beam states and references one clock later
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rsp_q <= '0;
       view_pending_q <= 1'b0;
-      view_word_q <= 1'b0;
+      ref_pending_q <= 1'b0;
       view_q <= '0;
     end else begin
       rsp_q <= '0;
       view_pending_q <= 1'b0;
+      ref_pending_q <= regs_ctrl_ref_read;
       if (view_pending_q) begin
         rsp_q.valid <= 1'b1;
-        rsp_q.rdata <= view_word_q ? {view_q.ref_acp, view_q.ref_nmse}
-            : DataWidth'({view_q.generation, 3'b000, view_q.predecessor, 5'b00000,
-                          view_q.ref_valid, view_q.state});
+        rsp_q.rdata[1:0] <= view_q.state;
+        rsp_q.rdata[ViewValidLsb+:PortsPerChain] <= view_q.ref_valid;
+        rsp_q.rdata[ViewPredecessorLsb+:SlotIdWidth] <= view_q.predecessor;
+        rsp_q.rdata[ViewGenerationLsb+:GenWidth] <= view_q.generation;
+        rsp_q.rdata[ViewJudgedLsb+:CapturesWidth] <= view_q.trial_judged;
+        rsp_q.rdata[ViewRecordLsb+:$bits(view_q.trial_record)] <= view_q.trial_record;
+      end
+      if (ref_pending_q) begin
+        rsp_q.valid <= 1'b1;
+        rsp_q.rdata <= ctrl_regs_ref;
       end
       if (req_valid) begin
         if (req_aligned && view_hit && !req_write) begin
           view_pending_q <= 1'b1;
-          view_word_q <= req_offset[ViewWordBit];
           view_q <= ctrl_regs_view[view_chain_field][view_beam_field];
-        end else begin
+        end else if (!regs_ctrl_ref_read) begin
           rsp_q.valid <= 1'b1;
-          rsp_q.err <= !req_aligned || view_hit || !reg_known
+          rsp_q.err <= !req_aligned || view_hit || ref_hit || !reg_known
               || (req_write && (!reg_writable || !value_ok));
           rsp_q.rdata <= (req_aligned && reg_known && !req_write) ? reg_rdata : '0;
         end
@@ -199,6 +282,7 @@ module lbg_adapt_ctrl_regs
       enable_q <= 1'b0;
       abort_q <= 1'b0;
       captures_q <= CapturesReset;
+      trial_captures_q <= CapturesReset;
       margin_q <= '0;
       acp_tol_q <= '0;
       floor_q <= EnergyFloorReset;
@@ -216,6 +300,7 @@ module lbg_adapt_ctrl_regs
         unique case (req_offset)
           LoopCtrlOffset: enable_q <= req_wdata[0];
           CapturesOffset: captures_q <= req_wdata[CapturesWidth-1:0];
+          TrialCapturesOffset: trial_captures_q <= req_wdata[CapturesWidth-1:0];
           MarginOffset: margin_q <= req_wdata[LogWidth-1:0];
           AcpTolOffset: acp_tol_q <= req_wdata[LogWidth-1:0];
           FloorOffset: floor_q <= req_wdata[LogWidth-1:0];
@@ -238,6 +323,8 @@ module lbg_adapt_ctrl_regs
   assign counter_event[CountDecline] = ctrl_regs_event.decline;
   assign counter_event[CountTrial] = ctrl_regs_event.trial;
   assign counter_event[CountAccept] = ctrl_regs_event.accept;
+  assign counter_event[CountTrialNoref] = ctrl_regs_event.trial_noref;
+  assign counter_event[CountNonfinite] = ctrl_regs_event.nonfinite;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -255,9 +342,28 @@ module lbg_adapt_ctrl_regs
     end
   end
 
+  // Outcome of the last solve, cleared when a solve starts
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      solve_pivot_q <= 1'b0;
+      solve_nonfinite_q <= 1'b0;
+    end else if (ctrl_regs_event.solve_start) begin
+      solve_pivot_q <= 1'b0;
+      solve_nonfinite_q <= 1'b0;
+    end else begin
+      if (ctrl_regs_event.pivot_fail) begin
+        solve_pivot_q <= 1'b1;
+      end
+      if (ctrl_regs_event.nonfinite) begin
+        solve_nonfinite_q <= 1'b1;
+      end
+    end
+  end
+
   always_comb begin
     cfg_ctrl_loop.enable = enable_q;
     cfg_ctrl_loop.captures = captures_q;
+    cfg_ctrl_loop.trial_captures = trial_captures_q;
     cfg_ctrl_loop.margin = margin_q;
     cfg_ctrl_loop.acp_tolerance = acp_tol_q;
     cfg_ctrl_loop.energy_floor = floor_q;

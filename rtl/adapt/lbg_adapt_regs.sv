@@ -29,6 +29,7 @@ module lbg_adapt_regs
     input logic                                     engine_cfg_no_peak,
     input logic                                     engine_cfg_no_gain,
     input lbg_quality_t                             engine_cfg_quality,
+    input logic              [   LutIndexWidth-1:0] accum_cfg_k_max,
 
     // Settings
     output logic                                   cfg_engine_measure,
@@ -53,6 +54,9 @@ module lbg_adapt_regs
   localparam int unsigned AutoShiftBit = 20;
   localparam int unsigned SlotFieldLsb = 4;
   localparam int unsigned FracFieldLsb = 8;
+  localparam int unsigned StepSignBit = Fp32Width - 1;
+  localparam int unsigned StepExpLsb = 23;
+  localparam int unsigned StepExpWidth = 8;
 
   // Register words, offsets from 0x08000 in words
   localparam logic [RegWordWidth-1:0] CtrlWord = 10'h000;
@@ -63,6 +67,7 @@ module lbg_adapt_regs
   localparam logic [RegWordWidth-1:0] PivotWord = 10'h006;
   localparam logic [RegWordWidth-1:0] RefineWord = 10'h007;
   localparam logic [RegWordWidth-1:0] ShiftWord = 10'h008;
+  localparam logic [RegWordWidth-1:0] AccumStatusWord = 10'h009;
 
   // Results of slot s from offset 0x100 + 0x20*s
   localparam int unsigned ResultLsb = 5;
@@ -177,6 +182,7 @@ module lbg_adapt_regs
   logic                                     reg_known;
   logic                                     reg_writable;
   logic                                     count_in_range;
+  logic                                     step_valid;
   logic                                     access_ok;
   logic                                     flop_write;
   logic                                     flop_answer;
@@ -272,7 +278,7 @@ module lbg_adapt_regs
           reg_known = 1'b1;
           reg_writable = 1'b1;
         end
-        StatusWord: reg_known = 1'b1;
+        StatusWord, AccumStatusWord: reg_known = 1'b1;
         default: reg_known = 1'b0;
       endcase
     end
@@ -280,6 +286,10 @@ module lbg_adapt_regs
 
   assign count_in_range = req_wdata[ProcCountWidth-1:0] >= CountMin &&
       req_wdata[ProcCountWidth-1:0] <= CountMax;
+
+  // A step must be a finite binary32 that is not negative, so -0 passes
+  assign step_valid = req_wdata[StepExpLsb+:StepExpWidth] != '1
+      && (!req_wdata[StepSignBit] || req_wdata[StepSignBit-1:0] == '0);
 
   always_comb begin
     if (!req_aligned) begin
@@ -290,7 +300,8 @@ module lbg_adapt_regs
       access_ok = !regs_adapt_win_req.write;
     end else if (reg_known) begin
       access_ok = !regs_adapt_win_req.write ||
-          (reg_writable && (req_word != CountWord || count_in_range));
+          (reg_writable && (req_word != CountWord || count_in_range)
+           && (req_word != StepWord || step_valid));
     end else begin
       access_ok = 1'b0;
     end
@@ -347,6 +358,7 @@ module lbg_adapt_regs
           flop_rdata[ShiftFieldWidth-1:0] = shift_q;
           flop_rdata[AutoShiftBit] = auto_shift_q;
         end
+        AccumStatusWord: flop_rdata[LutIndexWidth-1:0] = accum_cfg_k_max;
         default: flop_rdata = '0;
       endcase
     end

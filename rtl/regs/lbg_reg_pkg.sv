@@ -116,9 +116,10 @@ package lbg_reg_pkg;
   localparam int unsigned IrqCapRejectWidth = 1;
   localparam int unsigned IrqCapDeclineLsb = 18;
   localparam int unsigned IrqCapDeclineWidth = 1;
-  // Adaptation control bits 19 to 23: rollback, timeout, pivot failure, saturation, trial
+  // Adaptation control bits 19 to 24: rollback, timeout, pivot failure, saturation, trial and
+  // non-finite solve
   localparam int unsigned IrqLoopLsb = 19;
-  localparam int unsigned IrqLoopWidth = 5;
+  localparam int unsigned IrqLoopWidth = 6;
   localparam int unsigned IrqLoopRollbackLsb = 19;
   localparam int unsigned IrqLoopRollbackWidth = 1;
   localparam int unsigned IrqLoopTimeoutLsb = 20;
@@ -129,6 +130,8 @@ package lbg_reg_pkg;
   localparam int unsigned IrqLoopSaturationWidth = 1;
   localparam int unsigned IrqLoopTrialLsb = 23;
   localparam int unsigned IrqLoopTrialWidth = 1;
+  localparam int unsigned IrqLoopNonfiniteLsb = 24;
+  localparam int unsigned IrqLoopNonfiniteWidth = 1;
 
   // Chain configuration fields
   localparam int unsigned CfrCtrlEnableLsb = 0;
