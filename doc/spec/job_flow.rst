@@ -22,7 +22,10 @@ on port p that was used in the beam's current iteration, with a valid bit. The v
 flops, and the figures sit in a RAM whose contents mean nothing while their bit is clear. A
 beam's four valid bits are cleared when its iteration opens, by reset, by abort and, for the
 beams of a chain, by the disable of that chain. A trial is therefore judged only against figures
-that the iteration which produced it measured with the predecessor set, on the same port.
+that the iteration which produced it measured with the predecessor set, on the same port. The
+bits are held clear in every clock in which ``LOOP_CTRL.ENABLE`` is clear or an abort cleanup
+runs, and those of a chain's beams in every clock in which its ``CHAIN_ENABLE`` bit is low, so
+they read 0 from the second clock after the write that aborts or disables.
 
 The references are per port because every coupler port sees its own group of PAs, and the
 engine's figures for one set differ between ports by several dB. So a trial capture is only ever
@@ -124,7 +127,10 @@ values.
 
 1. A capture whose generation is no longer current is discarded and counted as above. Its
    error stream has already entered the accumulator, so the iteration that holds it is dropped
-   (Free of the reservation, beam IDLE). A beam on TRIAL stays on TRIAL.
+   (Free of the reservation, beam IDLE). A beam on TRIAL stays on TRIAL. A capture that was
+   classified as a trial capture is discarded the same way when its beam is no longer on TRIAL,
+   which happens only when a FORCE accept executed in the store in clock T, before the control
+   followed it.
 2. A capture whose reference energy is under ``LOOP_ENERGY_FLOOR`` (signed compare of Q8.8
    values) is rejected as low power and ``LOW_POWER_COUNT`` advances. The error stream of the
    capture has already entered the accumulator, so the iteration that holds it is dropped: its
@@ -135,9 +141,14 @@ values.
    of the capture and the reference figures n_p and a_p, the record adds ``n - n_p`` to ``S_n``
    and ``a - a_p`` to ``S_a`` and counts the capture (k + 1). The differences and sums are exact
    in signed integers. While k + 1 is below K the job ends there. When k + 1 reaches K the trial
-   is decided with the new sums and the ``LOOP_MARGIN`` and ``LOOP_ACP_TOL`` values of clock R'.
+   is decided with the new sums and the ``LOOP_MARGIN`` and ``LOOP_ACP_TOL`` values of clock R.
    The set is accepted when ``S_n <= -K * LOOP_MARGIN`` and ``S_a <= K * LOOP_ACP_TOL``, and
-   rolled back otherwise. On acceptance the control sends Accept (the predecessor becomes FREE,
+   rolled back otherwise. We form the differences and the products K times margin and tolerance
+   in clock R, the new sums and the limits in R+1, and compare them in R', so every compare takes
+   its operands from flops. A counted capture is in its record from R'+1 (k + 1 and the new
+   sums in ``BEAM_STATE`` and ``TRIAL_NMSE_SUM``, ``TRIAL_ACP_SUM``). The record of a decided
+   trial keeps k = K and its final sums until its Accept or Rollback is answered, and is cleared
+   in the clock of that answer. On acceptance the control sends Accept (the predecessor becomes FREE,
    ``ACCEPT_COUNT`` advances) and then Reserve, which takes the lowest FREE slot and opens the
    beam's next iteration with no capture accumulated, with the Reserve rules above (valid bits
    cleared in the answer clock, accumulator cleared two clocks later). If a REMAP took the freed
@@ -148,7 +159,8 @@ values.
    record. A trial capture's figures never become a reference.
 4. A used capture (a capture of a COLLECTING beam, or one that opened the iteration, not ended by
    steps 1 and 2) stores its NMSE and adjacent-channel power as the reference of its port and
-   sets that port's valid bit, and its sums stay in the accumulator.
+   sets that port's valid bit, and its sums stay in the accumulator. The bit reads 1 from R'+1,
+   and a ``BEAM_REF`` read of that port that arrives in R'+1 or later returns the new figures.
 5. When the iteration now holds the sampled number of captures (1 to 4), the beam becomes
    SOLVING (from R'+1) and the solver is started in clock R'+1. Otherwise the job ends and the
    iteration waits for the next capture of its beam.
@@ -165,11 +177,13 @@ the accumulator reports saturation at the solver start, ``SATURATION_COUNT`` adv
 leaves the table as it was, makes the beam IDLE, advances ``PIVOT_FAIL_COUNT`` and sets
 ``LOOP_PIVOT``. A solve whose coefficients are not all finite (the solver's ``nonfinite``
 flag) ends the same way, but advances ``NONFINITE_COUNT`` and sets ``LOOP_NONFINITE``, and no
-compile runs on it. ``SOLVE_STATUS`` shows which of the two ended the last solve. After a successful solve the compiler is started in the clock after the solver's
-done pulse with the capture's chain, the beam's current slot as the source and the TARGET slot.
-A compile that reports saturated entries counts and flags saturation as above. A compile that
-ends with an error frees the reservation and makes the beam IDLE. After a clean compile the
-control sends MapTrial. When it is answered with ``ok`` = 1 the beam is on TRIAL from the clock
+compile runs on it. ``SOLVE_STATUS`` shows which of the two ended the last solve. Its bits are
+set with the counters, from clock d+2 for a solve whose done pulse is in clock d, and are
+cleared from clock s+2 for a solve started in clock s. After a successful solve the compiler is
+started in the clock after the solver's done pulse with the capture's chain, the beam's current
+slot as the source and the TARGET slot. A compile that reports saturated entries counts and
+flags saturation as above. A compile that ends with an error frees the reservation and makes
+the beam IDLE. After a clean compile the control sends MapTrial. When it is answered with ``ok`` = 1 the beam is on TRIAL from the clock
 after the answer, its predecessor is the slot it was mapped to, the generation has advanced,
 ``TRIAL_COUNT`` advances, ``LOOP_TRIAL`` is set and the trial timer starts from zero. The
 iteration closes in the same clock.
@@ -191,7 +205,8 @@ for the control is acted on in the clock after the answer.
 Toward each store the control drives, from flops, ``adapt_store_beam_busy[b]`` high while beam b
 is COLLECTING or SOLVING or the job in flight holds a capture of it, and
 ``adapt_store_job_idle`` high while no job is in flight and the control has no op in flight or
-pending. The store therefore refuses a REMAP of a beam in the open iteration or in a job, and a
+pending. A job of a capture that the loop adapts from counts from T+1, so both flags change in
+clock T+1 of its take. The store therefore refuses a REMAP of a beam in the open iteration or in a job, and a
 FORCE while the engine works.
 
 Capture requests
@@ -286,6 +301,9 @@ Collisions
        earlier makes the capture stale, and it is discarded at the decision
    * - FORCE against a beam in a job, COLLECTING or SOLVING
      - refused, since ``adapt_store_job_idle`` is low or the beam is not on trial
+   * - FORCE executed in the store in clock T, the take of a trial capture of that beam
+     - the control classifies the capture before it follows the FORCE, and the capture is
+       discarded at its decision (a rollback has also changed the generation)
    * - trial or iteration timer reaching its limit while a job holds its beam
      - cannot happen, the timer is stopped
    * - timer expiry and a queue head on one clock
@@ -457,7 +475,7 @@ Offsets are from ``0x08000``.
      - ``TRIAL_ACP_SUM``
      - RO
      - ``0``
-     - 19:0 ``S_a`` of the same record
+     - 19:0 ``S_a`` of the same record (0 to 7 for j)
    * - ``0x800 + 8*i``
      - ``BEAM_STATE``
      - RO

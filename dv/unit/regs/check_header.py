@@ -56,7 +56,16 @@ FIELD_NAMES = {
     ("RES_NMSE", "MAIN_LOBE_NMSE"): "RES_NMSE_VALUE",
     ("RES_ACP", "ADJACENT_CHANNEL_POWER"): "RES_ACP_VALUE",
     ("RES_ENERGY", "REFERENCE_ENERGY"): "RES_ENERGY_VALUE",
+    ("ACCUM_STATUS", "K_MAX"): "ACCUM_STATUS_K_MAX",
+    ("TRIAL_NMSE_SUM", "S_N_OF_TRIAL_RECORD_T_OF_CHAIN_C"): "TRIAL_NMSE_SUM_VALUE",
+    ("TRIAL_ACP_SUM", "S_A_OF_THE_SAME_RECORD"): "TRIAL_ACP_SUM_VALUE",
+    ("BEAM_STATE", "TRIAL_CAPTURES_COUNTED"): "BEAM_STATE_TRIAL_JUDGED",
+    ("BEAM_STATE", "TRIAL_RECORD_T"): "BEAM_STATE_TRIAL_RECORD",
+    ("BEAM_REF", "ACP_OF_THE_REFERENCE_OF_PORT_P"): "BEAM_REF_ACP",
 }
+
+# Header names of the second index of a register address, as in LBG_BEAM_REF_PORT_STRIDE
+INNER_INDEX = {"p": "PORT"}
 
 # Prefix of the value macros listed in a field description, as in "(0 IDLE, 1 ARMED)"
 VALUE_PREFIX = {"CAP_SLOT_STATUS_STATE": "CAP_STATE"}
@@ -283,15 +292,20 @@ def macro_name(text):
 
 
 def parse_offset(cell):
-    """Offset cell as (base, stride, index name), stride 0 for a single register."""
+    """Offset cell as (base, stride, index name, inner), stride 0 for a single register.
+
+    inner is the (stride, index name) of a second index, as in ``0xC00 + 16*i + 4*p``, or None.
+    """
     text = plain(cell)
-    match = re.fullmatch(r"(0x[0-9A-Fa-f]+)(?:\s*\+\s*(0x[0-9A-Fa-f]+|\d+)\*(\w+))?", text)
+    term = r"\s*\+\s*(0x[0-9A-Fa-f]+|\d+)\*(\w+)"
+    match = re.fullmatch(rf"(0x[0-9A-Fa-f]+)(?:{term})?(?:{term})?", text)
     if not match:
         return None
     base = int(match.group(1), 0)
+    inner = (int(match.group(4), 0), match.group(5)) if match.group(4) else None
     if match.group(2):
-        return base, int(match.group(2), 0), match.group(3)
-    return base, 0, None
+        return base, int(match.group(2), 0), match.group(3), inner
+    return base, 0, None, None
 
 
 class Checker:
@@ -358,7 +372,8 @@ def eval_spec(expression, **names):
 
 def index_range(name, build, text):
     """Index values of a repeated register, from the build or from its description."""
-    listed = re.search(r"\((\d+) to (\d+)", plain(text))
+    listed = re.search(rf"(\d+) to (\d+) for {name}\b", plain(text))
+    listed = listed or re.search(r"\((\d+) to (\d+)", plain(text))
     if listed:
         return range(int(listed.group(1)), int(listed.group(2)) + 1)
     sizes = {"beam": "NumBeams", "slot": "NumSlots", "s": "CaptureSlots"}
@@ -388,7 +403,7 @@ def check_register_table(check, spec, rows, before):
         if offset is None:
             check.fail(f"{spec}: cannot read the offset of {name}: {row[column['Offset']]}")
             continue
-        base, stride, index = offset
+        base, stride, index, inner = offset
         count += 1
         what = f"{spec} {name}"
         check.macro(f"{what} offset", f"LBG_{name}_OFFSET", base)
@@ -401,21 +416,35 @@ def check_register_table(check, spec, rows, before):
             if indices is None:
                 check.fail(f"{what}: no range known for index {index}")
                 continue
+        inner_indices = [None]
+        if inner:
+            inner_stride, inner_index = inner
+            check.macro(f"{what} stride of {inner_index}",
+                        f"LBG_{name}_{INNER_INDEX.get(inner_index, inner_index.upper())}_STRIDE",
+                        inner_stride)
+            inner_indices = index_range(inner_index, check.build, row[column["Fields"]])
+            if inner_indices is None:
+                check.fail(f"{what}: no range known for index {inner_index}")
+                continue
         chains = CHAINS if "c" in base_text else (0,)
-        for c in chains:
-            for i in indices:
-                expected = eval_spec(base_text, c=c) + base + (stride * i if stride else 0)
-                if stride:
-                    args = f"{c}, {i}" if "c" in base_text else f"{i}"
-                    header = f"LBG_{name}_REG({args})"
-                else:
-                    header = block.format(f"LBG_{name}_OFFSET", c=c)
-                check.evaluate(f"{what} address", header, expected)
-                if c == 0:
-                    where = expected - eval_spec(base_text, c=0)
-                    if where in used:
-                        check.fail(f"{what}: offset 0x{where:03X} is also {used[where]}")
-                    used[where] = name if i is None else f"{name}[{i}]"
+        for c, i, k in ((c, i, k) for c in chains for i in indices for k in inner_indices):
+            expected = eval_spec(base_text, c=c) + base + (stride * i if stride else 0)
+            if k is not None:
+                expected += inner_stride * k
+            if stride:
+                args = f"{c}, {i}" if "c" in base_text else f"{i}"
+                if k is not None:
+                    args += f", {k}"
+                header = f"LBG_{name}_REG({args})"
+            else:
+                header = block.format(f"LBG_{name}_OFFSET", c=c)
+            check.evaluate(f"{what} address", header, expected)
+            if c == 0:
+                where = expected - eval_spec(base_text, c=0)
+                if where in used:
+                    check.fail(f"{what}: offset 0x{where:03X} is also {used[where]}")
+                used[where] = name if i is None else (
+                    f"{name}[{i}]" if k is None else f"{name}[{i}][{k}]")
 
         # Reset
         if "Reset" in column:

@@ -62,7 +62,7 @@ module tb_regs;
   endfunction
 
   initial begin
-    irq_bits = 32'h00FF_0000;
+    irq_bits = 32'h01FF_0000;
     for (int c = 0; c < NumChains; c++) begin
       irq_bits[4*c+:4] = 4'hF;
     end
