@@ -232,6 +232,21 @@ and ``loop_switch_commit_late``, one clock either side, do not hit ``cov_switch_
    * - ``cov_loop_rollback``
      - a trial is rolled back by judgment
      - ``top_small_loop_rollback``
+   * - ``cov_loop_trial_decide_k1``
+     - a trial is decided on its capture with ``LOOP_TRIAL_CAPTURES`` = 1
+     - ``top_small_loop_iteration``
+   * - ``cov_loop_trial_decide_k4``
+     - a trial is decided on its fourth capture with ``LOOP_TRIAL_CAPTURES`` = 4
+     -
+   * - ``cov_loop_trial_counted``
+     - a trial capture is counted into its record and is not the last
+     -
+   * - ``cov_loop_trial_noref``
+     - a trial capture is discarded because its port has no valid reference
+     -
+   * - ``cov_loop_nonfinite``
+     - a solve of the loop ends on a coefficient that is not finite
+     -
    * - ``cov_loop_low_power``
      - a capture is rejected as low power
      - ``top_small_loop_low_power_pivot``

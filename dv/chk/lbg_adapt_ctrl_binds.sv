@@ -3,6 +3,8 @@ bind lbg_adapt lbg_adapt_ctrl_chk u_adapt_ctrl_chk (
     .clk                 (clk),
     .rst_n               (rst_n),
     .ctrl_regs_view      (ctrl_regs_view),
+    .ctrl_regs_trial     (ctrl_regs_trial),
+    .loop_enable         (cfg_ctrl_loop.enable),
     .ctrl_regs_status    (ctrl_regs_status),
     .ctrl_capture_busy   (ctrl_capture_busy),
     .ctrl_capture_release(ctrl_capture_release),

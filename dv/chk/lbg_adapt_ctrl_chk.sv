@@ -1,27 +1,32 @@
 // Adaptation control: one iteration, one capture slot per job, store ports answered once,
-// exclusive FMA issue and flags that follow the beam states
+// exclusive FMA issue, flags that follow the beam states, and trial records that match the
+// beams on trial
 module lbg_adapt_ctrl_chk
   import lbg_pkg::*;
   import lbg_capture_pkg::*;
   import lbg_adapt_pkg::*;
   import lbg_adapt_ctrl_pkg::*;
 (
-    input logic                                           clk,
-    input logic                                           rst_n,
-    input lbg_beam_view_t   [NumChains-1:0][NumBeams-1:0] ctrl_regs_view,
-    input lbg_loop_status_t                               ctrl_regs_status,
-    input lbg_slot_mask_t                                 ctrl_capture_busy,
-    input lbg_slot_mask_t                                 ctrl_capture_release,
-    input lbg_beam_mask_t                                 ctrl_capture_decline,
-    input lbg_store_req_t   [NumChains-1:0]               adapt_store_req,
-    input lbg_store_rsp_t   [NumChains-1:0]               store_adapt_rsp,
-    input lbg_fma_req_t                                   solver_fma_req,
-    input lbg_fma_req_t                                   compiler_fma_req,
-    input logic                                           solver_busy,
-    input logic                                           compiler_busy,
-    input logic                                           solver_start,
-    input logic                                           compiler_start
+    input logic                                            clk,
+    input logic                                            rst_n,
+    input lbg_beam_view_t   [NumChains-1:0][ NumBeams-1:0] ctrl_regs_view,
+    input lbg_trial_rec_t   [NumChains-1:0][NumSpares-1:0] ctrl_regs_trial,
+    input logic                                            loop_enable,
+    input lbg_loop_status_t                                ctrl_regs_status,
+    input lbg_slot_mask_t                                  ctrl_capture_busy,
+    input lbg_slot_mask_t                                  ctrl_capture_release,
+    input lbg_beam_mask_t                                  ctrl_capture_decline,
+    input lbg_store_req_t   [NumChains-1:0]                adapt_store_req,
+    input lbg_store_rsp_t   [NumChains-1:0]                store_adapt_rsp,
+    input lbg_fma_req_t                                    solver_fma_req,
+    input lbg_fma_req_t                                    compiler_fma_req,
+    input logic                                            solver_busy,
+    input logic                                            compiler_busy,
+    input logic                                            solver_start,
+    input logic                                            compiler_start
 );
+
+  localparam int unsigned BeamBits = $clog2(NumBeams);
 
   logic active_q;
 
@@ -66,6 +71,70 @@ module lbg_adapt_ctrl_chk
     $error(
         "lbg_adapt_ctrl: %0d beams own an iteration, open flag %0d", owners, ctrl_regs_status.open
     );
+
+  // Every beam on trial owns exactly the record its view names, every record in use belongs to
+  // a beam on trial, and a free record holds no count or sums
+  logic records_match;
+  logic records_clear;
+  logic records_in_range;
+  logic refs_clear;
+
+  always_comb begin
+    records_match = 1'b1;
+    records_clear = 1'b1;
+    records_in_range = 1'b1;
+    refs_clear = 1'b1;
+    for (int c = 0; c < NumChains; c++) begin
+      for (int t = 0; t < NumSpares; t++) begin
+        if (ctrl_regs_trial[c][t].valid) begin
+          if (ctrl_regs_view[c][BeamBits'(ctrl_regs_trial[c][t].beam)].state != BeamTrial
+              || 32'(ctrl_regs_view[c][BeamBits'(ctrl_regs_trial[c][t].beam)].trial_record) != t
+              || 32'(ctrl_regs_trial[c][t].beam) >= NumBeams) begin
+            records_match = 1'b0;
+          end
+          if (ctrl_regs_trial[c][t].captures == '0
+              || ctrl_regs_trial[c][t].captures > CapturesWidth'(MaxCapturesPerIter)
+              || ctrl_regs_trial[c][t].judged > ctrl_regs_trial[c][t].captures) begin
+            records_in_range = 1'b0;
+          end
+        end else if (ctrl_regs_trial[c][t].judged != '0 || ctrl_regs_trial[c][t].nmse_sum != '0
+                     || ctrl_regs_trial[c][t].acp_sum != '0) begin
+          records_clear = 1'b0;
+        end
+      end
+      for (int b = 0; b < NumBeams; b++) begin
+        if (ctrl_regs_view[c][b].state == BeamTrial) begin
+          if (!ctrl_regs_trial[c][ctrl_regs_view[c][b].trial_record].valid
+              || ctrl_regs_trial[c][ctrl_regs_view[c][b].trial_record].beam
+                 != lbg_beam_id_t'(b)) begin
+            records_match = 1'b0;
+          end
+        end
+        if (ctrl_regs_view[c][b].ref_valid != '0) begin
+          refs_clear = 1'b0;
+        end
+      end
+    end
+  end
+
+  trial_records_match :
+  assert property (@(posedge clk) disable iff (!rst_n || !active_q) records_match)
+  else $error("lbg_adapt_ctrl: trial records and beams on trial disagree");
+
+  trial_records_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n || !active_q) records_in_range)
+  else $error("lbg_adapt_ctrl: a trial record counts outside 1 to its capture count");
+
+  trial_records_cleared :
+  assert property (@(posedge clk) disable iff (!rst_n || !active_q) records_clear)
+  else $error("lbg_adapt_ctrl: a free trial record keeps a count or a sum");
+
+  // With the loop disabled no reference is valid, one clock after the disable
+  refs_cleared_when_disabled :
+  assert property (@(posedge clk) disable iff (!rst_n || !active_q) !loop_enable && $past(
+      !loop_enable
+  ) |-> refs_clear)
+  else $error("lbg_adapt_ctrl: a reference is valid while the loop is disabled");
 
   for (genvar c = 0; c < NumChains; c++) begin : g_chain
 

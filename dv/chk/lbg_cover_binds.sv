@@ -70,7 +70,10 @@ bind lbg_adapt_ctrl lbg_cover_ctrl u_cover_ctrl (
     .event_next     (event_next),
     .event_q        (event_q),
     .solver_abort   (ctrl_solver_abort),
-    .compiler_abort (ctrl_compiler_abort)
+    .compiler_abort (ctrl_compiler_abort),
+    .judge          (job_table_judge),
+    .judge_last     (judge_last_q),
+    .trial_captures (table_job_trial.captures)
 );
 
 bind lbg_regs lbg_cover_regs u_cover_regs (

@@ -2,20 +2,23 @@
 module lbg_cover_ctrl
   import lbg_adapt_ctrl_pkg::*;
 (
-    input logic            clk,
-    input logic            rst_n,
-    input logic            classify,
-    input logic            loop_enable,
-    input logic            beam_enable,
-    input logic            beam_collecting,
-    input logic            opened,
-    input logic            measuring,
-    input logic            measure_done,
-    input logic            killed,
-    input lbg_loop_event_t event_next,
-    input lbg_loop_event_t event_q,
-    input logic            solver_abort,
-    input logic            compiler_abort
+    input logic                  clk,
+    input logic                  rst_n,
+    input logic                  classify,
+    input logic                  loop_enable,
+    input logic                  beam_enable,
+    input logic                  beam_collecting,
+    input logic                  opened,
+    input logic                  measuring,
+    input logic                  measure_done,
+    input logic                  killed,
+    input lbg_loop_event_t       event_next,
+    input lbg_loop_event_t       event_q,
+    input logic                  solver_abort,
+    input logic                  compiler_abort,
+    input logic                  judge,
+    input logic                  judge_last,
+    input logic            [2:0] trial_captures
 );
 
   logic measured_only;
@@ -51,6 +54,21 @@ module lbg_cover_ctrl
   cover property (@(posedge clk) disable iff (!rst_n) event_q.pivot_fail);
   cov_loop_saturation :
   cover property (@(posedge clk) disable iff (!rst_n) event_q.saturation);
+
+  // Trial captures: decided on one and on four, counted and not yet decided, and discarded
+  // for want of a reference
+  cov_loop_trial_decide_k1 :
+  cover property (@(posedge clk) disable iff (!rst_n) judge && judge_last && trial_captures == 3'd1);
+  cov_loop_trial_decide_k4 :
+  cover property (@(posedge clk) disable iff (!rst_n) judge && judge_last && trial_captures == 3'd4);
+  cov_loop_trial_counted :
+  cover property (@(posedge clk) disable iff (!rst_n) judge && !judge_last);
+  cov_loop_trial_noref :
+  cover property (@(posedge clk) disable iff (!rst_n) event_q.trial_noref);
+
+  // Solves ended by a coefficient that is not finite
+  cov_loop_nonfinite :
+  cover property (@(posedge clk) disable iff (!rst_n) event_q.nonfinite);
 
   // Timers
   cov_loop_iteration_timeout :
