@@ -443,7 +443,7 @@ Ports
    * - ``adapt_regs_irq``
      - ``lbg_loop_irq_t``
      - out
-     - one-clock events of ``IRQ_STATUS`` bits 19 to 23
+     - one-clock events of ``IRQ_STATUS`` bits 19 to 24
    * - ``adapt_store_req``, ``store_adapt_rsp``
      - ``lbg_store_req_t [NumChains]``, ``lbg_store_rsp_t [NumChains]``
      - out, in
