@@ -136,6 +136,12 @@ tests as known failures without failing the run.
      - ``lbg_adapt_ctrl`` keeps one table op in flight for all chains, and the engine stays busy
        through the solve and the compile, so no other capture is measured then. A MapTrial that
        the store refuses is handled by a Free, but no test makes the store refuse it.
+   * - trial cover points
+     - not covered
+     - ``cov_loop_trial_decide_k4``, ``cov_loop_trial_counted``, ``cov_loop_trial_noref`` and
+       ``cov_loop_nonfinite`` name no test in the test plan, because no loop case sets
+       ``LOOP_TRIAL_CAPTURES`` above 1, captures a trial on an unmeasured port or drives a
+       non-finite solve yet, so ``make coverage`` reports them until those cases exist.
    * - test-only model repair
      - weakness
      - The reference model has no operation for an abort during a measurement, so the case
