@@ -154,7 +154,8 @@ request may already have reached the slot RAM, so after a reset the TARGET slot 
 in entries 0 to w-1 or 0 to w, where w is the number of Writes that were answered.
 
 A start while busy is ignored. The coefficients on ``solver_compiler_coef`` must stay unchanged
-from the start until the compile ends. The chain and both slots are sampled with the start.
+from the start until the compile ends. The chain, both slots and ``accum_compiler_k_max`` are
+sampled with the start.
 
 Ports
 ~~~~~
@@ -190,6 +191,10 @@ Ports
      - ``lbg_cfp32_t [NumBasis]``
      - in
      - coefficients c, element ``5*b + p - 1``
+   * - ``accum_compiler_k_max``
+     - logic [5:0]
+     - in
+     - the accumulator's highest populated index, sampled with the start
    * - ``compiler_fma_req``
      - ``lbg_fma_req_t``
      - out

@@ -26,6 +26,7 @@ bind lbg_lut_compiler lbg_compiler_chk u_compiler_chk (
     .rst_n               (rst_n),
     .adapt_compiler_start(adapt_compiler_start),
     .solver_compiler_coef(solver_compiler_coef),
+    .accum_compiler_k_max(accum_compiler_k_max),
     .compiler_fma_req    (compiler_fma_req),
     .fma_compiler_rsp    (fma_compiler_rsp),
     .compiler_store_req  (compiler_store_req),

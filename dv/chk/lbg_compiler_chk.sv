@@ -3,17 +3,18 @@ module lbg_compiler_chk
   import lbg_pkg::*;
   import lbg_adapt_pkg::*;
 (
-    input logic           clk,
-    input logic           rst_n,
-    input logic           adapt_compiler_start,
-    input lbg_cfp32_t     solver_compiler_coef[NumBasis],
-    input lbg_fma_req_t   compiler_fma_req,
-    input lbg_fma_rsp_t   fma_compiler_rsp,
-    input lbg_store_req_t compiler_store_req,
-    input lbg_store_rsp_t store_compiler_rsp,
-    input logic           compiler_adapt_busy,
-    input logic           compiler_adapt_done,
-    input logic           compiler_adapt_error
+    input logic                               clk,
+    input logic                               rst_n,
+    input logic                               adapt_compiler_start,
+    input lbg_cfp32_t                         solver_compiler_coef[NumBasis],
+    input logic           [LutIndexWidth-1:0] accum_compiler_k_max,
+    input lbg_fma_req_t                       compiler_fma_req,
+    input lbg_fma_rsp_t                       fma_compiler_rsp,
+    input lbg_store_req_t                     compiler_store_req,
+    input lbg_store_rsp_t                     store_compiler_rsp,
+    input logic                               compiler_adapt_busy,
+    input logic                               compiler_adapt_done,
+    input logic                               compiler_adapt_error
 );
 
   localparam int unsigned Chains = 2 * NumBranches;
@@ -169,6 +170,35 @@ module lbg_compiler_chk
   tag_fields :
   assert property (@(posedge clk) disable iff (!rst_n)
       compiler_fma_req.valid |-> !compiler_fma_req.tag[FmaTagWidth-1] && (req_step < NumOrders));
+
+  // Steps 0 to 3 evaluate at no more than the hold entry h = min(k_max + 1, 63) of the start.
+  // The ratios are positive binary32 values, so they order as unsigned integers.
+  function automatic lbg_fp32_t hold_ratio(logic [LutIndexWidth-1:0] k);
+    lbg_fp32_t value;
+    value = '0;
+    for (int p = 0; p < LutIndexWidth; p++) begin
+      if (k[p]) value = {1'b0, 8'(127 - LutIndexWidth + p), 23'((32'(k) << (23 - p)) & 32'h7FFFFF)};
+    end
+    return value;
+  endfunction
+
+  logic [LutIndexWidth-1:0] hold_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hold_q <= '1;
+    end else if (adapt_compiler_start && !compiler_adapt_busy) begin
+      hold_q <= (&accum_compiler_k_max) ? accum_compiler_k_max : accum_compiler_k_max + 1'b1;
+    end
+  end
+
+  ratio_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      compiler_fma_req.valid && (req_step < StepWidth'(NumOrders - 1)) |->
+      compiler_fma_req.b <= hold_ratio(
+      hold_q
+  ))
+  else $error("lbg_lut_compiler: r %h above the hold entry %0d", compiler_fma_req.b, hold_q);
 
   // Coefficients hold still while a compile runs
   for (genvar c = 0; c < NumBasis; c++) begin : g_coef

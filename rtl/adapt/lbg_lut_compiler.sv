@@ -3,7 +3,9 @@
 // shared FMA, subtracts 2^14 times it from the old base value in a last FMA, converts the result
 // to a saturated 16-bit integer and writes the word into the TARGET slot. The FMA work runs in
 // rounds of the 16 chains of one entry, one request a clock, while the store port reads the
-// next word and writes the last finished one in between.
+// next word and writes the last finished one in between. Above the hold entry, one past the
+// accumulator's highest populated index, every entry evaluates the polynomial at the hold entry
+// and leaves the saturation count alone.
 module lbg_lut_compiler
   import lbg_pkg::*;
   import lbg_adapt_pkg::*;
@@ -106,20 +108,21 @@ module lbg_lut_compiler
   endfunction
 
   // Start, stop and end
-  logic          busy_q;
-  logic          stop_q;
-  logic          abort_q;
-  logic          done_q;
-  logic          error_q;
-  logic          start;
-  logic          store_fail;
-  logic          finish_ok;
-  logic          finish_stop;
-  lbg_chain_id_t chain_q;
-  lbg_slot_id_t  source_q;
-  lbg_slot_id_t  target_q;
+  logic                              busy_q;
+  logic                              stop_q;
+  logic                              abort_q;
+  logic                              done_q;
+  logic                              error_q;
+  logic                              start;
+  logic                              store_fail;
+  logic                              finish_ok;
+  logic                              finish_stop;
+  lbg_chain_id_t                     chain_q;
+  lbg_slot_id_t                      source_q;
+  lbg_slot_id_t                      target_q;
+  logic          [LutIndexWidth-1:0] hold_q;
 
-  logic          halt;
+  logic                              halt;
 
   assign start = adapt_compiler_start && !busy_q;
   assign store_fail = busy_q && store_compiler_rsp.valid && !store_compiler_rsp.ok;
@@ -130,10 +133,12 @@ module lbg_lut_compiler
       chain_q  <= '0;
       source_q <= '0;
       target_q <= '0;
+      hold_q   <= '0;
     end else if (start) begin
       chain_q  <= adapt_compiler_chain;
       source_q <= adapt_compiler_source;
       target_q <= adapt_compiler_target;
+      hold_q   <= (accum_compiler_k_max == LastEntry) ? LastEntry : accum_compiler_k_max + 1'b1;
     end
   end
 
@@ -192,7 +197,7 @@ module lbg_lut_compiler
   logic                     issue_valid_q;
   logic [   ChainWidth-1:0] issue_chain_q;
   logic [    StepWidth-1:0] issue_step_q;
-  logic [LutIndexWidth-1:0] issue_entry_q;
+  logic [LutIndexWidth-1:0] issue_point_q;
   logic                     issue_now;
 
   assign issue_now = round_run_q && (32'(round_pos_q) < Chains) && !halt;
@@ -209,7 +214,7 @@ module lbg_lut_compiler
     if (issue_now) begin
       issue_chain_q <= round_pos_q[ChainWidth-1:0];
       issue_step_q  <= round_step_q;
-      issue_entry_q <= round_entry_q;
+      issue_point_q <= (round_entry_q > hold_q) ? hold_q : round_entry_q;
     end
   end
 
@@ -249,7 +254,7 @@ module lbg_lut_compiler
 
   always_comb begin
     operand_a = issue_imag ? coef_top.im : coef_top.re;
-    operand_b = entry_ratio(issue_entry_q);
+    operand_b = entry_ratio(issue_point_q);
     operand_c = issue_imag ? coef_step.im : coef_step.re;
     if (issue_step_q != '0) operand_a = horner_q[issue_chain_q];
     if (issue_step_q == StepWidth'(FinalStep)) begin
@@ -396,6 +401,7 @@ module lbg_lut_compiler
   lbg_slot_word_t word_q;
   logic [$clog2(Chains):0] word_count_q;
   logic [LutIndexWidth-1:0] word_entry_q;
+  logic word_counted_q;
   logic [SatCountWidth-1:0] sat_count_q;
   logic read_answer;
   logic write_answer;
@@ -440,8 +446,9 @@ module lbg_lut_compiler
   // Word register: the old word, overwritten component by component with the new values
   always_ff @(posedge clk) begin
     if (round_start && round_final) begin
-      word_q       <= buffer_word_q;
-      word_entry_q <= next_entry_q[LutIndexWidth-1:0];
+      word_q         <= buffer_word_q;
+      word_entry_q   <= next_entry_q[LutIndexWidth-1:0];
+      word_counted_q <= next_entry_q <= EntryWidth'(hold_q);
     end else if (convert_valid_q && !convert_keep_q) begin
       for (int j = 0; j < Chains; j++) begin
         if (convert_chain_q == ChainWidth'(j)) begin
@@ -471,7 +478,7 @@ module lbg_lut_compiler
         word_count_q <= word_count_q + 1'b1;
         if (word_count_q == ($clog2(Chains) + 1)'(Chains - 1)) word_state_q <= WordFull;
       end
-      if (convert_valid_q && convert_count_q) sat_count_q <= sat_count_q + 1'b1;
+      if (convert_valid_q && convert_count_q && word_counted_q) sat_count_q <= sat_count_q + 1'b1;
     end
   end
 

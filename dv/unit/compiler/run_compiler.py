@@ -19,6 +19,12 @@ STORE_READ = 1
 STORE_WRITE = 2
 NUM_BASIS = 40
 ENTRIES = compiler.LUT_ENTRIES
+TOP_ENTRY = ENTRIES - 1
+
+
+def hold_entry(k_max):
+    """Entry whose update the compile holds above it."""
+    return min(k_max + 1, TOP_ENTRY)
 
 
 def f32(value):
@@ -88,7 +94,7 @@ def random_slot(rng, kind):
 
 class Case:
     def __init__(self, ident, rng, num_slots, num_chains, coef_kind, slot_kind, extra_max=0,
-                 refuse=-1, abort_at=-1, restart_at=-1, reset_at=-1):
+                 refuse=-1, abort_at=-1, restart_at=-1, reset_at=-1, k_max=TOP_ENTRY):
         self.ident = ident
         self.chain = rng.randrange(num_chains)
         self.source = rng.randrange(num_slots)
@@ -98,15 +104,18 @@ class Case:
         self.abort_at = abort_at
         self.restart_at = restart_at
         self.reset_at = reset_at
+        self.k_max = k_max
+        self.hold = hold_entry(k_max)
         self.coef = random_coef(rng, coef_kind)
         self.slots = [random_slot(rng, "random") for _ in range(num_slots)]
         self.slots[self.source] = random_slot(rng, slot_kind)
         self.kind = f"{coef_kind}/{slot_kind}"
-        self.expected, self.sat_count = compiler.compile_slot(self.slots[self.source], self.coef)
+        self.expected, self.sat_count = compiler.compile_slot(self.slots[self.source], self.coef,
+                                                              k_max=k_max)
 
     def write(self, f):
         f.write(f"case {self.ident} {self.chain} {self.source} {self.target} {self.extra_max} "
-                f"{self.refuse} {self.abort_at} {self.restart_at} {self.reset_at}\n")
+                f"{self.refuse} {self.abort_at} {self.restart_at} {self.reset_at} {self.k_max}\n")
         for re, im in self.coef:
             f.write(f"{re:08x} {im:08x}\n")
         for words in self.slots:
@@ -137,6 +146,12 @@ def build_cases(rng, build):
     add("large", "steps", extra_max=0)
     add("small", "random", extra_max=2, abort_at=0)
     add("small", "edge", extra_max=80)
+    # held above the data: a low top index, the top entry and the clamp of k_max = 63
+    add("large", "random", extra_max=3, k_max=rng.randrange(8, 24))
+    add("steps", "edge", extra_max=0, k_max=rng.randrange(24, 40))
+    add("small", "random", extra_max=0, k_max=0)
+    add("large", "random", extra_max=2, k_max=62)
+    add("large", "random", extra_max=0, k_max=TOP_ENTRY)
     return cases
 
 
@@ -186,7 +201,8 @@ def expected_ops(case):
     ops = []
     per_entry = []
     for k in range(ENTRIES):
-        _, _, by_chain = compiler.compile_entry(case.slots[case.source][k], case.coef, k)
+        _, _, by_chain = compiler.compile_entry(case.slots[case.source][k], case.coef, k,
+                                                hold=case.hold)
         per_entry.append(by_chain)
     for k in range(ENTRIES):
         for step in range(compiler.STEPS):
@@ -341,6 +357,50 @@ def check_case(case, run):
     return errors, written
 
 
+def held_check(case, run):
+    """Entries above h take the r and the update of entry h, so each is its old word minus the
+    update of entry h, and only entries 0 to h are counted."""
+    errors = []
+    h = case.hold
+    ratio = compiler.entry_ratio(h)
+    fma = run["fma"]
+    if len(fma) != compiler.ROUNDS * compiler.CHAINS:
+        return errors, 0
+    by_round = [fma[16 * n:16 * n + 16] for n in range(compiler.ROUNDS)]
+    final = compiler.STEPS - 1
+    update = [by_round[compiler.STEPS * h + final][j][2] for j in range(16)]
+    counted = 0
+    above = 0
+    for k in range(ENTRIES):
+        old = case.slots[case.source][k]
+        for step in range(final):
+            for j, (_, _, _, b, _) in enumerate(by_round[compiler.STEPS * k + step]):
+                if k > h and b != ratio:
+                    errors.append(f"entry {k} step {step} chain {j}: r {b:08x}, expected "
+                                  f"{ratio:08x} of the hold entry {h}")
+                    return errors, above
+        _, count, _ = compiler.compile_entry(old, case.coef, k, hold=h)
+        if k <= h:
+            counted += count
+            continue
+        above += count
+        for j in range(16):
+            if by_round[compiler.STEPS * k + final][j][2] != update[j]:
+                errors.append(f"entry {k} chain {j}: update {by_round[5 * k + final][j][2]:08x}, "
+                              f"expected {update[j]:08x} of entry {h}")
+                return errors, above
+            component = old[j // 2][j % 2]
+            value, _ = compiler.to_int16(
+                fp32.fma(update[j], compiler.MINUS_UNITY, fp32.from_int(component)), component)
+            if value != case.expected[k][j // 2][j % 2]:
+                errors.append(f"entry {k} chain {j}: model {case.expected[k][j // 2][j % 2]}, "
+                              f"old word minus the update of entry {h} gives {value}")
+                return errors, above
+    if counted != case.sat_count:
+        errors.append(f"model saturation count {case.sat_count}, entries 0 to {h} give {counted}")
+    return errors, above
+
+
 def dr12_check(case):
     """Halved slopes of the compiled slot as the preload forms them."""
     slopes, unclamped = compiler.preload_slopes(case.expected)
@@ -394,11 +454,17 @@ def main():
         failures += 1
     for case, result in zip(cases, runs):
         errors, written = check_case(case, result)
+        above = 0
+        if case.hold < TOP_ENTRY and not errors:
+            held_errors, above = held_check(case, result)
+            errors += held_errors
         clamped, worst, bad, steps = dr12_check(case)
         mode = ("refuse" if case.refuse >= 0 else "abort" if case.abort_at >= 0 else
                 "restart" if case.restart_at >= 0 else "reset" if case.reset_at >= 0 else "full")
-        print(f"compile {case.ident} ({case.kind}, {mode}, extra latency up to {case.extra_max}): "
-              f"{written} entries written, {case.sat_count} saturated components, "
+        held = f" ({above} above entry {case.hold} not counted)" if case.hold < TOP_ENTRY else ""
+        print(f"compile {case.ident} ({case.kind}, {mode}, k_max {case.k_max}, "
+              f"extra latency up to {case.extra_max}): "
+              f"{written} entries written, {case.sat_count} saturated components{held}, "
               f"{steps} full-scale steps, {clamped} slopes clamped")
         if bad:
             errors.append(f"DR-12: halved slope {bad[0]} outside -32768 to 32768")

@@ -10,23 +10,24 @@ module tb_compiler;
   localparam int unsigned ReadAnswerDelay = 3;
   localparam int unsigned WriteAnswerDelay = 1;
 
-  logic                  clk;
-  logic                  rst_n;
-  logic                  adapt_compiler_start;
-  lbg_chain_id_t         adapt_compiler_chain;
-  lbg_slot_id_t          adapt_compiler_source;
-  lbg_slot_id_t          adapt_compiler_target;
-  logic                  adapt_compiler_abort;
-  lbg_cfp32_t            solver_compiler_coef     [NumBasis];
-  lbg_fma_req_t          compiler_fma_req;
-  lbg_fma_rsp_t          fma_compiler_rsp;
-  lbg_store_req_t        compiler_store_req;
-  lbg_store_rsp_t        store_compiler_rsp;
-  lbg_chain_id_t         compiler_adapt_chain;
-  logic                  compiler_adapt_busy;
-  logic                  compiler_adapt_done;
-  logic                  compiler_adapt_error;
-  logic           [10:0] compiler_adapt_sat_count;
+  logic                               clk;
+  logic                               rst_n;
+  logic                               adapt_compiler_start;
+  lbg_chain_id_t                      adapt_compiler_chain;
+  lbg_slot_id_t                       adapt_compiler_source;
+  lbg_slot_id_t                       adapt_compiler_target;
+  logic                               adapt_compiler_abort;
+  lbg_cfp32_t                         solver_compiler_coef     [NumBasis];
+  logic           [LutIndexWidth-1:0] accum_compiler_k_max;
+  lbg_fma_req_t                       compiler_fma_req;
+  lbg_fma_rsp_t                       fma_compiler_rsp;
+  lbg_store_req_t                     compiler_store_req;
+  lbg_store_rsp_t                     store_compiler_rsp;
+  lbg_chain_id_t                      compiler_adapt_chain;
+  logic                               compiler_adapt_busy;
+  logic                               compiler_adapt_done;
+  logic                               compiler_adapt_error;
+  logic           [             10:0] compiler_adapt_sat_count;
 
   lbg_lut_compiler u_dut (
       .clk                     (clk),
@@ -37,6 +38,7 @@ module tb_compiler;
       .adapt_compiler_target   (adapt_compiler_target),
       .adapt_compiler_abort    (adapt_compiler_abort),
       .solver_compiler_coef    (solver_compiler_coef),
+      .accum_compiler_k_max    (accum_compiler_k_max),
       .compiler_fma_req        (compiler_fma_req),
       .fma_compiler_rsp        (fma_compiler_rsp),
       .compiler_store_req      (compiler_store_req),
@@ -196,6 +198,7 @@ module tb_compiler;
     int abort_at;
     int restart_at;
     int reset_at;
+    int k_max;
     int fields;
     int start_clock;
     int waited;
@@ -218,12 +221,13 @@ module tb_compiler;
     adapt_compiler_source = '0;
     adapt_compiler_target = '0;
     foreach (solver_compiler_coef[c]) solver_compiler_coef[c] = '0;
+    accum_compiler_k_max = '0;
     apply_reset();
 
     forever begin
       fields = $fscanf(
           case_fd,
-          "case %d %d %d %d %d %d %d %d %d\n",
+          "case %d %d %d %d %d %d %d %d %d %d\n",
           id,
           chain,
           source,
@@ -232,9 +236,10 @@ module tb_compiler;
           refuse_index,
           abort_at,
           restart_at,
-          reset_at
+          reset_at,
+          k_max
       );
-      if (fields != 9) break;
+      if (fields != 10) break;
       for (int c = 0; c < NumBasis; c++) begin
         if ($fscanf(case_fd, "%h %h\n", coef_re, coef_im) != 2) $fatal(1, "short coefficients");
         solver_compiler_coef[c].re = coef_re;
@@ -255,6 +260,7 @@ module tb_compiler;
       adapt_compiler_source = lbg_slot_id_t'(source);
       adapt_compiler_target = lbg_slot_id_t'(target);
       adapt_compiler_start = 1'b1;
+      accum_compiler_k_max = LutIndexWidth'(k_max);
       start_clock = cycle;
       $fwrite(out_fd, "C %0d %0d\n", id, start_clock);
       waited = 0;
@@ -265,6 +271,8 @@ module tb_compiler;
         abort   = (abort_at >= 0 && waited == abort_at);
         step(1'b0, 1'b0);
         waited++;
+        // k_max counts only in the start clock
+        accum_compiler_k_max = LutIndexWidth'($urandom);
         if (restart) begin
           // a second start while busy, with other slots, must be ignored
           adapt_compiler_start  = 1'b1;
