@@ -75,6 +75,16 @@ magnitude m (``min(m >> 9, 63)``), and it is taken for every beat with ``hist`` 
 0. It is a flop on ``accum_compiler_k_max`` and in ``ACCUM_STATUS``, and the LUT compiler holds
 its update constant above it.
 
+The magnitude is the one the actuator indexes its LUTs with. Both come from ``lbg_magnitude`` on
+the same x, because the capture records the actuator's input, so a sample of magnitude 18,000
+has index 35 in the actuator and here. A branch with a magnitude delay e_b looks up
+``m(n - e_b)``, which for the first e_b samples of a capture is the magnitude of a history beat.
+Those beats are left out of ``k_max``, so up to seven magnitudes that enter the sums through the
+delayed powers can lie above it.
+
+``k_max`` includes a sample taken in clock a from clock a+23 on. A clear in clock c sets it to 0
+from clock c+1, and a sample taken in clock a with a clear in clocks a to a+22 never reaches it.
+
 Column scale
 ~~~~~~~~~~~~
 
@@ -335,6 +345,8 @@ clock c+1. For a beat taken in clock a:
      - beat taken, its magnitude starts in ``lbg_magnitude``
    * - a+21 to a+27
      - m, then P_2, P_3 and P_4 on one multiplier
+   * - a+23
+     - ``accum_compiler_k_max`` includes the LUT index of a sample
    * - a+28
      - the beat enters the history
    * - a+29 to a+38
@@ -433,6 +445,10 @@ Ports
      - logic
      - out
      - clipped or overflow since the last clear
+   * - ``accum_compiler_k_max``
+     - logic [5:0]
+     - out
+     - highest LUT index of the samples since the last clear
    * - ``accum_adapt_clipped``
      - logic
      - out

@@ -8,6 +8,7 @@ bind lbg_neq_accum lbg_accum_chk u_accum_chk (
     .solver_accum_rd     (solver_accum_rd),
     .accum_solver_rd     (accum_solver_rd),
     .accum_adapt_idle    (accum_adapt_idle),
+    .accum_compiler_k_max(accum_compiler_k_max),
     .sweep_valid         (sweep_valid_q),
     .lead_valid          (lead_valid_q),
     .lead_slot           (lead_slot_q),

@@ -7,25 +7,26 @@ module lbg_accum_chk
     parameter int unsigned SlotWidth = 5,
     parameter int unsigned MacWidth  = 5
 ) (
-    input logic                              clk,
-    input logic                              rst_n,
-    input logic                              adapt_accum_clear,
-    input lbg_xe_beat_t                      adapt_accum_xe,
-    input logic                              accum_adapt_xe_ready,
-    input lbg_accum_rd_req_t                 solver_accum_rd,
-    input lbg_accum_rd_rsp_t                 accum_solver_rd,
-    input logic                              accum_adapt_idle,
-    input logic                              sweep_valid,
-    input logic                              lead_valid,
-    input logic              [SlotWidth-1:0] lead_slot,
-    input logic                              frame_valid,
-    input logic                              basis_load,
-    input lbg_iq_t           [ Operands-1:0] basis_operand,
-    input lbg_iq_t           [ Operands-1:0] ring,
-    input logic                              read_valid,
-    input logic                              read_hit,
-    input logic              [ MacWidth-1:0] read_mac,
-    input logic              [SlotWidth-1:0] read_slot
+    input logic                                  clk,
+    input logic                                  rst_n,
+    input logic                                  adapt_accum_clear,
+    input lbg_xe_beat_t                          adapt_accum_xe,
+    input logic                                  accum_adapt_xe_ready,
+    input lbg_accum_rd_req_t                     solver_accum_rd,
+    input lbg_accum_rd_rsp_t                     accum_solver_rd,
+    input logic                                  accum_adapt_idle,
+    input logic              [LutIndexWidth-1:0] accum_compiler_k_max,
+    input logic                                  sweep_valid,
+    input logic                                  lead_valid,
+    input logic              [    SlotWidth-1:0] lead_slot,
+    input logic                                  frame_valid,
+    input logic                                  basis_load,
+    input lbg_iq_t           [     Operands-1:0] basis_operand,
+    input lbg_iq_t           [     Operands-1:0] ring,
+    input logic                                  read_valid,
+    input logic                                  read_hit,
+    input logic              [     MacWidth-1:0] read_mac,
+    input logic              [    SlotWidth-1:0] read_slot
 );
 
   localparam int unsigned Slots = AccumClocksPerSample;
@@ -112,6 +113,25 @@ module lbg_accum_chk
   idle_means_quiet :
   assert property (@(posedge clk) disable iff (!rst_n)
       accum_adapt_idle |-> !lead_valid && !frame_valid && !sweep_valid);
+
+  // k_max reads 0 after a clear, rises only, and stands still while idle
+  k_max_cleared :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      adapt_accum_clear |=> accum_compiler_k_max == '0)
+  else $error("lbg_neq_accum: k_max %0d after a clear", accum_compiler_k_max);
+
+  k_max_rises :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !adapt_accum_clear |=> accum_compiler_k_max >= $past(
+      accum_compiler_k_max
+  ))
+  else $error("lbg_neq_accum: k_max fell without a clear");
+
+  k_max_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      accum_adapt_idle && !adapt_accum_clear |=> $stable(
+      accum_compiler_k_max
+  ));
 
   // Reads only while idle, answered after exactly AccumReadLatency clocks
   read_while_idle :

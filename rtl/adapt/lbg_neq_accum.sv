@@ -8,23 +8,23 @@ module lbg_neq_accum
   import lbg_adapt_pkg::*;
   import lbg_neq_pkg::*;
 (
-    input  logic                                                      clk,
-    input  logic                                                      rst_n,
-    input  logic                                                      adapt_accum_clear,
-    input  lbg_xe_beat_t                                              adapt_accum_xe,
-    output logic                                                      accum_adapt_xe_ready,
-    input  logic              [NumBranches-1:0][BranchDelayWidth-1:0] adapt_accum_x_delay,
-    input  logic              [NumBranches-1:0][BranchDelayWidth-1:0] adapt_accum_mag_delay,
-    input  lbg_solve_cfg_t                                            adapt_accum_cfg,
-    input  lbg_accum_rd_req_t                                         solver_accum_rd,
-    output lbg_accum_rd_rsp_t                                         accum_solver_rd,
-    output logic              [   NumBasis-1:0][      ShiftWidth-1:0] accum_solver_shift,
-    output logic                                                      accum_solver_saturated,
-    output logic              [              LutIndexWidth-1:0]       accum_compiler_k_max,
-    output logic                                                      accum_adapt_clipped,
-    output logic                                                      accum_adapt_overflow,
-    output logic                                                      accum_adapt_idle,
-    output logic                                                      accum_adapt_done
+    input  logic                                                        clk,
+    input  logic                                                        rst_n,
+    input  logic                                                        adapt_accum_clear,
+    input  lbg_xe_beat_t                                                adapt_accum_xe,
+    output logic                                                        accum_adapt_xe_ready,
+    input  logic              [  NumBranches-1:0][BranchDelayWidth-1:0] adapt_accum_x_delay,
+    input  logic              [  NumBranches-1:0][BranchDelayWidth-1:0] adapt_accum_mag_delay,
+    input  lbg_solve_cfg_t                                              adapt_accum_cfg,
+    input  lbg_accum_rd_req_t                                           solver_accum_rd,
+    output lbg_accum_rd_rsp_t                                           accum_solver_rd,
+    output logic              [     NumBasis-1:0][      ShiftWidth-1:0] accum_solver_shift,
+    output logic                                                        accum_solver_saturated,
+    output logic              [LutIndexWidth-1:0]                       accum_compiler_k_max,
+    output logic                                                        accum_adapt_clipped,
+    output logic                                                        accum_adapt_overflow,
+    output logic                                                        accum_adapt_idle,
+    output logic                                                        accum_adapt_done
 );
 
   localparam int unsigned GapClocks = AccumClocksPerSample - 1;
@@ -108,29 +108,33 @@ module lbg_neq_accum
   end
 
   // Basis values
-  logic                      basis_pre;
-  logic                      basis_load;
-  logic                      basis_last;
-  lbg_iq_t [NeqOperands-1:0] basis_operand;
-  logic                      basis_clipped;
+  logic                        basis_pre;
+  logic                        basis_load;
+  logic                        basis_last;
+  lbg_iq_t [  NeqOperands-1:0] basis_operand;
+  logic                        basis_clipped;
+  logic                        basis_index_valid;
+  logic    [LutIndexWidth-1:0] basis_index;
 
   lbg_neq_basis u_basis (
-      .clk                (clk),
-      .rst_n              (rst_n),
-      .flush              (sweep_valid_q),
-      .take               (take),
-      .beat_hist          (adapt_accum_xe.hist),
-      .beat_last          (adapt_accum_xe.last),
-      .beat_x             (adapt_accum_xe.x),
-      .beat_e             (adapt_accum_xe.e),
-      .x_delay            (x_delay_q),
-      .mag_delay          (mag_delay_q),
-      .order_shift        (order_shift_q),
-      .basis_accum_pre    (basis_pre),
-      .basis_accum_load   (basis_load),
-      .basis_accum_last   (basis_last),
-      .basis_accum_operand(basis_operand),
-      .basis_accum_clipped(basis_clipped)
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .flush                  (sweep_valid_q),
+      .take                   (take),
+      .beat_hist              (adapt_accum_xe.hist),
+      .beat_last              (adapt_accum_xe.last),
+      .beat_x                 (adapt_accum_xe.x),
+      .beat_e                 (adapt_accum_xe.e),
+      .x_delay                (x_delay_q),
+      .mag_delay              (mag_delay_q),
+      .order_shift            (order_shift_q),
+      .basis_accum_pre        (basis_pre),
+      .basis_accum_load       (basis_load),
+      .basis_accum_last       (basis_last),
+      .basis_accum_index_valid(basis_index_valid),
+      .basis_accum_index      (basis_index),
+      .basis_accum_operand    (basis_operand),
+      .basis_accum_clipped    (basis_clipped)
   );
 
   // Frame control: lead shows the slot that the ring shows in the next clock
@@ -290,7 +294,22 @@ module lbg_neq_accum
   assign accum_adapt_clipped = clipped_q;
   assign accum_adapt_overflow = overflow_q;
   assign accum_solver_saturated = saturated_q;
-  assign accum_compiler_k_max = '1;
+
+  // Highest LUT index of the samples since the last clear. A sample that a clear drops may
+  // still show its index while the sweep flushes the pipeline, so the sweep masks it.
+  logic [LutIndexWidth-1:0] k_max_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      k_max_q <= '0;
+    end else if (adapt_accum_clear) begin
+      k_max_q <= '0;
+    end else if (basis_index_valid && !sweep_valid_q && (basis_index > k_max_q)) begin
+      k_max_q <= basis_index;
+    end
+  end
+
+  assign accum_compiler_k_max = k_max_q;
 
   // Done, six clocks after the lead of the last slot of a last sample
   logic [DoneDelay-1:0] done_q;

@@ -8,22 +8,24 @@ module lbg_neq_basis
   import lbg_adapt_pkg::*;
   import lbg_neq_pkg::*;
 (
-    input  logic                                            clk,
-    input  logic                                            rst_n,
-    input  logic                                            flush,
-    input  logic                                            take,
-    input  logic                                            beat_hist,
-    input  logic                                            beat_last,
-    input  lbg_iq_t                                         beat_x,
-    input  lbg_iq_t                                         beat_e,
-    input  logic    [NumBranches-1:0][BranchDelayWidth-1:0] x_delay,
-    input  logic    [NumBranches-1:0][BranchDelayWidth-1:0] mag_delay,
-    input  logic    [  NumOrders-1:0][      ShiftWidth-1:0] order_shift,
-    output logic                                            basis_accum_pre,
-    output logic                                            basis_accum_load,
-    output logic                                            basis_accum_last,
-    output lbg_iq_t [NeqOperands-1:0]                       basis_accum_operand,
-    output logic                                            basis_accum_clipped
+    input  logic                                              clk,
+    input  logic                                              rst_n,
+    input  logic                                              flush,
+    input  logic                                              take,
+    input  logic                                              beat_hist,
+    input  logic                                              beat_last,
+    input  lbg_iq_t                                           beat_x,
+    input  lbg_iq_t                                           beat_e,
+    input  logic    [  NumBranches-1:0][BranchDelayWidth-1:0] x_delay,
+    input  logic    [  NumBranches-1:0][BranchDelayWidth-1:0] mag_delay,
+    input  logic    [    NumOrders-1:0][      ShiftWidth-1:0] order_shift,
+    output logic                                              basis_accum_pre,
+    output logic                                              basis_accum_load,
+    output logic                                              basis_accum_last,
+    output logic                                              basis_accum_index_valid,
+    output logic    [LutIndexWidth-1:0]                       basis_accum_index,
+    output lbg_iq_t [  NeqOperands-1:0]                       basis_accum_operand,
+    output logic                                              basis_accum_clipped
 );
 
   // Clock offsets from the take of a beat
@@ -357,6 +359,10 @@ module lbg_neq_basis
       clipped_q <= !flush && buffer_valid_q && !buffer_hist && (|branch_clip);
     end
   end
+
+  // LUT index of a sample, the top bits of its magnitude as the actuator takes them
+  assign basis_accum_index_valid = token_q[PowerStage].valid && !token_q[PowerStage].hist;
+  assign basis_accum_index = mag_q[PowerWidth-1-:LutIndexWidth];
 
   assign basis_accum_pre = token_q[PreStage].valid && !token_q[PreStage].hist;
   assign basis_accum_load = token_q[LoadStage].valid && !token_q[LoadStage].hist;

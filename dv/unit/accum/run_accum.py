@@ -15,6 +15,8 @@ from lbg_model import accum  # noqa: E402
 READ_SPACE = accum.INDEX_SPACE
 RESET_X_DELAY = [0, 1, 2, 3, 0, 0, 1, 2]
 RESET_MAG_DELAY = [0, 1, 2, 3, 1, 2, 0, 0]
+# Clocks from the take of a sample to the first clock in which k_max includes it
+K_MAX_DELAY = 23
 
 
 def pack3(values):
@@ -37,6 +39,13 @@ def sample(rng, kind):
                 return x
     if kind == "low":
         return rng.randrange(-40, 41), rng.randrange(-40, 41)
+    if kind.startswith("below"):
+        # magnitude under 512 * top, so LUT index under top
+        top = int(kind[5:])
+        while True:
+            x = rng.randrange(-512 * top, 512 * top), rng.randrange(-512 * top, 512 * top)
+            if accum.magnitude(*x) < 512 * top:
+                return x
     if r < 0.1:
         return rng.choice([-32768, 32767, 0, -32767]), rng.choice([-32768, 32767, 0, 1])
     if r < 0.5:
@@ -52,7 +61,9 @@ class Stimulus:
         self.rng = rng
         self.lines = []
         self.model = accum.Accumulator()
-        self.expected_reads = []  # per R or Q command: ({index: (re, im)}, state or None)
+        # per R or Q command: ({index: (re, im)}, state or None, k_max or None)
+        self.expected_reads = []
+        self.top_tests = []  # (read group, LUT index that its samples reach)
         self.beats = []  # (gap, hist, last) in command order
         self.first_pending = True
         self.since_clear = 0
@@ -71,13 +82,14 @@ class Stimulus:
         self.lines.append(f"{kind} {gap} {int(hist)} {int(last)} {x[0]} {x[1]} {e[0]} {e[1]} "
                           f"{pack3(x_delay):06x} {pack3(mag_delay):06x} {pack4(shifts):05x} "
                           f"{int(junk)}")
-        self.beats.append((gap, int(hist), int(last), with_clear))
         if with_clear:
+            self.beats.append((gap, int(hist), int(last), with_clear, 0))
             self.model.clear()
             self.first_pending = True
             self.since_clear = 0
             return
         self.model.beat(x, e, hist, x_delay, mag_delay, shifts)
+        self.beats.append((gap, int(hist), int(last), with_clear, self.model.k_max))
         self.first_pending = False
         self.since_clear += 1
 
@@ -94,6 +106,19 @@ class Stimulus:
             self.beat(sample(rng, kind), e, False, i == samples - 1, x_delay, mag_delay, shifts,
                       gap, junk)
 
+    def top_capture(self, samples, top, x_delay, mag_delay, shifts):
+        """A capture whose samples reach LUT index top exactly once, after full-scale history
+        beats that must not count."""
+        rng = self.rng
+        peak = rng.randrange(samples)
+        for i in range(7):
+            # a gap before the first beat, which may follow a read instead of the last beat
+            self.beat((-32768, -32768), sample(rng, "low"), True, False, x_delay, mag_delay,
+                      shifts, gap=int(i == 0))
+        for i in range(samples):
+            x = (512 * top + rng.randrange(512), 0) if i == peak else sample(rng, f"below{top}")
+            self.beat(x, sample(rng, "low"), False, i == samples - 1, x_delay, mag_delay, shifts)
+
     def read(self, mode):
         self.lines.append(f"R {mode}")
         values = {i: self.model.read(i) for i in range(READ_SPACE)}
@@ -101,11 +126,11 @@ class Stimulus:
         if self.since_clear > 0:
             state = (self.model.shifts(), int(self.model.saturated), int(self.model.clipped),
                      int(self.model.overflow))
-        self.expected_reads.append((values, state))
+        self.expected_reads.append((values, state, self.model.k_max))
 
     def read_on_clear(self, index):
         self.lines.append(f"Q {index}")
-        self.expected_reads.append(({index: self.model.read(index)}, None))
+        self.expected_reads.append(({index: self.model.read(index)}, None, None))
         self.model.clear()
         self.first_pending = True
         self.since_clear = 0
@@ -165,6 +190,20 @@ def build(rng, long_run):
     stim.clear(rng.randrange(0, 20))
     stim.read(0)
 
+    # samples that reach a known top index, then a second capture that stays under it, and a
+    # clear that takes k_max back to 0
+    top = rng.randrange(20, 50)
+    stim.clear(0)
+    stim.top_capture(60, top, RESET_X_DELAY, RESET_MAG_DELAY, [0, 0, 0, 0, 0])
+    stim.read(0)
+    stim.top_capture(40, top - 5, RESET_X_DELAY, RESET_MAG_DELAY, [0, 0, 0, 0, 0])
+    stim.read(1)
+    stim.top_tests += [(len(stim.expected_reads) - 2, top), (len(stim.expected_reads) - 1, top)]
+    stim.clear(2)
+    stim.wait(1)  # idle is still high in the clock of the clear
+    stim.read(0)
+    stim.top_tests.append((len(stim.expected_reads) - 1, 0))
+
     # a low-power capture, most higher-order columns vanish
     stim.clear(0)
     stim.capture(300, RESET_X_DELAY, RESET_MAG_DELAY, [0, 0, 0, 0, 0], kind="low")
@@ -196,9 +235,9 @@ def parse_log(path):
                 shift_word = int(fields[2], 16)
                 shifts = [(shift_word >> (4 * c)) & 15 for c in range(accum.NUM_BASIS)]
                 reads.append({"state": (shifts, int(fields[3]), int(fields[4]), int(fields[5])),
-                              "values": {}})
+                              "k_max": int(fields[6]), "values": {}})
             elif kind == "G":
-                reads.append({"state": None, "values": {}})
+                reads.append({"state": None, "k_max": None, "values": {}})
             elif kind == "R":
                 if not reads:
                     raise ValueError("read answer before any read group")
@@ -274,7 +313,9 @@ def check_reads(stim, reads):
     errors = []
     if len(reads) != len(stim.expected_reads):
         errors.append(f"{len(reads)} read groups logged, {len(stim.expected_reads)} expected")
-    for n, (seen, (values, state)) in enumerate(zip(reads, stim.expected_reads)):
+    for n, (seen, (values, state, k_max)) in enumerate(zip(reads, stim.expected_reads)):
+        if k_max is not None and seen["k_max"] != k_max:
+            errors.append(f"read group {n}: k_max {seen['k_max']}, model {k_max}")
         if set(seen["values"]) != set(values):
             errors.append(f"read group {n}: {len(seen['values'])} entries answered, "
                           f"{len(values)} requested")
@@ -292,6 +333,47 @@ def check_reads(stim, reads):
                 errors.append(f"read group {n}: {diff} differ, seen "
                               f"{[seen['state'][k] for k in range(1, 4)]} expected "
                               f"{[state[k] for k in range(1, 4)]}")
+    return errors
+
+
+def check_k_max(stim, events):
+    """k_max clock by clock: a sample's index counts from K_MAX_DELAY clocks after its take
+    unless a clear falls in between, and a clear shows 0 from the next clock."""
+    errors = []
+    takes = [e for e in events if e[0] == "T"]
+    clears = sorted(e[1] for e in events if e[0] == "C")
+    if len(takes) != len(stim.beats):
+        return errors
+    effects = [(c + 1, 0, 0) for c in clears]
+    for (_, a, hist, _), beat in zip(takes, stim.beats):
+        if hist or beat[3] or any(a <= c < a + K_MAX_DELAY for c in clears):
+            continue
+        effects.append((a + K_MAX_DELAY, 1, beat[4]))
+    expected = []
+    value = 0
+    for clock, kind, k in sorted(effects):
+        value = 0 if kind == 0 else max(value, k)
+        if expected and expected[-1][0] == clock:
+            expected[-1] = (clock, value)
+        else:
+            expected.append((clock, value))
+    changes = []
+    value = 0
+    for clock, k in expected:
+        if k != value:
+            changes.append((clock, k))
+            value = k
+    seen = [(e[1], e[2]) for e in events if e[0] == "M"]
+    if seen != changes:
+        bad = next((n for n, (a, b) in enumerate(zip(seen, changes)) if a != b),
+                   min(len(seen), len(changes)))
+        errors.append(f"k_max change {bad}: seen {seen[bad:bad + 3]}, expected "
+                      f"{changes[bad:bad + 3]} ({len(seen)} changes seen, {len(changes)} "
+                      f"expected)")
+    for n, top in stim.top_tests:
+        if stim.expected_reads[n][2] != top:
+            errors.append(f"read group {n}: model k_max {stim.expected_reads[n][2]} for samples "
+                          f"reaching LUT index {top}")
     return errors
 
 
@@ -328,10 +410,11 @@ def main():
         return 1
 
     events, reads = parse_log(log_path)
-    errors = check_timing(stim, events) + check_reads(stim, reads)
-    saturated = [s for _, s in stim.expected_reads if s is not None]
+    errors = check_timing(stim, events) + check_reads(stim, reads) + check_k_max(stim, events)
+    saturated = [s for _, s, _ in stim.expected_reads if s is not None]
     print(f"accum: {len(stim.beats)} beats, {len(stim.expected_reads)} read groups, "
-          f"clipped in {sum(s[2] for s in saturated)}, overflow in {sum(s[3] for s in saturated)}")
+          f"clipped in {sum(s[2] for s in saturated)}, overflow in {sum(s[3] for s in saturated)}, "
+          f"k_max {[k for _, _, k in stim.expected_reads if k is not None]}")
     for e in errors[:20]:
         print(e)
     if errors:

@@ -8,22 +8,23 @@ module tb_accum;
   localparam int unsigned TakeGap = AccumClocksPerSample - 1;
   localparam int unsigned WaitLimit = 100000;
 
-  logic                                                      clk;
-  logic                                                      rst_n;
-  logic                                                      adapt_accum_clear;
-  lbg_xe_beat_t                                              adapt_accum_xe;
-  logic                                                      accum_adapt_xe_ready;
-  logic              [NumBranches-1:0][BranchDelayWidth-1:0] adapt_accum_x_delay;
-  logic              [NumBranches-1:0][BranchDelayWidth-1:0] adapt_accum_mag_delay;
-  lbg_solve_cfg_t                                            adapt_accum_cfg;
-  lbg_accum_rd_req_t                                         solver_accum_rd;
-  lbg_accum_rd_rsp_t                                         accum_solver_rd;
-  logic              [   NumBasis-1:0][      ShiftWidth-1:0] accum_solver_shift;
-  logic                                                      accum_solver_saturated;
-  logic                                                      accum_adapt_clipped;
-  logic                                                      accum_adapt_overflow;
-  logic                                                      accum_adapt_idle;
-  logic                                                      accum_adapt_done;
+  logic                                                        clk;
+  logic                                                        rst_n;
+  logic                                                        adapt_accum_clear;
+  lbg_xe_beat_t                                                adapt_accum_xe;
+  logic                                                        accum_adapt_xe_ready;
+  logic              [  NumBranches-1:0][BranchDelayWidth-1:0] adapt_accum_x_delay;
+  logic              [  NumBranches-1:0][BranchDelayWidth-1:0] adapt_accum_mag_delay;
+  lbg_solve_cfg_t                                              adapt_accum_cfg;
+  lbg_accum_rd_req_t                                           solver_accum_rd;
+  lbg_accum_rd_rsp_t                                           accum_solver_rd;
+  logic              [     NumBasis-1:0][      ShiftWidth-1:0] accum_solver_shift;
+  logic                                                        accum_solver_saturated;
+  logic              [LutIndexWidth-1:0]                       accum_compiler_k_max;
+  logic                                                        accum_adapt_clipped;
+  logic                                                        accum_adapt_overflow;
+  logic                                                        accum_adapt_idle;
+  logic                                                        accum_adapt_done;
 
   lbg_neq_accum u_dut (
       .clk                   (clk),
@@ -38,6 +39,7 @@ module tb_accum;
       .accum_solver_rd       (accum_solver_rd),
       .accum_solver_shift    (accum_solver_shift),
       .accum_solver_saturated(accum_solver_saturated),
+      .accum_compiler_k_max  (accum_compiler_k_max),
       .accum_adapt_clipped   (accum_adapt_clipped),
       .accum_adapt_overflow  (accum_adapt_overflow),
       .accum_adapt_idle      (accum_adapt_idle),
@@ -52,10 +54,11 @@ module tb_accum;
   int   errors;
   int   last_take;
   logic idle_seen;
+  int   k_max_seen;
 
   // Reads in flight, answered AccumReadLatency clocks after the request
-  int   read_index[$];
-  int   read_clock[$];
+  int   read_index [$];
+  int   read_clock [$];
 
   task automatic fail(string message);
     $display("ERROR: clock %0d: %s", cycle, message);
@@ -73,6 +76,10 @@ module tb_accum;
       idle_seen = accum_adapt_idle;
     end
     if (accum_adapt_done) $fwrite(out_fd, "D %0d\n", cycle);
+    if (int'(accum_compiler_k_max) != k_max_seen) begin
+      $fwrite(out_fd, "M %0d %0d\n", cycle, accum_compiler_k_max);
+      k_max_seen = int'(accum_compiler_k_max);
+    end
     if (accum_adapt_xe_ready && last_take >= 0 && cycle - last_take <= TakeGap) begin
       fail($sformatf(
            "ready %0d clocks after the beat taken in clock %0d", cycle - last_take, last_take));
@@ -135,8 +142,8 @@ module tb_accum;
   endtask
 
   task automatic log_state();
-    $fwrite(out_fd, "S %0d %h %0d %0d %0d\n", cycle, accum_solver_shift, accum_solver_saturated,
-            accum_adapt_clipped, accum_adapt_overflow);
+    $fwrite(out_fd, "S %0d %h %0d %0d %0d %0d\n", cycle, accum_solver_shift, accum_solver_saturated,
+            accum_adapt_clipped, accum_adapt_overflow, accum_compiler_k_max);
   endtask
 
   task automatic read_all(int mode);
@@ -194,6 +201,7 @@ module tb_accum;
     cycle = 0;
     last_take = -1;
     idle_seen = 1'b0;
+    k_max_seen = 0;
     adapt_accum_clear = 1'b0;
     adapt_accum_cfg = '0;
     solver_accum_rd = '0;
