@@ -14,6 +14,7 @@ bind lbg_solver lbg_solver_chk #(
     .fma_solver_rsp(fma_solver_rsp),
     .solver_adapt_done(solver_adapt_done),
     .solver_adapt_pivot_fail(solver_adapt_pivot_fail),
+    .solver_adapt_nonfinite(solver_adapt_nonfinite),
     .solver_adapt_busy(solver_adapt_busy),
     .solver_compiler_coef(solver_compiler_coef),
     .queue_push(line_valid_q[FetchStages] && !flush),

@@ -16,6 +16,7 @@ module lbg_solver_chk
     input lbg_fma_rsp_t                                      fma_solver_rsp,
     input logic                                              solver_adapt_done,
     input logic                                              solver_adapt_pivot_fail,
+    input logic                                              solver_adapt_nonfinite,
     input logic                                              solver_adapt_busy,
     input lbg_cfp32_t        [   NumBasis-1:0]               solver_compiler_coef,
     // Internal state
@@ -173,6 +174,33 @@ module lbg_solver_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       solver_adapt_pivot_fail |-> solver_adapt_done)
   else $error("lbg_solver: pivot_fail without done");
+
+  // Non-finite flag: done clock of a solve without pivot failure, and exactly when a shown
+  // coefficient component has the exponent field 255
+  logic coef_nonfinite;
+
+  always_comb begin
+    coef_nonfinite = 1'b0;
+    for (int c = 0; c < NumBasis; c++) begin
+      coef_nonfinite = coef_nonfinite || (&solver_compiler_coef[c].re[30:23]) ||
+          (&solver_compiler_coef[c].im[30:23]);
+    end
+  end
+
+  a_nonfinite_with_done :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      solver_adapt_nonfinite |-> solver_adapt_done && !solver_adapt_pivot_fail)
+  else $error("lbg_solver: nonfinite outside the done clock of a solve");
+
+  a_nonfinite_matches_coef :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      solver_adapt_done && !solver_adapt_pivot_fail |-> solver_adapt_nonfinite == coef_nonfinite)
+  else
+    $error(
+        "lbg_solver: nonfinite %0d, coefficients non-finite %0d",
+        solver_adapt_nonfinite,
+        coef_nonfinite
+    );
 
   a_busy_ends :
   assert property (@(posedge clk) disable iff (!rst_n) $fell(

@@ -5,7 +5,9 @@
 // accumulator values are split into binary32 high and low parts, and then waits in a queue
 // until its register operands are written. The factor L lives in a single-port RAM, the
 // vectors in a flop register file, and the coefficients in output registers that the last
-// instructions of the program write and that read +0 until done.
+// instructions of the program write and that read +0 until done. Each coefficient component
+// is checked for an infinity or a NaN as it is written, so the done clock flags a non-finite
+// result without a further pass.
 module lbg_solver
   import lbg_adapt_pkg::*;
   import lbg_solver_pkg::*;
@@ -32,6 +34,8 @@ module lbg_solver
   localparam int unsigned RamDataStage = 2;
   localparam int unsigned CountWidth = 7;
   localparam int unsigned QueueCountWidth = $clog2(QueueDepth + FetchStages + 2);
+  localparam int unsigned ExpWidth = 8;
+  localparam int unsigned FractionWidth = 23;
 
   typedef enum logic [1:0] {
     SolverIdle  = 2'd0,
@@ -53,6 +57,7 @@ module lbg_solver
   logic          stores_written;
   logic          store_due;
   logic          ram_write_q;
+  logic          nonfinite_q;
 
   assign start = adapt_solver_start && (state_q inside {SolverIdle, SolverDone});
   assign flush = (state_q == SolverFlush);
@@ -92,7 +97,7 @@ module lbg_solver
   assign solver_adapt_busy       = (state_q == SolverRun) || (state_q == SolverFlush);
   assign solver_adapt_done       = (state_q == SolverDone);
   assign solver_adapt_pivot_fail = (state_q == SolverDone) && failed_q;
-  assign solver_adapt_nonfinite = 1'b0;
+  assign solver_adapt_nonfinite  = (state_q == SolverDone) && !failed_q && nonfinite_q;
 
   // Configuration taken with the start. The inputs are sampled on every clock and copied one
   // clock after the start, so that the wide load enable comes from a flop.
@@ -409,6 +414,21 @@ module lbg_solver
   end
 
   assign solver_compiler_coef = coef_shown_q ? coef_q : '0;
+
+  // Non-finite coefficients, exponent field all ones
+  logic wb_coef;
+
+  assign wb_coef = wb.valid && ((wb.dest == DestCoefRe) || (wb.dest == DestCoefIm));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      nonfinite_q <= 1'b0;
+    end else if (start) begin
+      nonfinite_q <= 1'b0;
+    end else if (wb_coef && (&wb.result[FractionWidth+:ExpWidth])) begin
+      nonfinite_q <= 1'b1;
+    end
+  end
 
   // The accumulator's own settings, the response valid and the queue status are observed by
   // the bound checker only

@@ -24,7 +24,7 @@ MASK48 = (1 << 48) - 1
 
 class Case:
     def __init__(self, ident, re, im, cfg, name="", abort_at=-1, reset_at=-1, restart_at=-1,
-                 junk=True, trace=False, gap=3):
+                 junk=True, trace=False, gap=3, expect_nonfinite=False):
         self.ident = ident
         self.re = list(re)
         self.im = list(im)
@@ -36,6 +36,7 @@ class Case:
         self.junk = junk
         self.trace = trace
         self.gap = gap
+        self.expect_nonfinite = expect_nonfinite
 
     def write(self, f):
         shifts = sum(s << (4 * c) for c, s in enumerate(self.cfg.shifts))
@@ -62,7 +63,7 @@ def parse_log(path):
             elif kind == "F":
                 current["trace"].append(tuple(int(v, 16) for v in fields[1:4]))
             elif kind == "D":
-                current["done"] = (int(fields[1]), int(fields[2]))
+                current["done"] = (int(fields[1]), int(fields[2]), int(fields[3]))
             elif kind == "B":
                 current["abort"] = int(fields[1])
             elif kind == "E":
@@ -148,6 +149,9 @@ def compare(case, run, result, trace=True):
     if pivot_fail != result.pivot_fail:
         problems.append(f"pivot_fail {int(pivot_fail)}, model {int(result.pivot_fail)} "
                         f"(model fails at column {result.fail_column})")
+    nonfinite = bool(run["done"][2])
+    if nonfinite != result.nonfinite:
+        problems.append(f"nonfinite {int(nonfinite)}, model {int(result.nonfinite)}")
     if issues != result.operations:
         problems.append(f"{issues} FMA operations issued, model {result.operations}")
     if results != issues:
@@ -269,6 +273,14 @@ def build_cases(seed):
     # about 60 clocks before the end of a solve as the design schedules it today
     add(system["re"], system["im"], system["cfg"], "abort near the end", abort_at=174900)
     add(system["re"], system["im"], system["cfg"], "after the late abort", gap=0)
+
+    # a step size near the binary32 maximum overflows the coefficients of the scaled columns
+    system = solver_accuracy.make_system(rng, 1e1)
+    cfg = system["cfg"]
+    shifts = [int(v) for v in rng.integers(0, 16, solver.N)]
+    huge = solver.SolveConfig(cfg.regularization, 0x7F7FFFFF, cfg.pivot_threshold,
+                              cfg.refine_steps, shifts)
+    add(system["re"], system["im"], huge, "step 7f7fffff, non-finite", expect_nonfinite=True)
     return cases
 
 
@@ -291,8 +303,11 @@ def main():
         print(f"ERROR: {e}" if not e.startswith(("%", "ERROR")) else e)
     for case, run, result in zip(cases, runs, results):
         problems = compare(case, run, result, trace=case.trace)
+        if case.expect_nonfinite and (not result.nonfinite or result.pivot_fail):
+            problems.append(f"model gives nonfinite {int(result.nonfinite)} and pivot_fail "
+                            f"{int(result.pivot_fail)} for a case built to overflow")
         status = ("pivot fail at column %d" % result.fail_column if result.pivot_fail else
-                  f"{result.operations} operations")
+                  f"{result.operations} operations" + (", non-finite" if result.nonfinite else ""))
         print(f"solve {case.ident} ({case.name}): {status}, "
               f"{'mismatch' if problems else 'match'}")
         for p in problems[:6]:

@@ -22,6 +22,7 @@ module tb_solver;
   logic                                             solver_adapt_busy;
   logic                                             solver_adapt_done;
   logic                                             solver_adapt_pivot_fail;
+  logic                                             solver_adapt_nonfinite;
   lbg_cfp32_t        [NumBasis-1:0]                 solver_compiler_coef;
 
   lbg_solver u_dut (
@@ -38,6 +39,7 @@ module tb_solver;
       .solver_adapt_busy      (solver_adapt_busy),
       .solver_adapt_done      (solver_adapt_done),
       .solver_adapt_pivot_fail(solver_adapt_pivot_fail),
+      .solver_adapt_nonfinite (solver_adapt_nonfinite),
       .solver_compiler_coef   (solver_compiler_coef)
   );
 
@@ -272,6 +274,7 @@ module tb_solver;
         tick();
         waited++;
         if (junk != 0) junk_config();
+        if (solver_adapt_nonfinite && !solver_adapt_done) fail("nonfinite high outside done");
         if (waited == 1) begin
           check_zero = 1'b1;
           if (!solver_adapt_busy) fail("busy low in the clock after the start");
@@ -280,7 +283,8 @@ module tb_solver;
           check_zero = 1'b0;
           if (solver_adapt_busy) fail("busy high in the done clock");
           if (results != issues) fail($sformatf("%0d FMA results of %0d at done", results, issues));
-          $fwrite(out_fd, "D %0d %0d\n", cycle, solver_adapt_pivot_fail);
+          $fwrite(out_fd, "D %0d %0d %0d\n", cycle, solver_adapt_pivot_fail,
+                  solver_adapt_nonfinite);
           ended = 1;
           break;
         end
