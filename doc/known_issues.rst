@@ -36,6 +36,13 @@ tests as known failures without failing the run.
        sets that were better on the main lobe rolled back, so the untapered beams stall near
        -39 dB after four iterations. One reference per beam and port, or a trial judged over
        several captures, would help.
+   * - populated range of delayed magnitudes
+     - weakness
+     - The accumulator's ``k_max`` takes the LUT index of samples only. A branch with a magnitude
+       delay e_b also fits its polynomial at the magnitudes of up to e_b history beats of each
+       capture, which can lie above ``k_max``, so the compiler then holds its update constant
+       from a lower entry than the data reach. The effect is conservative, and it needs the top
+       magnitudes of an iteration to fall only among its seven history beats per capture.
    * - closed-loop testbench
      - weakness
      - ``make closed-loop`` runs N = 2,048 rather than 8,064 to keep each build near 15 minutes,
