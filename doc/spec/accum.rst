@@ -79,8 +79,8 @@ The magnitude is the one the actuator indexes its LUTs with. Both come from ``lb
 the same x, because the capture records the actuator's input, so a sample of magnitude 18,000
 has index 35 in the actuator and here. A branch with a magnitude delay e_b looks up
 ``m(n - e_b)``, which for the first e_b samples of a capture is the magnitude of a history beat.
-Those beats are left out of ``k_max``, so up to seven magnitudes that enter the sums through the
-delayed powers can lie above it.
+Those beats are left out of ``k_max``, so in each capture up to seven magnitudes that enter the
+sums through the delayed powers can lie above it.
 
 ``k_max`` includes a sample taken in clock a from clock a+23 on. A clear in clock c sets it to 0
 from clock c+1, and a sample taken in clock a with a clear in clocks a to a+22 never reaches it.

@@ -99,12 +99,12 @@ failing pivot, issues nothing more and leaves every coefficient at +0. ``nonfini
 clock E of a solve without a pivot failure when any of the 80 components of the final
 coefficients has the exponent field 255 (an infinity or a NaN), and the coefficients then show
 their final values as usual. A huge step size or column scale can overflow a coefficient that
-was finite before the last multiply. The flag costs no clock, because each component is checked as
-the last instructions of the program write it, so the clock counts below hold with it. An abort pulse in clock T
-while ``busy`` is high stops the solve in the same way: nothing issues from clock T+2 on, ``busy``
-falls once the operations already issued have returned, no ``done`` follows, and the coefficients
-read +0. An abort while idle is ignored. Hard reset clears the coefficients and returns the solver
-to idle.
+was finite before the last multiply. The flag costs no clock, because each component is checked
+as the last instructions of the program write it, and the clock counts below hold with it. An
+abort pulse in clock T while ``busy`` is high stops the solve in the same way: nothing issues
+from clock T+2 on, ``busy`` falls once the operations already issued have returned, no ``done``
+follows, and the coefficients read +0. An abort while idle is ignored. Hard reset clears the
+coefficients and returns the solver to idle.
 
 The FMA computes ``a*b + c`` and returns it ``FmaLatency`` clocks after the issue clock. The
 solver issues at most one operation per clock, only while ``busy`` is high, and numbers its
