@@ -455,9 +455,9 @@ def main():
     for case, result in zip(cases, runs):
         errors, written = check_case(case, result)
         above = 0
-        if case.hold < TOP_ENTRY and not errors:
+        if case.hold < TOP_ENTRY:
             held_errors, above = held_check(case, result)
-            errors += held_errors
+            errors += held_errors if not errors else []
         clamped, worst, bad, steps = dr12_check(case)
         mode = ("refuse" if case.refuse >= 0 else "abort" if case.abort_at >= 0 else
                 "restart" if case.restart_at >= 0 else "reset" if case.reset_at >= 0 else "full")
