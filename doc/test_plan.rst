@@ -265,6 +265,12 @@ and ``loop_switch_commit_late``, one clock either side, do not hit ``cov_switch_
    * - ``cov_compiler_saturation``
      - a compile ends with saturated entries
      - ``unit_compiler``, ``top_small_loop_compile_saturation``
+   * - ``cov_compiler_held``
+     - a compile ends with entries held above h = min(k_max + 1, 63)
+     - ``unit_compiler``
+   * - ``cov_solver_nonfinite``
+     - a solve ends with a non-finite coefficient
+     - ``unit_solver``
    * - ``cov_actuator_saturation``
      - the actuator saturates an output sample
      - ``unit_gmp``, ``top_small_gmp_random``

@@ -91,13 +91,15 @@ bind lbg_neq_accum lbg_cover_accum u_cover_accum (
 bind lbg_solver lbg_cover_solver u_cover_solver (
     .clk       (clk),
     .rst_n     (rst_n),
-    .pivot_fail(solver_adapt_done && solver_adapt_pivot_fail)
+    .pivot_fail(solver_adapt_done && solver_adapt_pivot_fail),
+    .nonfinite (solver_adapt_nonfinite)
 );
 
 bind lbg_lut_compiler lbg_cover_compiler u_cover_compiler (
     .clk      (clk),
     .rst_n    (rst_n),
-    .saturated(compiler_adapt_done && (compiler_adapt_sat_count != '0))
+    .saturated(compiler_adapt_done && (compiler_adapt_sat_count != '0)),
+    .held     (compiler_adapt_done && !compiler_adapt_error && (hold_q != '1))
 );
 
 bind lbg_gmp_actuator lbg_cover_gmp u_cover_gmp (
