@@ -59,4 +59,5 @@ rtl/adapt/lbg_adapt_ctrl.sv
 rtl/adapt/lbg_adapt.sv
 rtl/regs/lbg_regs_chain.sv
 rtl/regs/lbg_regs.sv
+rtl/chain/lbg_chain_credit.sv
 rtl/chain/lbg_chain.sv

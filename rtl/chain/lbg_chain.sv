@@ -40,11 +40,6 @@ module lbg_chain
     input  logic                          adapt_store_job_idle
 );
 
-  localparam int unsigned CreditWidth = $clog2(OutFifoDepth + 1);
-  localparam logic [CreditWidth-1:0] CreditsFull = CreditWidth'(OutFifoDepth);
-  localparam logic [CreditWidth-1:0] CreditsPerInput = CreditWidth'(OutBeatsPerInput);
-  localparam int unsigned FifoLevelWidth = $clog2(OutFifoDepth + 1);
-
   // Window decode inside the chain's 4 KiB register block
   localparam logic [1:0] StoreBlockSel = 2'b01;
   localparam logic [2:0] CfrBlockSel = 3'b100;
@@ -62,9 +57,6 @@ module lbg_chain
   logic                                       chain_clear;
 
   logic                                       in_accept;
-  logic                                       in_accept_q;
-  logic            [    CreditWidth-1:0]      credit_count_q;
-  logic                                       credit_ok;
 
   logic                                       chain_hb_valid_q;
   lbg_iq_t                                    chain_hb_data_q;
@@ -87,13 +79,6 @@ module lbg_chain
   lbg_beat_t                                  blank_fifo_data_q;
 
   logic                                       dac_handshake;
-  logic                                       skid_in_ready;
-  logic                                       out_reg_valid;
-  logic                                       fifo_full;
-  logic                                       fifo_empty;
-  logic                                       fifo_pop;
-  logic            [  IqWidth*Lanes-1:0]      fifo_pop_data;
-  logic            [ FifoLevelWidth-1:0]      fifo_level;
 
   logic                                       switcher_store_preload_start;
   lbg_beam_id_t                               switcher_store_preload_beam;
@@ -127,7 +112,6 @@ module lbg_chain
 
   // The capture fields of the configuration are used by the shared engine
   logic                                       unused_cfg;
-  logic                                       unused_fifo_status;
 
   logic            [      CfrStages-1:0][1:0] cfr_chain_drop_count;
   logic                                       switcher_chain_switched;
@@ -145,25 +129,9 @@ module lbg_chain
 
   assign chain_clear = !chain_enable_q;
 
-  // Credit admission
-  assign credit_ok = credit_count_q >= CreditsPerInput;
-  assign s_axis_tx_tready = chain_enable_q && credit_ok && !(SmallBuild && in_accept_q);
+  // Handshakes of the credit gate and output queue
   assign in_accept = s_axis_tx_tvalid && s_axis_tx_tready;
   assign dac_handshake = m_axis_dac_tvalid && m_axis_dac_tready;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      credit_count_q <= CreditsFull;
-      in_accept_q    <= 1'b0;
-    end else if (chain_clear) begin
-      credit_count_q <= CreditsFull;
-      in_accept_q    <= 1'b0;
-    end else begin
-      credit_count_q <= credit_count_q + CreditWidth'(dac_handshake)
-                        - (in_accept ? CreditsPerInput : '0);
-      in_accept_q <= in_accept;
-    end
-  end
 
   // Input register
   always_ff @(posedge clk or negedge rst_n) begin
@@ -286,44 +254,25 @@ module lbg_chain
     end
   end
 
-  // Output FIFO
-  lbg_fifo #(
-      .Depth(OutFifoDepth),
-      .Width(IqWidth * Lanes)
-  ) u_out_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .clear    (chain_clear),
-      .push     (blank_fifo_valid_q),
-      .push_data(blank_fifo_data_q),
-      .full     (fifo_full),
-      .pop      (fifo_pop),
-      .pop_data (fifo_pop_data),
-      .empty    (fifo_empty),
-      .level    (fifo_level)
+  // Credit admission, output FIFO and output register
+  lbg_chain_credit #(
+      .Depth        (OutFifoDepth),
+      .Width        (IqWidth * Lanes),
+      .BeatsPerInput(OutBeatsPerInput)
+  ) u_credit (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .chain_credit_enable(chain_enable_q),
+      .s_axis_tx_tvalid   (s_axis_tx_tvalid),
+      .s_axis_tx_tready   (s_axis_tx_tready),
+      .blank_fifo_valid   (blank_fifo_valid_q),
+      .blank_fifo_data    (blank_fifo_data_q),
+      .m_axis_dac_tvalid  (m_axis_dac_tvalid),
+      .m_axis_dac_tready  (m_axis_dac_tready),
+      .m_axis_dac_tdata   (m_axis_dac_tdata)
   );
 
-  assign unused_fifo_status = ^{fifo_full, fifo_level};
   assign unused_cfg = ^{regs_chain_cfg.capture_settle, regs_chain_cfg.capture_delay};
-
-  // Output register, so the DAC's tready reaches no RAM enable. Credits come back as beats
-  // leave the chain, which keeps the FIFO and the register together within OutFifoDepth.
-  assign fifo_pop = !fifo_empty && skid_in_ready;
-  assign m_axis_dac_tvalid = out_reg_valid && !chain_clear;
-
-  lbg_skid #(
-      .Width(IqWidth * Lanes)
-  ) u_out_reg (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .clear    (chain_clear),
-      .in_valid (!fifo_empty),
-      .in_ready (skid_in_ready),
-      .in_data  (fifo_pop_data),
-      .out_valid(out_reg_valid),
-      .out_ready(m_axis_dac_tready),
-      .out_data (m_axis_dac_tdata)
-  );
 
   // Window decode
   assign win_is_store = regs_chain_win_req.addr[18]
