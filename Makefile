@@ -159,9 +159,12 @@ FORMAL_TIMEOUT ?= 600
 FORMAL_PROOFS = formal-beam_switcher-lut formal-beam_switch-select formal-beam_switch-switch \
 	formal-beam_switcher-reach formal-beam_switch-preload formal-beam_switch-sched \
 	formal-beam_switch-reach formal-beam_store-prove formal-beam_store-reach \
-	formal-beam_switcher-queue formal-fifo-prove_d4 formal-fifo-prove_d3 formal-skid-prove
+	formal-beam_switcher-queue formal-fifo-prove_d4 formal-fifo-prove_d3 formal-skid-prove \
+	formal-chain_stream-large formal-chain_stream-small formal-chain_stream-large_d3 \
+	formal-chain_stream-small_d3
 FORMAL_SIM_FILES = rtl/common/lbg_pkg.sv rtl/common/lbg_ram_1r1w.sv rtl/common/lbg_ram_1rw.sv \
 	rtl/macro_models/fakeram7_256x256.sv rtl/common/lbg_fifo.sv rtl/common/lbg_skid.sv \
+	rtl/chain/lbg_chain_credit.sv dv/chk/lbg_chain_stream_chk.sv dv/formal/lbg_chain_stream_formal.sv \
 	rtl/beam/lbg_beam_store.sv rtl/beam/lbg_beam_switcher.sv dv/chk/lbg_beam_switch_chk.sv \
 	dv/chk/lbg_beam_store_chk.sv dv/formal/lbg_fifo_formal.sv dv/formal/lbg_skid_formal.sv \
 	dv/formal/lbg_beam_switch_formal.sv dv/formal/lbg_beam_store_formal.sv dv/formal/tb_formal.sv

@@ -140,3 +140,27 @@ bind lbg_chain lbg_axis_chk #(
     .tready(m_axis_dac_tready),
     .tdata (m_axis_dac_tdata)
 );
+
+// Chain stream, with the FIFO push 126 clocks after acceptance and every free push tracked
+bind lbg_chain_credit lbg_chain_stream_chk #(
+    .Depth        (Depth),
+    .Width        (Width),
+    .BeatsPerInput(BeatsPerInput),
+    .Latency      (126)
+) u_stream_chk (
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .chain_credit_enable(chain_credit_enable),
+    .s_axis_tx_tvalid   (s_axis_tx_tvalid),
+    .s_axis_tx_tready   (s_axis_tx_tready),
+    .blank_fifo_valid   (blank_fifo_valid),
+    .blank_fifo_data    (blank_fifo_data),
+    .m_axis_dac_tvalid  (m_axis_dac_tvalid),
+    .m_axis_dac_tready  (m_axis_dac_tready),
+    .m_axis_dac_tdata   (m_axis_dac_tdata),
+    .credit_count       (credit_count_q),
+    .fifo_level         (fifo_level),
+    .out_reg_valid      (out_reg_valid),
+    .out_reg_spare      (!skid_in_ready),
+    .track              (1'b1)
+);

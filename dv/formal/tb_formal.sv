@@ -56,6 +56,45 @@ module tb_formal;
       .track    (track)
   );
 
+  // Chain credit gate and output queue at both beat counts
+  logic chain_enable;
+  logic chain_tx_valid;
+  logic chain_push;
+  logic [Width-1:0] chain_push_data;
+  logic chain_dac_ready;
+  int unsigned chain_percent;
+  int unsigned chain_beats[2];
+
+  lbg_chain_stream_formal #(
+      .Depth        (4),
+      .Width        (Width),
+      .BeatsPerInput(1)
+  ) u_chain_large (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .regs_chain_enable(chain_enable),
+      .s_axis_tx_tvalid (chain_tx_valid),
+      .datapath_push    (chain_push),
+      .datapath_data    (chain_push_data),
+      .m_axis_dac_tready(chain_dac_ready),
+      .track            (track)
+  );
+
+  lbg_chain_stream_formal #(
+      .Depth        (4),
+      .Width        (Width),
+      .BeatsPerInput(2)
+  ) u_chain_small (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .regs_chain_enable(chain_enable),
+      .s_axis_tx_tvalid (chain_tx_valid),
+      .datapath_push    (chain_push),
+      .datapath_data    (chain_push_data),
+      .m_axis_dac_tready(chain_dac_ready),
+      .track            (track)
+  );
+
   // Beam switcher and store at the proof sizes
   logic beam_enable;
   logic beam_cmd_valid;
@@ -113,13 +152,17 @@ module tb_formal;
 
   always #1 clk = !clk;
 
-  // Activity of the beam harnesses, so a quiet run cannot pass
+  // Activity of the chain and beam harnesses, so a quiet run cannot pass
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      beam_switches <= 0;
-      late_switches <= 0;
-      preload_words <= 0;
+      chain_beats[0] <= 0;
+      chain_beats[1] <= 0;
+      beam_switches  <= 0;
+      late_switches  <= 0;
+      preload_words  <= 0;
     end else begin
+      if (u_chain_large.m_axis_dac_tvalid && chain_dac_ready) chain_beats[0] <= chain_beats[0] + 1;
+      if (u_chain_small.m_axis_dac_tvalid && chain_dac_ready) chain_beats[1] <= chain_beats[1] + 1;
       if (u_switch.switcher_chain_switched) beam_switches <= beam_switches + 1;
       if (u_switch.switcher_chain_late) late_switches <= late_switches + 1;
       if (preload_word_valid) preload_words <= preload_words + 1;
@@ -189,6 +232,12 @@ module tb_formal;
     in_data = '0;
     out_ready = 1'b0;
     track = 1'b0;
+    chain_enable = 1'b0;
+    chain_tx_valid = 1'b0;
+    chain_push = 1'b0;
+    chain_push_data = '0;
+    chain_dac_ready = 1'b0;
+    chain_percent = 50;
     push_percent = 50;
     pop_percent = 50;
     beam_enable = 1'b0;
@@ -224,6 +273,20 @@ module tb_formal;
       in_data = Width'($urandom);
       out_ready = ($urandom_range(99) < pop_percent);
       track = ($urandom_range(3) == 0);
+
+      // Chain harnesses: a disable now and then, input, datapath and DAC at the phase's rates
+      if (cycle % PhaseCycles == 0) begin
+        chain_percent = $urandom_range(100);
+      end
+      if (chain_enable) begin
+        chain_enable = ($urandom_range(1999) != 0);
+      end else begin
+        chain_enable = ($urandom_range(19) == 0);
+      end
+      chain_tx_valid = ($urandom_range(99) < push_percent);
+      chain_push = ($urandom_range(99) < chain_percent);
+      chain_push_data = Width'($urandom);
+      chain_dac_ready = ($urandom_range(99) < pop_percent);
 
       // Beam harnesses: a chain disable now and then, commands and beats at the phase's rates
       if (cycle % PhaseCycles == 0) begin
@@ -265,8 +328,13 @@ module tb_formal;
     end
     $display("tb_formal: %0d cycles, %0d beam harness switches (%0d late), %0d store preload words",
              Cycles, beam_switches, late_switches, preload_words);
+    $display("tb_formal: %0d and %0d DAC beats from the chain harnesses at one and two beats",
+             chain_beats[0], chain_beats[1]);
     if ((beam_switches == 0) || (late_switches == 0) || (preload_words == 0)) begin
       $error("tb_formal: the beam harnesses saw no switch, no late switch or no preload");
+    end
+    if ((chain_beats[0] == 0) || (chain_beats[1] == 0)) begin
+      $error("tb_formal: a chain harness passed no beat to its DAC");
     end
     $finish;
   end
