@@ -152,7 +152,8 @@ coverage-large:
 # and the switcher's take rules at 2 beams and 4-entry LUTs. The switcher's LUT and preload
 # properties at full size and its switch, lane and read properties at 2 beams are bounded at the
 # depths in lbg_beam_switcher.sby and lbg_beam_switch.sby, and cover runs show what lies inside
-# those depths. A failed, undecided or timed-out proof fails the target.
+# those depths. The chain stream properties are full proofs at FIFO depths 4 and 3 with one and
+# two beats per input beat. A failed, undecided or timed-out proof fails the target.
 FORMAL_DIR = $(abspath $(BUILD_DIR))/formal
 SBY ?= sby
 FORMAL_TIMEOUT ?= 600

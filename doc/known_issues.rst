@@ -66,6 +66,13 @@ tests as known failures without failing the run.
        eligible one clock after its take, so the 48-clock arm wait of the full size is bounded
        only by the 80-clock run of ``lbg_beam_switcher.sby``. The store words of the switcher
        harness carry a tag and no data, so the slope arithmetic is checked in simulation only.
+   * - chain stream progress bound
+     - partly proven
+     - ``make formal`` proves at FIFO depths 4 and 3 that, with the DAC ready, an offered input
+       beat is accepted within 5 clocks once the datapath owes no beat. The bound counted from
+       the offer itself, 131 clocks (132 in the small build), also rests on the datapath's fixed
+       latency of 126 clocks, which the proof leaves free, so ``lbg_chain_stream_chk`` checks it
+       in the top-level simulations only.
    * - coverage of the large build
      - partly run
      - ``make coverage`` runs the unit tests of both builds and the top-level cases of the small

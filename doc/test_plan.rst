@@ -338,6 +338,15 @@ is bound to every switcher in the unit and top-level testbenches at full size.
        whose every entry, as seen by a read two clocks after its write, came from the preload of
        the command active for that sample
      - abc bmc3, bounded at 50 clocks, with ``sched`` and ``preload`` assumed
+   * - ``chain_stream large``, ``small``, ``large_d3``, ``small_d3``
+     - ``lbg_chain_credit`` at FIFO depths 4 and 3 with one and two output beats per input beat,
+       behind an in-order datapath of any latency: the credits plus the beats owed by the
+       datapath and the beats queued always make the depth, ``s_axis_tx_tready`` follows the
+       credit rule, no push or DAC beat comes without one owed, a freely chosen pushed beat
+       reaches ``m_axis_dac`` unchanged and in its place, and with the DAC ready a queued beat
+       leaves within 4 clocks and, once the datapath owes nothing, an offered input beat is
+       accepted within 5 clocks
+     - abc pdr, full proof
    * - ``beam_switch reach``, ``beam_store reach``
      - cover traces: a split switch on an odd start (step 7), a late switch, the switches of the
        second (step 26) and third (step 45) preloads; window and adaptation slot writes beside a preload
@@ -352,6 +361,19 @@ read. Four planted faults were run against copies: switching every lane of the s
 ``sched``), window writes to any slot in range (caught by ``f_slot_writer_legal``), and a store
 with no slot lock, which ``beam_store prove`` still passes because the preload owns the RAM port
 in every clock that it reads.
+
+The chain stream harness keeps the real credit gate, FIFO and output register and lets the
+datapath push each owed beat at any clock, so the chain's fixed latency is one case among those
+proven. The checker ``lbg_chain_stream_chk`` of the proof is bound to every chain in the
+top-level testbench at full size, where it also checks that each push comes exactly 126 clocks
+after its acceptance (the small build's second beat one clock later) and that an offered input
+beat with the DAC ready is accepted within 131 clocks (132 in the small build). That bound holds
+only with the fixed latency, so it is checked in simulation and not proven. Four planted faults
+were run against copies of the harness, and each was caught: credits starting at depth plus one
+(``f_credit_balance``), a FIFO pop that ignores the output register (``f_queue_balance``), an
+output register that skips its spare beat (``f_tracked_order``) and a small build that accepts
+on consecutive clocks (``f_admission``). With a DAC bound of 3 clocks instead of 4,
+``f_dac_progress`` fails, so that bound is exact.
 
 Mutants
 -------

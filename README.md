@@ -131,8 +131,10 @@ and fails under 90% of the RTL's lines or branches or when a cover point of the 
 no hit (`make coverage-large` adds the large build's top-level cases, outside CI). `make formal`
 runs the SymbiYosys proofs of the FIFO, the skid buffer, and the beam store and switcher at
 2 beams and 4-entry LUTs (full proofs, except the switch timing and lane selects, bounded at 28
-and 50 clocks, and the full-size switcher's preload and LUT invariants, bounded at 80), and the
-simulation of their concurrent forms. `make mutants` plants the 30 faults of
+and 50 clocks, and the full-size switcher's preload and LUT invariants, bounded at 80), a full
+proof at FIFO depths 4 and 3, with one and two beats per input beat, that the chain's credit
+gate and output queue lose and repeat no beat from `s_axis_tx` to `m_axis_dac` and keep moving
+while the DAC is ready, and the simulation of their concurrent forms. `make mutants` plants the 30 faults of
 `dv/mutants/mutants.rst` in copies and runs each against its test. It all needs Verilator 5, slang, Yosys with `read_slang`,
 SymbiYosys, Python 3 with NumPy, SciPy and softfloatpy. `make solver-accuracy` runs the full
 solver accuracy sweep, `make closed-loop-model` the reference model's closed loop, and
