@@ -2,10 +2,9 @@
 //
 // Every accepted input beat owes BeatsPerInput output beats. We count the beats still in the
 // datapath and the beats queued behind it, hold the credit count, the FIFO level and the output
-// register to those counts, and follow one pushed beat through the queue to its DAC handshake.
-// A push is tracked when track is high and no tracked beat is queued.
-// With FixedLatency, simulation also checks that every push comes exactly Latency clocks after
-// its acceptance.
+// register to those counts, and follow one pushed beat, taken while track is high and nothing is
+// tracked, through the queue to its DAC handshake. With FixedLatency, simulation also checks
+// that every push comes exactly Latency clocks after its acceptance.
 module lbg_chain_stream_chk #(
     parameter  int unsigned Depth         = 256,
     parameter  int unsigned Width         = 64,
