@@ -1,8 +1,9 @@
 Design review
 =============
 
-The plan of the block was reviewed before design work, and a second review of the changed plan
-added DR-13 to DR-18. Each finding below is a failing case worked through the plan, with the
+The plan of the block was reviewed before design work, a second review of the changed plan
+added DR-13 to DR-18, and a review of the per-port trial decision and the compile range added
+DR-19 to DR-23. Each finding below is a failing case worked through the plan, with the
 change made to the plan and the test or run that covers it. Where a part of the check has not
 been run, the row says so.
 
@@ -186,3 +187,54 @@ been run, the row says so.
        ``s_axis_beam_tready`` stays low until enable.
      - ``unit_beam`` (commands queued and a preload done, then disable and enable) and the
        top-level cases ``disable_queued`` of both builds
+   * - DR-19
+     - With two trial captures the first was counted and its job ended, but the trial timer
+       resumed only after a rejected capture and so stayed stopped. When the beam left the
+       schedule its predecessor stayed HELD, a second such beam took the last spare, and the
+       chain stopped adapting without a flag.
+     - high
+     - The trial timer resumes whenever the job of a trial capture ends without a decision.
+     - top-level cases ``loop_trial_counted_timeout`` of both builds (one of two trial captures
+       counted, the beam dropped from the schedule, the trial timeout rolls it back and the
+       spare serves another beam)
+   * - DR-20
+     - References carried the beam's generation, but a trial runs under the generation that
+       MapTrial advanced, so no reference ever matched and every trial timed out.
+     - high
+     - The generation tags are gone. A beam's reference valid bits are cleared when its
+       iteration opens and set by the captures that iteration uses.
+     - top-level cases ``loop_trial_port`` (an iteration on ports 0 and 2, the trial on port 2
+       accepted) and ``loop_iteration`` of both builds
+   * - DR-21
+     - A margin meant as a required improvement of 0.5 dB, with two trial captures 0.4 and
+       0.5 dB worse, gave a sum of +0.9 dB that passed a test of at most the count times the
+       margin, so a worse set was committed.
+     - high
+     - A set is accepted when the NMSE sum is at most minus the count times the margin (which
+       must not be negative) and the ACP sum at most the count times the tolerance, all in the
+       log domain.
+     - top-level cases ``loop_margin_one`` and ``loop_margin_four`` of both builds (a worse
+       set with the sum at or under K times the margin rolls back, a better set with the sum at
+       minus K times the margin is accepted), ``loop_trial_regs`` (a margin with bit 15 set is
+       refused) and the model tests ``ctrl_trial_decision_*``
+   * - DR-22
+     - After firmware reloaded a MAPPED slot with the chain disabled, after a drift with the
+       loop off, or from random RAM contents at power-up, a reference whose tag matched had
+       measured other coefficients, and a worse set was accepted against it.
+     - high
+     - The valid bits are reset flops, cleared at iteration open, reset, abort and chain
+       disable, so a trial is judged only against figures of its own iteration on its own port.
+     - top-level cases ``loop_reload_noref`` of both builds (a slot reloaded while the chain is
+       disabled, an iteration on port 1, the trial capture on port 2 discarded and counted,
+       the one on port 1 judged), ``loop_port_figures``, and every top-level case run from
+       random initial state
+   * - DR-23
+     - Trial figures stored as the port's reference left the second capture of a 2-capture
+       trial on one port without a reference, and a count left over from a timed-out trial let
+       a later bad set reach its count with a stale good sum.
+     - high
+     - Each of the two trials of a chain has its own count and sums, cleared when the beam
+       enters TRIAL and whenever the trial ends, and trial figures never become references.
+     - top-level cases ``loop_trial_one_port`` of both builds (a 2-capture trial on one port
+       accepted, then a timeout after one capture and a worse set rolled back on its own two
+       captures)

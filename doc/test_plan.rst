@@ -19,10 +19,11 @@ Adaptation loop
      - Stimulus and expected outcome
      - Finding
    * - ``loop_iteration``
-     - the first capture of a beam is its baseline, one iteration compiles a TARGET slot that
-       matches the model bit for bit and puts the beam on trial, and after a gain and drive
-       drift the next capture accepts the set
-     - DR-2, DR-13
+     - the first capture of a beam is the reference of its port, one iteration compiles a
+       TARGET slot that matches the model bit for bit and puts the beam on trial, and after a
+       gain and drive drift the next capture on that port accepts the set, which opens the next
+       iteration with no capture accumulated
+     - DR-2, DR-13, DR-20
    * - ``loop_rollback``
      - the same with a margin that the set cannot reach, so the trial rolls back
      - DR-2
@@ -39,7 +40,8 @@ Adaptation loop
        an iteration, and A's next set matches the model
      - DR-17
    * - ``loop_trial_timer``
-     - the trial timeout falls inside the job that judges the trial, and the set is accepted
+     - the trial timeout falls inside the job that judges the trial (about 13,000 clocks, since
+       a trial capture is not accumulated), and the set is accepted
      - DR-16
    * - ``loop_disable_compile``, ``loop_stale``
      - a chain disable during a compile, and a remap and restore while a capture fills
@@ -70,6 +72,52 @@ Adaptation loop
    * - ``loop_compile_saturation``
      - a step size of 256 saturates the compiled entries, ``SATURATION_COUNT`` counts it and
        the set still goes on trial, matching the model bit for bit
+     -
+   * - ``loop_trial_counted_timeout``
+     - a 2-capture trial counts one capture and its beam leaves the schedule; the trial timer
+       runs on after that job, rolls the beam back, and the spare serves the next beam
+     - DR-19
+   * - ``loop_trial_port``
+     - an iteration of captures on ports 0 and 2 sets both references, and the trial capture on
+       port 2 is judged against port 2 and accepted
+     - DR-20
+   * - ``loop_margin_one``, ``loop_margin_four``
+     - on 1 and on 4 trial captures, a set worse than its references, with a margin at which
+       a test of the sum against plus K times the margin would pass, rolls back, and a better
+       set is accepted with the margin picked from the model so that the NMSE sum is at
+       -K times the margin (exactly for K = 1, within 3 LSB for K = 4)
+     - DR-21
+   * - ``loop_reload_noref``
+     - a beam on trial with a reference on port 2, a chain disable that rolls it back and clears
+       its valid bits, a reload of its mapped slot, an iteration on port 1, a trial capture on
+       port 2 discarded and counted in ``TRIAL_NOREF_COUNT``, and one on port 1 judged
+     - DR-22
+   * - ``loop_trial_one_port``
+     - a 2-capture trial on one port accepted, as the second capture still finds the port's
+       reference; a trial timed out after one counted capture; then a worse set that counts
+       its own two captures from zero and rolls back
+     - DR-23
+   * - ``loop_port_figures``
+     - captures fitted to the per-port figures of two sets of the model's closed loop
+       (``dv/tests/cases/loop_port_figures.csv``), an iteration over ports 0 to 3 and a trial
+       on port 2, better there in NMSE and within the tolerance in ACP but worse in ACP than
+       the iteration's last capture on port 3; the set is accepted
+     - DR-20, DR-22
+   * - ``loop_held_compile``
+     - captures of a -26 dBFS signal reach only the lower part of the LUT (``k_max`` below
+       31), ``ACCUM_STATUS`` reads that ``k_max``, and the compiled slot, read back bit for
+       bit, holds the update of entry ``k_max + 1`` above it
+     -
+   * - ``loop_nonfinite``
+     - ``SOLVE_STEP`` 0x7F7FFFFF overflows the scaled coefficients, the job ends with
+       ``NONFINITE_COUNT``, ``LOOP_NONFINITE`` (``irq``) and ``SOLVE_STATUS``, the spare is
+       untouched, and the next solve with step 1 clears ``SOLVE_STATUS`` and goes on trial
+     -
+   * - ``loop_trial_regs``
+     - reset values of the trial, compile and solve registers, the beam record layout with
+       ``BEAM_REF`` in its own range, and refused writes: ``LOOP_TRIAL_CAPTURES`` 0, 5 and 7,
+       ``LOOP_MARGIN`` and ``LOOP_ACP_TOL`` with bit 15 set, ``SOLVE_STEP`` NaN, infinite or
+       negative (-0 taken)
      -
    * - ``regs_reset_apb``
      - reset inside register and window transfers

@@ -118,6 +118,7 @@ class Stream:
 class Loop:
     def __init__(self, args):
         self.args = args
+        self.recorded = []
         self.build = BUILDS[args.build]
         self.carrier = stimulus.CARRIERS[args.build]
         self.coeffs = hb.coefficients_from_spec()
@@ -434,6 +435,10 @@ class Loop:
                 print(f"  {iteration:3d}  {nmse:7.2f}  {aclr:7.2f}")
                 break
             lut, engine, rejected, shifts, note = self.iterate(target, stream)
+            for nmse_db, acp_db, port in engine:
+                self.recorded.append((target.chain, target.beam, iteration, port,
+                                      round(nmse_db / DB_PER_LOG2_Q88),
+                                      round(acp_db / DB_PER_LOG2_Q88)))
             engine_nmse = np.mean([v[0] for v in engine]) if engine else np.nan
             engine_acp = np.mean([v[1] for v in engine]) if engine else np.nan
             notes = ["NMSE " + "/".join(f"{v[0]:.1f}" for v in engine),
@@ -461,12 +466,27 @@ class Loop:
               f"{args.iterations}: {'met' if passed else 'MISSED'}{first}")
         return passed
 
+    def record(self, path):
+        """The engine's figures of every capture, one line each, in the result registers'
+        Q8.8 log2 units."""
+        args = self.args
+        lines = [f"# Engine figures (Q8.8 log2) of every capture of the model's closed loop, "
+                 f"written by python3 dv/model/closed_loop.py --build {args.build} --beams "
+                 f"{args.beams} --iterations {args.iterations} --count {args.count} --seed "
+                 f"{args.seed} --record {path}",
+                 "chain,beam,set,port,nmse,acp"]
+        lines += [",".join(str(v) for v in row) for row in self.recorded]
+        Path(path).write_text("\n".join(lines) + "\n")
+        print(f"Recorded {len(self.recorded)} captures in {path}")
+
     def run(self):
         start = time.time()
         self.describe()
         self.calibrate()
         print(f"Calibrated in {time.time() - start:.0f} s")
         results = [self.adapt_beam(target) for target in self.targets]
+        if self.args.record:
+            self.record(self.args.record)
         print(f"\nRun time {time.time() - start:.0f} s")
         return all(results)
 
@@ -485,6 +505,8 @@ def main():
     parser.add_argument("--regularization", type=float, default=1e-6,
                         help="SOLVE_REGULARIZATION as a fraction of the order-1 diagonal")
     parser.add_argument("--refine", type=int, default=2, help="SOLVE_REFINE")
+    parser.add_argument("--record", help="write the engine figures of every capture to this "
+                        "file (CSV)")
     parser.add_argument("--loop-delay", type=float,
                         help="loop delay from the DAC to the ADC in samples (default "
                         + ", ".join(f"{v} {k}" for k, v in LOOP_DELAY.items()) + ")")

@@ -10,8 +10,8 @@ import numpy as np
 
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 
-from lbg_model import (adapt, adapt_ctrl, capture, chain, fixed, hb, obs_model,  # noqa: E402
-                       quality, regmap, stimulus)
+from lbg_model import (adapt, adapt_ctrl, capture, chain, compiler, fixed, hb,  # noqa: E402
+                       obs_model, quality, regmap, solver, stimulus)
 from lbg_model.beam import Command  # noqa: E402
 from lbg_model.casefile import Case, counter_checks  # noqa: E402
 from lbg_model.gmp import identity_lut  # noqa: E402
@@ -1788,7 +1788,8 @@ class Generator:
     LOOP_REFINE = 0
     LOOP_IRQS = sum(1 << bit for bit in (adapt_ctrl.IRQ_LOOP_ROLLBACK, adapt_ctrl.IRQ_LOOP_TIMEOUT,
                                          adapt_ctrl.IRQ_LOOP_PIVOT, adapt_ctrl.IRQ_LOOP_SATURATION,
-                                         adapt_ctrl.IRQ_LOOP_TRIAL))
+                                         adapt_ctrl.IRQ_LOOP_TRIAL,
+                                         adapt_ctrl.IRQ_LOOP_NONFINITE))
 
     def loop_config(self, **fields):
         base = dict(count=self.LOOP_COUNT, accum_shift=self.LOOP_SHIFTS,
@@ -1796,10 +1797,12 @@ class Generator:
         base.update(fields)
         return adapt_ctrl.Config(**base)
 
-    def loop_begin(self, case, c, settle, delay, luts, cfg, port=1, enable=True):
+    def loop_begin(self, case, c, settle, delay, luts, cfg, port=1, enable=True, ports=None):
         for beam, lut in luts.items():
             case.load_lut(c, beam, lut)
-            case.wr(adapt.weight_address(c, beam, port), adapt.iq_word((0x4000, 0)), "weight 1.0")
+            for weight_port in ports or (port,):
+                case.wr(adapt.weight_address(c, beam, weight_port), adapt.iq_word((0x4000, 0)),
+                        "weight 1.0")
         case.wr(regmap.chain_reg(c, regmap.CAP_SETTLE), settle)
         case.wr(regmap.chain_reg(c, regmap.CAP_DELAY), delay)
         case.wr(adapt.ADAPT_COUNT, cfg.count, "processed samples")
@@ -1809,6 +1812,7 @@ class Generator:
         case.wr(adapt.SOLVE_STEP, cfg.step)
         case.wr(adapt.ACCUM_SHIFT, cfg.accum_shift, "column shifts of orders 1 to 5")
         case.wr(adapt_ctrl.LOOP_CAPTURES, cfg.captures, "captures per iteration")
+        case.wr(adapt_ctrl.LOOP_TRIAL_CAPTURES, cfg.trial_captures, "captures per trial")
         case.wr(adapt_ctrl.LOOP_MARGIN, adapt_ctrl.q88(cfg.margin))
         case.wr(adapt_ctrl.LOOP_ACP_TOL, adapt_ctrl.q88(cfg.tolerance))
         case.wr(adapt_ctrl.LOOP_ENERGY_FLOOR, adapt_ctrl.q88(cfg.floor))
@@ -1822,12 +1826,12 @@ class Generator:
             case.wr(adapt_ctrl.LOOP_CTRL, adapt_ctrl.LOOP_CTRL_ENABLE, "loop on")
         enable_and_commit(case, [c])
 
-    def loop_ofdm(self, rng, samples):
+    def loop_ofdm(self, rng, samples, level=-14.0):
         carrier = stimulus.CARRIERS[self.build.name]
         count = samples // 2
         symbols = -(-count // (carrier.fft_size + carrier.cp_length))
         signal, _, _ = stimulus.ofdm(carrier, symbols, seed=int(rng.integers(1 << 30)))
-        x_i, x_q = stimulus.quantize(signal, -14.0)
+        x_i, x_q = stimulus.quantize(signal, level)
         return x_i[:count], x_q[:count]
 
     def loop_run(self, x_i, x_q, commands, phases):
@@ -1863,20 +1867,70 @@ class Generator:
             i, q = self.plant_observation(segment, plant["lag"], win.shift, plant["gain"],
                                           plant.get("distortion", 0.0), plant.get("noise_db"),
                                           None, rng)
+            if plant.get("outside_db") is not None:
+                i, q = self.outside_noise(i, q, plant["outside_db"],
+                                          np.random.default_rng((seed, win.t, 1)))
             obs_i[first:last] = i[first - begin:last - begin]
             obs_q[first:last] = q[first - begin:last - begin]
         stream.obs = (obs_i, obs_q)
         return stream
 
-    def loop_measure(self, win, stream, cfg, control, generation=None, interrupted=False):
-        """Measures a window and runs its job on the control model."""
+    def outside_noise(self, i, q, level_db, rng):
+        """Adds noise outside the occupied band, level_db under the observation's power."""
+        obs = i + 1j * q
+        noise = rng.normal(size=len(obs)) + 1j * rng.normal(size=len(obs))
+        spectrum = np.fft.fft(noise)
+        spectrum[np.abs(np.fft.fftfreq(len(obs))) <= LOOP_OUTSIDE_EDGE] = 0
+        noise = np.fft.ifft(spectrum)
+        noise *= np.sqrt(np.mean(np.abs(obs) ** 2) / np.mean(np.abs(noise) ** 2))
+        obs = obs + noise * 10 ** (level_db / 20)
+        return (np.clip(np.round(obs.real), -32767, 32766).astype(np.int64),
+                np.clip(np.round(obs.imag), -32767, 32766).astype(np.int64))
+
+    def loop_measure(self, win, stream, cfg, control, generation=None, interrupted=False,
+                     port=1, before_job=None):
+        """Measures a window and runs its job on the control model. before_job sees the
+        measurement first and may change the control's settings."""
         x, u, o = (fixed.unpack_iq(words) for words in win.buffers(stream))
         measurement = adapt.measure(x, u, o, adapt.Settings(count=cfg.count))
+        if before_job is not None:
+            before_job(measurement)
         store = control.stores[win.chain]
         generation = store.generation[win.beam] if generation is None else generation
         outcome = control.job(adapt_ctrl.Capture(win.chain, win.beam, generation, x,
-                                                 measurement), interrupted)
+                                                 measurement, port=port), interrupted)
         return measurement, outcome
+
+    def loop_fit_plant(self, win, stream, cfg, target, seed):
+        """A plant whose white noise and noise outside the band give the window the target
+        figures (NMSE, ACP in Q8.8 log2) as near as a few Newton steps get them."""
+        def figures(knobs):
+            plant = dict(LOOP_PLANT, noise_db=float(knobs[0]), outside_db=float(knobs[1]))
+            self.loop_plant(stream, [(win, plant)], seed)
+            x, u, o = (fixed.unpack_iq(words) for words in win.buffers(stream))
+            found = adapt.measure(x, u, o, adapt.Settings(count=cfg.count)).quality
+            return np.array([found.nmse, found.acp], dtype=float), plant
+
+        want = np.array(target, dtype=float)
+        knobs = np.array([adapt_ctrl.nmse_db(target[0]), adapt_ctrl.nmse_db(target[1])])
+        steps = np.array([1.0, 1.0])
+        best = None
+        for _ in range(8):
+            value, plant = figures(knobs)
+            error = value - want
+            if best is None or np.abs(error).max() < np.abs(best[0]).max():
+                best = (error, plant)
+            if np.abs(error).max() <= 4:
+                break
+            jacobian = np.zeros((2, 2))
+            for k in range(2):
+                probe = knobs.copy()
+                probe[k] += steps[k]
+                jacobian[:, k] = (figures(probe)[0] - value) / steps[k]
+            move = np.linalg.lstsq(jacobian, -error, rcond=None)[0]
+            knobs = np.clip(knobs + np.clip(move, -6.0, 6.0), -90.0, -6.0)
+        stream.obs = None
+        return best[1]
 
     def loop_files(self, case, c, name, stream, y, commands, port):
         lines = capture.play_lines(*stream.obs, self.build.lanes, len(y[0]) // self.build.lanes)
@@ -1893,9 +1947,11 @@ class Generator:
             mask = 0xFFFFFFFF if store.on_trial(beam) else 0xFFFFE0FF
             case.rd(adapt_ctrl.beam_state_address(c, beam), control.beam_state_word(c, beam),
                     mask, f"{comment}: state of beam {beam}")
-            if (c, beam) in control.reference:
-                case.rd(adapt_ctrl.beam_ref_address(c, beam), control.beam_ref_word(c, beam),
-                        comment="reference NMSE and ACP")
+            for port in range(adapt_ctrl.PORTS):
+                if (c, beam, port) in control.reference:
+                    case.rd(adapt_ctrl.beam_ref_address(c, beam, port),
+                            control.beam_ref_word(c, beam, port),
+                            comment=f"reference NMSE and ACP of port {port}")
             case.rd(regmap.beam_reg(c, regmap.MAP + 4 * beam), store.map_word(beam),
                     0xFF1F, "slot and generation")
             busy = control.beam_state(c, beam) in (adapt_ctrl.COLLECTING, adapt_ctrl.SOLVING)
@@ -1904,12 +1960,19 @@ class Generator:
         for slot in slots:
             case.rd(regmap.beam_reg(c, regmap.SLOT_STATE + 4 * slot), store.state[slot], 0x3,
                     f"slot {slot} state")
+        for t in range(adapt_ctrl.TRIAL_RECORDS):
+            sum_nmse, sum_acp = control.trial_sums(c, t)
+            case.rd(adapt_ctrl.trial_nmse_sum_address(c, t), adapt_ctrl.sum_word(sum_nmse),
+                    adapt_ctrl.SUM_MASK, f"NMSE sum of trial record {t}")
+            case.rd(adapt_ctrl.trial_acp_sum_address(c, t), adapt_ctrl.sum_word(sum_acp),
+                    adapt_ctrl.SUM_MASK, f"ACP sum of trial record {t}")
 
     def loop_counter_checks(self, case, control):
         for name in adapt_ctrl.COUNTERS:
             case.rd(adapt_ctrl.COUNTER_ADDRESS[name], control.counts[name], 0xFFFF, name)
         bits = sum(1 << bit for bit in control.irq)
         case.rd(regmap.IRQ_STATUS, bits, self.LOOP_IRQS, "loop interrupt bits")
+        case.rd(adapt_ctrl.SOLVE_STATUS, control.solve_status, 0x3, "end of the last solve")
 
     def loop_slot_readback(self, case, c, slot, words, label):
         case.hexfile(f"mem_{label}.hex", adapt_ctrl.window_words(words), 8)
@@ -1984,10 +2047,13 @@ class Generator:
         self.check_results(case, 0, trial, "trial capture")
         self.loop_state_checks(case, control, c, [beam], range(self.build.slots), "after judgment")
         self.loop_counter_checks(case, control)
-        if out3.kind == adapt_ctrl.ON_TRIAL:
-            self.loop_slot_readback(case, c, out3.target, out3.words, f"{name}_trial2")
         case.op(f"drain {c}")
-        case.rd(adapt_ctrl.LOOP_STATUS, 0, 0x1FFF, "no job, no iteration")
+        if out3.accepted:
+            assert out3.kind == adapt_ctrl.ACCEPTED and out3.opened, out3.kind
+            case.rd(adapt_ctrl.LOOP_STATUS, control.loop_status(), 0x1FFF,
+                    "the next iteration open with no capture")
+        else:
+            case.rd(adapt_ctrl.LOOP_STATUS, 0, 0x1FFF, "no job, no iteration")
         self.slot_status(case, 0, CAPTURE_STATE_IDLE, 0, False, "released by the control")
         self.save(case, {"first": out1.kind, "trial": out3.kind, "accepted": out3.accepted,
                          "nmse_db": [adapt_ctrl.nmse_db(m.quality.nmse) for m in (first, trial)],
@@ -2016,7 +2082,7 @@ class Generator:
         case.op("wait 4", comment)
         case.lines.extend(lines)
 
-    # one iteration, the trial accepted after a drive increase and a second set on trial
+    # one iteration, the trial accepted after a drive increase, which opens the next iteration
     def loop_iteration(self):
         self.loop_iteration_case("loop_iteration", "one iteration end to end, the trial judged "
                                  "after a gain drift", 1401, margin=0x80,
@@ -2126,14 +2192,13 @@ class Generator:
         case, c, control = sc.case, sc.c, sc.control
         sc.part([dict(beam=a)])
         sc.wait_beam(a, "A on trial")
-        case.wr(adapt_ctrl.LOOP_CAPTURES, 2, "the next iteration takes two captures")
-        control.config.captures = 2
         jobs = sc.part([dict(beam=a), dict(beam=b)])
-        assert [o.kind for _, _, o in jobs] == [adapt_ctrl.COLLECTED, adapt_ctrl.OTHER_BEAM]
-        assert jobs[0][2].accepted
+        assert [o.kind for _, _, o in jobs] == [adapt_ctrl.ACCEPTED, adapt_ctrl.OTHER_BEAM]
+        assert jobs[0][2].opened
         sc.wait_counter("DISCARD_COUNT", "B discarded before any state changes")
-        status = 2 | (c << 2) | (a << 4) | (1 << 9)
-        case.rd(adapt_ctrl.LOOP_STATUS, status, 0x1FFF, "A's iteration holds one capture")
+        status = control.loop_status()
+        assert status == 2 | (c << 2) | (a << 4)
+        case.rd(adapt_ctrl.LOOP_STATUS, status, 0x1FFF, "A's iteration open with no capture")
         sc.check([a, b], "after the discard")
         (win, measurement, outcome), = sc.part([dict(beam=a)])
         assert outcome.kind == adapt_ctrl.ON_TRIAL
@@ -2150,26 +2215,26 @@ class Generator:
                                 "evaluation of the trial capture", 1413, cfg, [a], 34000)
         case, c, control = sc.case, sc.c, sc.control
         # the trial capture completes about this many clocks after the first set goes on trial,
-        # and its job lasts about 40,000 clocks
+        # and its job, which accumulates nothing, lasts about 13,000 clocks
         first = self.window(c, a, 1001, LOOP_SETTLE, PLAY_DELAY + 3)
         second_start = first.t + CAPTURE_SAMPLES + LOOP_GAP + LOOP_LEAD
         second = self.window(c, a, second_start, LOOP_SETTLE, PLAY_DELAY + 3)
         fed = (second_start - LOOP_LEAD - LOOP_PAUSE_MARGIN) // 2
         per_clock = 2 // self.build.input_interval
         to_complete = (second.complete_beat() * self.build.lanes - 2 * fed) // per_clock
-        timeout = to_complete + 20000
+        timeout = to_complete + 6500
         sc.begin(before=lambda case: case.wr(adapt_ctrl.LOOP_TRIAL_TIMEOUT, timeout,
                                              "expires inside the trial's job"))
         sc.part([dict(beam=a)])
         sc.wait_beam(a, "on trial, the timer starts")
-        case.wr(adapt_ctrl.LOOP_CAPTURES, 2, "the next iteration stays open")
-        control.config.captures = 2
         (win, measurement, outcome), = sc.part([dict(beam=a)])
-        assert outcome.accepted and outcome.kind == adapt_ctrl.COLLECTED
+        assert outcome.accepted and outcome.kind == adapt_ctrl.ACCEPTED
         assert win.t == second.t
         sc.wait_counter("ACCEPT_COUNT", "judged, not rolled back by the timer")
         case.wait(2 * timeout)
         sc.check([a], "accepted, the predecessor reserved")
+        case.rd(adapt_ctrl.LOOP_STATUS, control.loop_status(), 0x1FFF,
+                "the next iteration open with no capture")
         sc.finish()
 
     # chain disable while the compiler fills the TARGET slot
@@ -2191,6 +2256,7 @@ class Generator:
         case.op(f"poll {regmap.slot_address(c, spare, 0, 0):05X} {word:08X} FFFFFFFF",
                 "the compiler has written entry 0")
         case.wr(regmap.CHAIN_ENABLE, 0, "disable during the compile")
+        control.disable(c)
         case.wr(regmap.slot_address(c, spare, 5, 3), 0x12345678, "waits for the cleanup")
         case.rd(regmap.slot_address(c, spare, 5, 3), 0x12345678)
         sc.check([a], "compile dropped, no slot mapped")
@@ -2238,6 +2304,7 @@ class Generator:
         case.wait(5000)
         case.wr(adapt_ctrl.LOOP_CTRL, adapt_ctrl.LOOP_CTRL_ENABLE | adapt_ctrl.LOOP_CTRL_ABORT,
                 "abort during the solve")
+        control.abort()
         self.loop_wait_cleanup(case)
         sc.check([a], "solve aborted, no slot mapped")
         (win, measurement, outcome), = sc.part([dict(beam=a, interrupted=True)])
@@ -2271,7 +2338,6 @@ class Generator:
                                 "that opened an iteration", 1432, cfg, [a], 20000)
         sc.begin()
         case, control = sc.case, sc.control
-        reference = dict(control.reference)
         abort = [f"poll {adapt_ctrl.LOOP_STATUS:05X} 00000003 00000003  # job in flight, "
                  "iteration open",
                  f"wr {adapt_ctrl.LOOP_CTRL:05X} "
@@ -2280,9 +2346,9 @@ class Generator:
         (win, measurement, outcome), = sc.part([dict(beam=a, interrupted=True, during=abort)])
         assert outcome.kind == adapt_ctrl.INTERRUPTED
 
-        # The model's interrupted job stores the capture as the beam's reference, but an abort
-        # in the measurement uses nothing of it
-        control.reference = reference
+        # The model's interrupted job stores the capture as the reference of its port, which
+        # the abort clears with every other valid bit
+        control.abort()
         self.loop_wait_cleanup(case)
         sc.results(0, measurement, "the aborted measurement completes")
         sc.check([a], "nothing used, spare freed")
@@ -2567,14 +2633,311 @@ class Generator:
         self.save(case, {"commit": commit, "train": train,
                          "nmse_db": adapt_ctrl.nmse_db(first.quality.nmse)})
 
+    # DR-19: a trial capture that is counted but not the last lets the trial timer run on
+    def loop_trial_counted_timeout(self):
+        a, b = 1, 2
+        cfg = self.loop_config(trial_captures=2)
+        spare = self.loop_spare(0)
+        sc = self.loop_scenario("loop_trial_counted_timeout", "a 2-capture trial counts one "
+                                "capture and leaves the schedule, its timer rolls it back and "
+                                "the spare serves another beam", 1440, cfg, [a, b], 48000)
+        sc.begin(before=lambda case: case.wr(adapt_ctrl.LOOP_TRIAL_TIMEOUT, 60000,
+                                             "well past the trial capture's job"))
+        case, c, control = sc.case, sc.c, sc.control
+        (win, measurement, outcome), = sc.part([dict(beam=a)])
+        assert outcome.kind == adapt_ctrl.ON_TRIAL and outcome.target == spare
+        sc.wait_beam(a, "on trial, two captures to judge")
+        (win, measurement, outcome), = sc.part([dict(beam=a)])
+        assert outcome.kind == adapt_ctrl.COUNTED and outcome.counted == 1, outcome.kind
+        sc.wait_counted(a, "one trial capture counted")
+        sc.results(0, measurement, "the counted capture")
+        sc.check([a, b], "one of two trial captures counted")
+        case.rd(adapt_ctrl.LOOP_STATUS, 0, 0x1FFF, "no job, no iteration")
+        control.trial_timeout(c, a)
+        sc.wait_counter("TRIAL_TIMEOUT_COUNT", "the timer ran on after the counted capture")
+        sc.check([a, b], "rolled back by its timer, the spare FREE")
+        (win, measurement, outcome), = sc.part([dict(beam=b)])
+        assert outcome.kind == adapt_ctrl.ON_TRIAL and outcome.target == spare
+        sc.wait_beam(b, "another beam takes the returned spare")
+        sc.check([a, b], "B on trial in the spare")
+        sc.readback(spare, "second_beam")
+        sc.finish()
+
+    # DR-20: an iteration over two ports, its trial judged on one of them and accepted
+    def loop_trial_port(self):
+        a = 1
+        cfg = self.loop_config(captures=2, margin=0x80)
+        sc = self.loop_scenario("loop_trial_port", "an iteration of captures on ports 0 and 2, "
+                                "the trial judged on port 2 against that port's reference and "
+                                "accepted", 1441, cfg, [a], 48000, port=0, ports=(0, 2))
+        sc.begin()
+        case, c, control = sc.case, sc.c, sc.control
+        (win, measurement, outcome), = sc.part([dict(beam=a)])
+        assert outcome.kind == adapt_ctrl.COLLECTED and outcome.opened
+        sc.results(0, measurement, "port 0 capture")
+        (win, measurement, outcome), = sc.part([dict(beam=a)], port=2)
+        assert outcome.kind == adapt_ctrl.ON_TRIAL
+        assert control.valid_bits(c, a) == 0b0101
+        sc.wait_beam(a, "on trial with references on ports 0 and 2")
+        sc.check([a], "on trial")
+        sc.readback(outcome.target, "trial")
+        (win, measurement, outcome), = sc.part([dict(beam=a)])
+        assert outcome.kind == adapt_ctrl.ACCEPTED and outcome.opened, outcome.kind
+        sc.wait_beam(a, "accepted, the next iteration open")
+        sc.results(0, measurement, "the trial capture on port 2")
+        sc.check([a], "accepted, valid bits cleared by the open")
+        case.rd(adapt_ctrl.LOOP_STATUS, control.loop_status(), 0x1FFF,
+                "open with no capture accumulated")
+        sc.meta["sums"] = outcome.sums
+        sc.finish()
+
+    # DR-21: the decision needs the improvement, at the boundary, on one and on four captures
+    def loop_margin_case(self, name, captures, seed):
+        a = 1
+        cfg = self.loop_config(trial_captures=captures, tolerance=0x1000)
+        worse = dict(noise_db=-32.0)
+        sc = self.loop_scenario(name, f"a {captures}-capture trial of a worse set rolls back with "
+                                "a margin that a sum of at most K times the margin passes, and a "
+                                "better one is accepted with the sum at minus K times the margin",
+                                seed, cfg, [a], 20000 + 26000 * (captures + 1))
+        sc.begin()
+        case, c, control = sc.case, sc.c, sc.control
+
+        def trial(plant, rule, kind):
+            dwells = [dict(beam=a, plant=plant) for _ in range(captures)]
+            dwells[-1]["before_job"] = sc.margin(a, captures, rule)
+            jobs = sc.part(dwells)
+            kinds = [o.kind for _, _, o in jobs]
+            assert kinds == [adapt_ctrl.COUNTED] * (captures - 1) + [kind], (name, kinds)
+            return jobs[-1]
+
+        (win, measurement, outcome), = sc.part([dict(beam=a)])
+        assert outcome.kind == adapt_ctrl.ON_TRIAL
+        sc.wait_beam(a, "first set on trial")
+        win, measurement, outcome = trial(worse, lambda total: -(-total // captures),
+                                          adapt_ctrl.ROLLED_BACK)
+        total, margin = sc.meta["margins"][-1]
+        assert 0 < total <= captures * margin, (total, margin)
+        sc.wait_counter("ROLLBACK_COUNT", "worse set rolled back")
+        sc.results(0, measurement, "last trial capture of the worse set")
+        sc.check([a], "rolled back")
+        (win, measurement, outcome), = sc.part([dict(beam=a)])
+        assert outcome.kind == adapt_ctrl.ON_TRIAL
+        sc.wait_beam(a, "second set on trial")
+        win, measurement, outcome = trial({}, lambda total: -total // captures,
+                                          adapt_ctrl.ACCEPTED)
+        total, margin = sc.meta["margins"][-1]
+        assert total <= -captures * margin < total + captures, (total, margin)
+        sc.wait_counter("ACCEPT_COUNT", "better set accepted")
+        sc.results(0, measurement, "last trial capture of the better set")
+        sc.check([a], "accepted")
+        sc.finish()
+
+    def loop_margin_one(self):
+        self.loop_margin_case("loop_margin_one", 1, 1442)
+
+    def loop_margin_four(self):
+        self.loop_margin_case("loop_margin_four", 4, 1443)
+
+    # DR-22: a slot reloaded while the chain is disabled, an iteration on one port and trials on
+    # another port and on the measured one
+    def loop_reload_noref(self):
+        a = 1
+        cfg = self.loop_config()
+        sc = self.loop_scenario("loop_reload_noref", "references cleared by a chain disable in "
+                                "which a slot is reloaded, then an iteration on port 1 whose "
+                                "trial capture on port 2 is discarded and the one on port 1 "
+                                "judged", 1444, cfg, [a], 80000, port=2, ports=(1, 2),
+                                split=True)
+        sc.begin()
+        case, c, control = sc.case, sc.c, sc.control
+        (win, measurement, outcome), = sc.part([dict(beam=a)], quiet=True)
+        assert outcome.kind == adapt_ctrl.ON_TRIAL and control.valid_bits(c, a) == 0b0100
+        sc.wait_beam(a, "on trial, port 2 measured")
+        sc.check([a], "port 2 reference valid")
+        reload = stimulus.pa_inverse_lut(np.random.default_rng(1445))
+        sc.disable_reload({a: reload}, "disable, so the mapped slot can be written")
+        assert control.valid_bits(c, a) == 0 and control.stores[c].map[a] == a
+        sc.check([a], "after the reload: trial rolled back, no valid reference")
+        (win, measurement, outcome), = sc.part([dict(beam=a)], port=1)
+        assert outcome.kind == adapt_ctrl.ON_TRIAL and control.valid_bits(c, a) == 0b0010
+        sc.wait_beam(a, "a set from the reloaded slot on trial")
+        sc.check([a], "port 1 measured only")
+        sc.readback(outcome.target, "from_reload")
+        (win, measurement, outcome), = sc.part([dict(beam=a)], port=2)
+        assert outcome.kind == adapt_ctrl.NO_REFERENCE
+        sc.wait_counter("TRIAL_NOREF_COUNT", "port 2 has no reference of this iteration")
+        sc.results(0, measurement, "the discarded trial capture")
+        sc.check([a], "still on trial")
+        (win, measurement, outcome), = sc.part([dict(beam=a)], port=1)
+        assert outcome.kind in (adapt_ctrl.ACCEPTED, adapt_ctrl.ROLLED_BACK), outcome.kind
+        sc.wait_beam(a, "judged on port 1")
+        sc.check([a], "judged against port 1")
+        sc.meta["decision"] = (outcome.kind, outcome.sums)
+        sc.finish()
+
+    # DR-23: a 2-capture trial on one port, then a timeout after one capture and a worse set
+    def loop_trial_one_port(self):
+        a = 1
+        cfg = self.loop_config(trial_captures=2, margin=0x40, tolerance=0x1000)
+        worse = dict(noise_db=-32.0)
+        sc = self.loop_scenario("loop_trial_one_port", "a 2-capture trial on one port accepted, "
+                                "a trial timed out after one capture, and the worse set after it "
+                                "rolled back on its own two captures", 1446, cfg, [a], 130000)
+        sc.begin(before=lambda case: case.wr(adapt_ctrl.LOOP_TRIAL_TIMEOUT, 60000,
+                                             "well past a trial capture's job"))
+        case, c, control = sc.case, sc.c, sc.control
+        sc.part([dict(beam=a)])
+        sc.wait_beam(a, "first set on trial")
+        jobs = sc.part([dict(beam=a), dict(beam=a)])
+        assert [o.kind for _, _, o in jobs] == [adapt_ctrl.COUNTED, adapt_ctrl.ACCEPTED]
+        sc.wait_counter("ACCEPT_COUNT", "both captures found the port's reference")
+        sc.check([a], "accepted")
+        (win, measurement, outcome), = sc.part([dict(beam=a)])
+        assert outcome.kind == adapt_ctrl.ON_TRIAL
+        sc.wait_beam(a, "second set on trial")
+        (win, measurement, outcome), = sc.part([dict(beam=a)])
+        assert outcome.kind == adapt_ctrl.COUNTED
+        sc.wait_counted(a, "one capture counted")
+        sc.check([a], "one capture counted")
+        control.trial_timeout(c, a)
+        sc.wait_counter("TRIAL_TIMEOUT_COUNT", "the trial times out after one capture")
+        sc.check([a], "timed out, record cleared")
+        (win, measurement, outcome), = sc.part([dict(beam=a)])
+        assert outcome.kind == adapt_ctrl.ON_TRIAL
+        sc.wait_beam(a, "third set on trial")
+        jobs = sc.part([dict(beam=a, plant=worse), dict(beam=a, plant=worse)])
+        assert [o.kind for _, _, o in jobs] == [adapt_ctrl.COUNTED, adapt_ctrl.ROLLED_BACK]
+        assert jobs[-1][2].sums[0] > -2 * cfg.margin
+        sc.wait_counter("ROLLBACK_COUNT", "the worse set rolled back on its own sums")
+        sc.check([a], "rolled back")
+        sc.finish()
+
+    # captures that reach only the lower half of the LUT, so the compile holds its update
+    # above them
+    def loop_held_compile(self):
+        a = 1
+        cfg = self.loop_config(accum_shift=0x33221)
+        sc = self.loop_scenario("loop_held_compile", "captures of a -26 dBFS signal reach the "
+                                "lower half of the LUT, and the compiled slot holds the update "
+                                "constant above k_max + 1", 1447, cfg, [a], 20000, level=-26.0)
+        sc.begin()
+        case, c, control = sc.case, sc.c, sc.control
+        (win, measurement, outcome), = sc.part([dict(beam=a)])
+        assert outcome.kind == adapt_ctrl.ON_TRIAL and outcome.k_max < 31, outcome.k_max
+        source = control.stores[c].contents[outcome.source]
+        unheld, _ = compiler.compile_slot(source, outcome.solve.coef)
+        hold = compiler.hold_index(outcome.k_max)
+        assert outcome.words[:hold + 1] == unheld[:hold + 1]
+        assert outcome.words[hold + 1:] != unheld[hold + 1:]
+        sc.wait_beam(a, "on trial")
+        case.rd(adapt.ACCUM_STATUS, outcome.k_max, 0x3F, "k_max of the accumulated samples")
+        sc.check([a], "held set on trial")
+        sc.readback(outcome.target, "held")
+        sc.meta["k_max"] = outcome.k_max
+        sc.finish()
+
+    # a huge finite step makes coefficients infinite: the job ends and nothing is compiled
+    def loop_nonfinite(self):
+        a = 1
+        cfg = self.loop_config(step=LOOP_HUGE_STEP)
+        spare = self.loop_spare(0)
+        sc = self.loop_scenario("loop_nonfinite", "SOLVE_STEP 0x7F7FFFFF overflows scaled "
+                                "coefficients, the job ends with LOOP_NONFINITE and nothing "
+                                "compiled, then a solve with step 1 goes on trial", 1448, cfg,
+                                [a], 34000)
+        case, c, control = sc.case, sc.c, sc.control
+        known = stimulus.pa_inverse_lut(np.random.default_rng(78))
+        sc.begin(before=lambda case: case.load_lut(c, spare, known))
+        (win, measurement, outcome), = sc.part([dict(beam=a)])
+        assert outcome.kind == adapt_ctrl.NONFINITE and not outcome.solve.pivot_fail
+        sc.wait_counter("NONFINITE_COUNT", "a coefficient is not finite")
+        case.rd(adapt_ctrl.SOLVE_STATUS, adapt_ctrl.SOLVE_STATUS_NONFINITE, 0x3,
+                "ended by a coefficient that is not finite")
+        case.op("wait 4")
+        case.rd(regmap.IRQ_STATUS, 1 << adapt_ctrl.IRQ_LOOP_NONFINITE,
+                1 << adapt_ctrl.IRQ_LOOP_NONFINITE, "LOOP_NONFINITE")
+        case.op("irq 1", "LOOP_NONFINITE is enabled")
+        sc.check([a], "nothing mapped, the spare FREE")
+        control.load(c, spare, known)
+        sc.readback(spare, "spare_untouched")
+        case.wr(regmap.IRQ_STATUS, 1 << adapt_ctrl.IRQ_LOOP_NONFINITE, "clear LOOP_NONFINITE")
+        control.irq.discard(adapt_ctrl.IRQ_LOOP_NONFINITE)
+        case.wr(adapt.SOLVE_STEP, solver.ONE, "step 1")
+        control.config.step = solver.ONE
+        (win, measurement, outcome), = sc.part([dict(beam=a)])
+        assert outcome.kind == adapt_ctrl.ON_TRIAL and outcome.target == spare
+        sc.wait_beam(a, "the next solve goes on trial")
+        sc.check([a], "SOLVE_STATUS cleared by the next solve")
+        sc.readback(spare, "after_nonfinite")
+        sc.finish()
+
+    # a set that every port measures better, which a single reference from another port
+    # rolled back, from the per-port figures of the model's closed loop
+    def loop_port_figures(self):
+        a = 1
+        rows = [line.split(",") for line in LOOP_PORT_FIGURES.read_text().splitlines()
+                if line and not line.startswith("#")][1:]
+        figures = {}
+        for chain_id, beam, number, port, nmse, acp in rows:
+            figures[int(number), int(port)] = (int(nmse), int(acp))
+        tolerance = LOOP_PORT_TOLERANCE
+        sets = sorted({number for number, _ in figures})
+        pick = None
+        for number in sets[:-1]:
+            latest = figures[number, 3]
+            for port in range(adapt_ctrl.PORTS):
+                trial, reference = figures[number + 1, port], figures[number, port]
+                if (not adapt_ctrl.improves(trial, latest, 0, tolerance)
+                        and adapt_ctrl.improves(trial, reference, 0, tolerance)):
+                    pick = pick or (number, port)
+        assert pick is not None, "no recorded set that only the per-port rule accepts"
+        number, trial_port = pick
+        offset = LOOP_PORT_FLOOR - min(figures[number, port][0] for port in range(adapt_ctrl.PORTS))
+        figures = {key: (nmse + max(offset, 0), acp + max(offset, 0))
+                   for key, (nmse, acp) in figures.items()}
+        cfg = self.loop_config(captures=4, tolerance=tolerance)
+        sc = self.loop_scenario("loop_port_figures", "captures fitted to the per-port figures "
+                                f"of closed-loop sets {number} and {number + 1}: the new set, "
+                                f"better on port {trial_port}, is accepted, where the figure of "
+                                "the iteration's last port would have rolled it back", 1449, cfg,
+                                [a], 90000, port=0, ports=tuple(range(adapt_ctrl.PORTS)))
+        sc.begin()
+        case, c, control = sc.case, sc.c, sc.control
+
+        def fitted(target):
+            return lambda win, stream: self.loop_fit_plant(win, stream, cfg, target, sc.seed)
+
+        measured = []
+        for port in range(adapt_ctrl.PORTS):
+            (win, measurement, outcome), = sc.part(
+                [dict(beam=a, plant=fitted(figures[number, port]))], port=port or None)
+            measured.append((measurement.quality.nmse, measurement.quality.acp))
+        assert outcome.kind == adapt_ctrl.ON_TRIAL, outcome.kind
+        sc.wait_beam(a, "on trial after captures on ports 0 to 3")
+        sc.check([a], "references on every port")
+        (win, measurement, outcome), = sc.part(
+            [dict(beam=a, plant=fitted(figures[number + 1, trial_port]))], port=trial_port)
+        trial = (measurement.quality.nmse, measurement.quality.acp)
+        assert not adapt_ctrl.improves(trial, measured[-1], 0, tolerance), (trial, measured)
+        assert outcome.kind == adapt_ctrl.ACCEPTED, (outcome.kind, trial, measured)
+        sc.wait_counter("ACCEPT_COUNT", f"accepted on port {trial_port}")
+        sc.results(0, measurement, "the trial capture")
+        sc.check([a], "accepted")
+        sc.meta.update(recorded={f"{n} {p}": v for (n, p), v in figures.items()},
+                       measured=measured, trial=trial, trial_port=trial_port)
+        sc.finish()
+
     # loop_iteration with DAC backpressure and transmit gaps outside the capture windows
     def loop_iteration_traffic(self):
         self.loop_iteration_case("loop_iteration_traffic", "one iteration end to end with random "
                                  "DAC backpressure and transmit gaps outside the capture windows",
                                  1401, margin=0x80, drift=(10 ** (1.5 / 20), 0.055), traffic=True)
 
-    def loop_scenario(self, name, description, seed, cfg, beams, total, port=1):
-        return LoopScenario(self, name, description, seed, cfg, beams, total, port)
+    def loop_scenario(self, name, description, seed, cfg, beams, total, port=1, ports=None,
+                      level=-14.0, split=False):
+        return LoopScenario(self, name, description, seed, cfg, beams, total, port, ports, level,
+                            split)
 
 
 
@@ -2591,8 +2954,19 @@ LOOP_SETTLE = 256
 LOOP_LEAD = 1000
 LOOP_GAP = 4000
 LOOP_PAUSE_MARGIN = 600
+# Per-port figures recorded from the model's closed loop, and its ACP tolerance of 0.5 dB
+LOOP_PORT_FIGURES = REPO_ROOT / "dv" / "tests" / "cases" / "loop_port_figures.csv"
+LOOP_PORT_TOLERANCE = 43
+# Noise outside the occupied band starts above this fraction of the DPD rate
+LOOP_OUTSIDE_EDGE = 0.25
+# The model's chain with a random set reaches about -33 dB of NMSE in these captures, so the
+# recorded figures are all moved up by one offset, which leaves every difference between them
+LOOP_PORT_FLOOR = -2700
+LOOP_QUIET_AFTER = 400
 # Binary32 256.0 as SOLVE_STEP
 LOOP_SATURATING_STEP = 0x43800000
+# The largest finite binary32, which overflows every column with a shift of 1 or more
+LOOP_HUGE_STEP = 0x7F7FFFFF
 LOOP_PLANT = dict(lag=12 + 19 / 64, gain=0.8 * np.exp(0.4j), distortion=0.05, noise_db=-60.0)
 
 
@@ -2604,7 +2978,8 @@ class LoopScenario:
     job changes is not captured again in the same part.
     """
 
-    def __init__(self, gen, name, description, seed, cfg, beams, total, port):
+    def __init__(self, gen, name, description, seed, cfg, beams, total, port, ports=None,
+                 level=-14.0, split=False):
         self.gen = gen
         self.build = gen.build
         self.case = Case(name, gen.build, description)
@@ -2614,12 +2989,16 @@ class LoopScenario:
         self.cfg = cfg
         self.c = gen.capture_chain(2)
         self.port = port
+        self.first_port = port
+        self.ports = tuple(ports or (port,))
         self.control = adapt_ctrl.Control(gen.build, cfg)
         self.luts = {beam: stimulus.pa_inverse_lut(self.rng) for beam in beams}
         self.luts[LOOP_SPACER] = stimulus.pa_inverse_lut(self.rng)
         for slot, lut in self.luts.items():
             self.control.load(self.c, slot, lut)
-        self.x = gen.loop_ofdm(self.rng, total)
+        self.x = gen.loop_ofdm(self.rng, total, level)
+        self.split = split
+        self.pending = []
         self.commands = []
         self.windows = []
         self.phases = []
@@ -2639,24 +3018,33 @@ class LoopScenario:
         delay = PLAY_DELAY + 3
         if before:
             before(case)
-        gen.loop_begin(case, c, LOOP_SETTLE, delay, self.luts, self.cfg, self.port, enable)
-        case.beams(c, self.name, [])
-        case.wait(PRELOAD_WAIT)
+        gen.loop_begin(case, c, LOOP_SETTLE, delay, self.luts, self.cfg, self.port, enable,
+                       self.ports)
+        if not self.split:
+            case.beams(c, self.name, [])
+            case.wait(PRELOAD_WAIT)
         case.op(f"expect {c} {self.name}")
         self.play_line = len(case.lines)
-        case.op(f"obsplay {c} {self.name} {PLAY_DELAY} {self.port}")
+        case.op(f"obsplay {c} {self.name} {PLAY_DELAY} {self.first_port}")
 
     def table(self):
         store = self.control.stores[self.c]
         return {beam: adapt_ctrl.words_lut(store.contents[store.map[beam]])
                 for beam in self.luts if store.map[beam] in store.contents}
 
-    def part(self, dwells):
+    def part(self, dwells, port=None, quiet=False):
         """Feeds one part. dwells are dicts with beam, capture (default True) and plant, and
-        during, script lines run while the part is fed. Returns the job outcomes of its
-        captures in completion order."""
+        during, script lines run while the part is fed. The part's observation comes from port
+        (default the port of the part before). Returns the job outcomes of its captures in
+        completion order."""
         gen = self.gen
         start = self.position
+        first_command = len(self.commands)
+        if port is not None and port != self.port:
+            assert port in self.ports, f"{self.name}: no weight loaded for port {port}"
+            assert self.parts, "the first part plays the scenario's port"
+            self.port = port
+            self.case.op(f"obsport {self.c} {port}", "observation from the next part on")
         if self.parts:
             self.commands.append(Command(start, LOOP_SPACER))
             start += LOOP_LEAD
@@ -2671,20 +3059,36 @@ class LoopScenario:
             if fault:
                 self.reject(win, fault)
             elif capture_flag:
-                wins.append((win, dict(LOOP_PLANT, **dwell.get("plant", {})),
-                             dwell.get("interrupted", False)))
+                plant = dwell.get("plant", {})
+                plant = plant if callable(plant) else dict(LOOP_PLANT, **plant)
+                wins.append((win, plant, dwell.get("interrupted", False)))
             start = win.t + CAPTURE_SAMPLES + LOOP_GAP
         self.position = start
         self.windows.extend((win, plant) for win, plant, _ in wins)
         self.parts += 1
+        if quiet:
+            # silence from after the last window to past the next spacer switch, so a chain
+            # disabled and enabled there sends zeros whether it is blanked or not
+            first = (win.t + CAPTURE_SAMPLES + LOOP_QUIET_AFTER) // 2
+            last = (self.position + LOOP_QUIET_AFTER) // 2
+            for part in self.x:
+                part[first:last] = 0
 
-        # the stream so far and the jobs of this part's captures
+        # the stream so far, the plants that are fitted to it and the jobs of this part's
+        # captures
         stream, _ = gen.loop_run(*self.x, self.commands, self.phases)
+        for k, (win, plant) in enumerate(self.windows):
+            if callable(plant):
+                self.windows[k] = (win, plant(win, stream))
+        resolved = dict((win.t, plant) for win, plant in self.windows)
+        wins = [(win, resolved[win.t], interrupted) for win, _, interrupted in wins]
         gen.loop_plant(stream, self.windows, self.seed)
         outcomes = []
         changed = set()
         remaps = [(slot, dwell) for dwell in dwells for slot in dwell.get("remap", ())]
-        for win, plant, interrupted in wins:
+        for (win, plant, interrupted), dwell in zip(wins, [d for d in dwells
+                                                          if d.get("capture", True)
+                                                          and not d.get("fault")]):
             if win.beam in changed:
                 raise AssertionError(f"{self.name}: beam {win.beam} changed inside a part")
             before = self.control.stores[self.c].map[win.beam]
@@ -2693,7 +3097,8 @@ class LoopScenario:
                 if dwell["beam"] == win.beam:
                     assert self.control.remap(self.c, win.beam, slot)
             measurement, outcome = gen.loop_measure(win, stream, self.cfg, self.control,
-                                                    generation, interrupted)
+                                                    generation, interrupted, self.port,
+                                                    dwell.get("before_job"))
             if self.control.stores[self.c].map[win.beam] != before:
                 changed.add(win.beam)
             outcomes.append((win, measurement, outcome))
@@ -2704,6 +3109,11 @@ class LoopScenario:
         # of a capture window
         cut = (self.position - LOOP_PAUSE_MARGIN) // 2
         during = [line for dwell in dwells for line in dwell.get("during", ())]
+        during += self.pending
+        self.pending = []
+        if self.split:
+            self.case.beams(self.c, f"{self.name}_part{self.parts}",
+                            self.commands[first_command:])
         for win, _, _ in wins:
             for dwell in dwells:
                 if dwell["beam"] == win.beam and dwell.get("remap"):
@@ -2753,6 +3163,49 @@ class LoopScenario:
         self.gen.loop_wait_state(self.case, self.c, beam, self.control.beam_state(self.c, beam),
                                  store.generation[beam], comment)
 
+    def wait_counted(self, beam, comment):
+        """Polls BEAM_STATE until the trial of the beam has counted its captures so far."""
+        store = self.control.stores[self.c]
+        word = self.control.beam_state_word(self.c, beam)
+        assert word & 0x3 == adapt_ctrl.STATE_CODE[adapt_ctrl.TRIAL]
+        assert (word >> 16) & 0xFF == store.generation[beam]
+        self.case.op(f"poll {adapt_ctrl.beam_state_address(self.c, beam):05X} {word & 0x07FF0003:08X} "
+                     "07FF0003", comment)
+
+    def margin(self, beam, captures, rule):
+        """A before_job hook for the last capture of a trial of the beam: it picks LOOP_MARGIN
+        from the model's sum of the capture, rule(S_n) giving the margin, and writes it while
+        the part is fed."""
+        def hook(measurement):
+            control = self.control
+            _, record = control.record_of(self.c, beam)
+            assert record is not None and record.counted == captures - 1
+            reference = control.reference[(self.c, beam, self.port)]
+            total = record.sum_nmse + measurement.quality.nmse - reference[0]
+            value = rule(total)
+            assert 0 <= value < 0x8000, value
+            control.config.margin = value
+            self.meta.setdefault("margins", []).append((total, value))
+            self.pending.append(f"wr {adapt_ctrl.LOOP_MARGIN:05X} {value:08X}  # margin "
+                                f"{value} against the sum {total} of {captures} captures")
+        return hook
+
+    def disable_reload(self, loads, comment):
+        """Between parts, disables the chain, reloads slots (slot: lut) and enables it again.
+        The part before ends quiet, and every part queues its own commands, since the disable
+        drops the command queue."""
+        gen, case, c = self.gen, self.case, self.c
+        assert self.split
+        beats = 2 * self.fed // self.build.lanes
+        case.op(f"waitdac {c} {beats}", "every beat fed so far has left the chain")
+        case.wr(regmap.CHAIN_ENABLE, 0, comment)
+        self.control.disable(c)
+        gen.loop_wait_cleanup(case)
+        for slot, lut in loads.items():
+            case.load_lut(c, slot, lut)
+            self.control.load(c, slot, lut)
+        enable_and_commit(case, [c])
+
     def wait_counter(self, name, comment=None):
         value = self.control.counts[name]
         self.case.op(f"poll {adapt_ctrl.COUNTER_ADDRESS[name]:05X} {value:08X} 0000FFFF",
@@ -2782,10 +3235,11 @@ class LoopScenario:
         y = (y[0][:2 * last], y[1][:2 * last])
         lines = capture.play_lines(*stream.obs, self.build.lanes, len(y[0]) // self.build.lanes)
         case.files[f"obs_{self.name}.hex"] = "".join(line + "\n" for line in lines)
-        case.hexfile(f"beam_{self.name}_{c}.hex", [cmd.word() for cmd in self.commands], 16)
+        if not self.split:
+            case.hexfile(f"beam_{self.name}_{c}.hex", [cmd.word() for cmd in self.commands], 16)
         case.expect_file(c, self.name, chain.dac_beats(*y, self.build.lanes))
         assert len(self.faults) <= 3
-        play = f"obsplay {c} {self.name} {PLAY_DELAY} {self.port}"
+        play = f"obsplay {c} {self.name} {PLAY_DELAY} {self.first_port}"
         play += "".join(f" {kind} {beat}" for kind, beat in self.faults)
         stalls = [f"bpat {c} {beat} {clocks}" for beat, clocks in self.stalls]
         case.lines[self.play_line:self.play_line + 1] = [play] + stalls
@@ -2807,7 +3261,9 @@ CASES = ["regs_reset", "hb_passthrough", "hb_tones", "cfr_ofdm", "cfr_stress", "
          "loop_stale", "loop_force", "loop_switch_commit", "loop_switch_commit_early",
          "loop_switch_commit_late", "loop_busy_refusals",
          "loop_compile_abort_reset", "loop_obs_watchdog", "loop_iteration_traffic",
-         "loop_measure_abort", "loop_compile_saturation"]
+         "loop_measure_abort", "loop_compile_saturation", "loop_trial_counted_timeout",
+         "loop_trial_port", "loop_margin_one", "loop_margin_four", "loop_reload_noref",
+         "loop_trial_one_port", "loop_held_compile", "loop_nonfinite", "loop_port_figures"]
 
 
 def main():

@@ -1431,6 +1431,8 @@ package lbg_tb_pkg;
               end
             end
           end
+          "obsport":
+          if (valid_chain(chain, where)) obs.plays[chain].port = PortWidth'(args[1].atoi());
           "obsfill": begin
             obs.fill_tid = ChainIdWidth'(args[0].atoi());
             obs.fill_percent = args[1].atoi();
