@@ -2747,19 +2747,30 @@ class Generator:
         sc = self.loop_scenario("loop_reload_noref", "references cleared by a chain disable in "
                                 "which a slot is reloaded, then an iteration on port 1 whose "
                                 "trial capture on port 2 is discarded and the one on port 1 "
-                                "judged", 1444, cfg, [a], 80000, port=2, ports=(1, 2),
-                                split=True)
+                                "judged", 1444, cfg, [a], 20000, port=2, ports=(1, 2))
         sc.begin()
         case, c, control = sc.case, sc.c, sc.control
-        (win, measurement, outcome), = sc.part([dict(beam=a)], quiet=True)
+        (win, measurement, outcome), = sc.part([dict(beam=a)])
         assert outcome.kind == adapt_ctrl.ON_TRIAL and control.valid_bits(c, a) == 0b0100
         sc.wait_beam(a, "on trial, port 2 measured")
         sc.check([a], "port 2 reference valid")
-        reload = stimulus.pa_inverse_lut(np.random.default_rng(1445))
-        sc.disable_reload({a: reload}, "disable, so the mapped slot can be written")
+        sc.finish(save=False)
+
+        # the disable rolls the trial back, and the mapped slot is written while it lasts
+        case.wr(regmap.CHAIN_ENABLE, 0, "disable, so the mapped slot can be written")
+        control.disable(c)
+        self.loop_wait_cleanup(case)
         assert control.valid_bits(c, a) == 0 and control.stores[c].map[a] == a
-        sc.check([a], "after the reload: trial rolled back, no valid reference")
-        (win, measurement, outcome), = sc.part([dict(beam=a)], port=1)
+        sc.check([a], "trial rolled back, no valid reference")
+        reload = stimulus.pa_inverse_lut(np.random.default_rng(1445))
+        case.load_lut(c, a, reload)
+        control.load(c, a, reload)
+        enable_and_commit(case, [c])
+
+        sc = self.loop_scenario("loop_reload_noref_after", "", 1450, cfg, [a], 60000, port=1,
+                                ports=(1, 2), after=sc)
+        sc.begin()
+        (win, measurement, outcome), = sc.part([dict(beam=a)])
         assert outcome.kind == adapt_ctrl.ON_TRIAL and control.valid_bits(c, a) == 0b0010
         sc.wait_beam(a, "a set from the reloaded slot on trial")
         sc.check([a], "port 1 measured only")
@@ -2935,9 +2946,9 @@ class Generator:
                                  1401, margin=0x80, drift=(10 ** (1.5 / 20), 0.055), traffic=True)
 
     def loop_scenario(self, name, description, seed, cfg, beams, total, port=1, ports=None,
-                      level=-14.0, split=False):
+                      level=-14.0, after=None):
         return LoopScenario(self, name, description, seed, cfg, beams, total, port, ports, level,
-                            split)
+                            after)
 
 
 
@@ -2962,7 +2973,6 @@ LOOP_OUTSIDE_EDGE = 0.25
 # The model's chain with a random set reaches about -33 dB of NMSE in these captures, so the
 # recorded figures are all moved up by one offset, which leaves every difference between them
 LOOP_PORT_FLOOR = -2700
-LOOP_QUIET_AFTER = 400
 # Binary32 256.0 as SOLVE_STEP
 LOOP_SATURATING_STEP = 0x43800000
 # The largest finite binary32, which overflows every column with a shift of 1 or more
@@ -2975,14 +2985,17 @@ class LoopScenario:
     input pauses and the script waits for the control. A part after the first starts with a
     dwell of the spacer beam, which never adapts, so every dwell of a part preloads after the
     pause and uses the table as the model has it when the part begins. A beam whose mapping a
-    job changes is not captured again in the same part.
+    job changes is not captured again in the same part. A scenario after another one goes on
+    with its script and control after a chain disable and enable, which restart the chain's
+    sample count and history, so its stream starts from sample 0.
     """
 
     def __init__(self, gen, name, description, seed, cfg, beams, total, port, ports=None,
-                 level=-14.0, split=False):
+                 level=-14.0, after=None):
         self.gen = gen
         self.build = gen.build
-        self.case = Case(name, gen.build, description)
+        self.after = after
+        self.case = Case(name, gen.build, description) if after is None else after.case
         self.name = name
         self.rng = np.random.default_rng(seed)
         self.seed = seed
@@ -2991,13 +3004,16 @@ class LoopScenario:
         self.port = port
         self.first_port = port
         self.ports = tuple(ports or (port,))
-        self.control = adapt_ctrl.Control(gen.build, cfg)
-        self.luts = {beam: stimulus.pa_inverse_lut(self.rng) for beam in beams}
-        self.luts[LOOP_SPACER] = stimulus.pa_inverse_lut(self.rng)
-        for slot, lut in self.luts.items():
-            self.control.load(self.c, slot, lut)
+        if after is None:
+            self.control = adapt_ctrl.Control(gen.build, cfg)
+            self.luts = {beam: stimulus.pa_inverse_lut(self.rng) for beam in beams}
+            self.luts[LOOP_SPACER] = stimulus.pa_inverse_lut(self.rng)
+            for slot, lut in self.luts.items():
+                self.control.load(self.c, slot, lut)
+        else:
+            self.control = after.control
+            self.luts = dict.fromkeys(after.luts)
         self.x = gen.loop_ofdm(self.rng, total, level)
-        self.split = split
         self.pending = []
         self.commands = []
         self.windows = []
@@ -3007,7 +3023,7 @@ class LoopScenario:
         self.parts = 0
         self.fed = 0
         self.feeds = 0
-        self.meta = {"jobs": []}
+        self.meta = {"jobs": []} if after is None else after.meta
         self.faults = []
         self.stalls = []
         self.rejected = {}
@@ -3018,11 +3034,11 @@ class LoopScenario:
         delay = PLAY_DELAY + 3
         if before:
             before(case)
-        gen.loop_begin(case, c, LOOP_SETTLE, delay, self.luts, self.cfg, self.port, enable,
-                       self.ports)
-        if not self.split:
-            case.beams(c, self.name, [])
-            case.wait(PRELOAD_WAIT)
+        if self.after is None:
+            gen.loop_begin(case, c, LOOP_SETTLE, delay, self.luts, self.cfg, self.port, enable,
+                           self.ports)
+        case.beams(c, self.name, [])
+        case.wait(PRELOAD_WAIT)
         case.op(f"expect {c} {self.name}")
         self.play_line = len(case.lines)
         case.op(f"obsplay {c} {self.name} {PLAY_DELAY} {self.first_port}")
@@ -3032,14 +3048,13 @@ class LoopScenario:
         return {beam: adapt_ctrl.words_lut(store.contents[store.map[beam]])
                 for beam in self.luts if store.map[beam] in store.contents}
 
-    def part(self, dwells, port=None, quiet=False):
+    def part(self, dwells, port=None):
         """Feeds one part. dwells are dicts with beam, capture (default True) and plant, and
         during, script lines run while the part is fed. The part's observation comes from port
         (default the port of the part before). Returns the job outcomes of its captures in
         completion order."""
         gen = self.gen
         start = self.position
-        first_command = len(self.commands)
         if port is not None and port != self.port:
             assert port in self.ports, f"{self.name}: no weight loaded for port {port}"
             assert self.parts, "the first part plays the scenario's port"
@@ -3066,13 +3081,6 @@ class LoopScenario:
         self.position = start
         self.windows.extend((win, plant) for win, plant, _ in wins)
         self.parts += 1
-        if quiet:
-            # silence from after the last window to past the next spacer switch, so a chain
-            # disabled and enabled there sends zeros whether it is blanked or not
-            first = (win.t + CAPTURE_SAMPLES + LOOP_QUIET_AFTER) // 2
-            last = (self.position + LOOP_QUIET_AFTER) // 2
-            for part in self.x:
-                part[first:last] = 0
 
         # the stream so far, the plants that are fitted to it and the jobs of this part's
         # captures
@@ -3111,9 +3119,6 @@ class LoopScenario:
         during = [line for dwell in dwells for line in dwell.get("during", ())]
         during += self.pending
         self.pending = []
-        if self.split:
-            self.case.beams(self.c, f"{self.name}_part{self.parts}",
-                            self.commands[first_command:])
         for win, _, _ in wins:
             for dwell in dwells:
                 if dwell["beam"] == win.beam and dwell.get("remap"):
@@ -3190,22 +3195,6 @@ class LoopScenario:
                                 f"{value} against the sum {total} of {captures} captures")
         return hook
 
-    def disable_reload(self, loads, comment):
-        """Between parts, disables the chain, reloads slots (slot: lut) and enables it again.
-        The part before ends quiet, and every part queues its own commands, since the disable
-        drops the command queue."""
-        gen, case, c = self.gen, self.case, self.c
-        assert self.split
-        beats = 2 * self.fed // self.build.lanes
-        case.op(f"waitdac {c} {beats}", "every beat fed so far has left the chain")
-        case.wr(regmap.CHAIN_ENABLE, 0, comment)
-        self.control.disable(c)
-        gen.loop_wait_cleanup(case)
-        for slot, lut in loads.items():
-            case.load_lut(c, slot, lut)
-            self.control.load(c, slot, lut)
-        enable_and_commit(case, [c])
-
     def wait_counter(self, name, comment=None):
         value = self.control.counts[name]
         self.case.op(f"poll {adapt_ctrl.COUNTER_ADDRESS[name]:05X} {value:08X} 0000FFFF",
@@ -3223,7 +3212,7 @@ class LoopScenario:
         words = self.control.stores[self.c].contents[slot]
         self.gen.loop_slot_readback(self.case, self.c, slot, words, f"{self.name}_{label}")
 
-    def finish(self, feed_rest=True):
+    def finish(self, feed_rest=True, save=True):
         gen, case, c = self.gen, self.case, self.c
         x_i, x_q = self.x
         last = min(len(x_i), self.position // 2 + 200) if feed_rest else self.fed
@@ -3235,8 +3224,7 @@ class LoopScenario:
         y = (y[0][:2 * last], y[1][:2 * last])
         lines = capture.play_lines(*stream.obs, self.build.lanes, len(y[0]) // self.build.lanes)
         case.files[f"obs_{self.name}.hex"] = "".join(line + "\n" for line in lines)
-        if not self.split:
-            case.hexfile(f"beam_{self.name}_{c}.hex", [cmd.word() for cmd in self.commands], 16)
+        case.hexfile(f"beam_{self.name}_{c}.hex", [cmd.word() for cmd in self.commands], 16)
         case.expect_file(c, self.name, chain.dac_beats(*y, self.build.lanes))
         assert len(self.faults) <= 3
         play = f"obsplay {c} {self.name} {PLAY_DELAY} {self.first_port}"
@@ -3244,7 +3232,8 @@ class LoopScenario:
         stalls = [f"bpat {c} {beat} {clocks}" for beat, clocks in self.stalls]
         case.lines[self.play_line:self.play_line + 1] = [play] + stalls
         case.op(f"drain {c}")
-        gen.save(case, self.meta)
+        if save:
+            gen.save(case, self.meta)
 
 
 CASES = ["regs_reset", "hb_passthrough", "hb_tones", "cfr_ofdm", "cfr_stress", "dpd_bypass",
