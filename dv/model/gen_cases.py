@@ -2694,17 +2694,22 @@ class Generator:
     # DR-21: the decision needs the improvement, at the boundary, on one and on four captures
     def loop_margin_case(self, name, captures, seed):
         a = 1
+        # Trial captures come further apart than a trial job lasts, so no more than two capture
+        # slots are ever held
+        per_clock = 2 // self.build.input_interval
+        gap = per_clock * LOOP_TRIAL_SPACING - LOOP_SETTLE - CAPTURE_SAMPLES
         cfg = self.loop_config(trial_captures=captures, tolerance=0x1000)
         worse = dict(noise_db=-32.0)
         sc = self.loop_scenario(name, f"a {captures}-capture trial of a worse set rolls back with "
                                 "a margin that a sum of at most K times the margin passes, and a "
                                 "better one is accepted with the sum at minus K times the margin",
-                                seed, cfg, [a], 20000 + 26000 * (captures + 1))
+                                seed, cfg, [a],
+                                40000 + 2 * captures * per_clock * LOOP_TRIAL_SPACING)
         sc.begin()
         case, c, control = sc.case, sc.c, sc.control
 
         def trial(plant, rule, kind):
-            dwells = [dict(beam=a, plant=plant) for _ in range(captures)]
+            dwells = [dict(beam=a, plant=plant, gap=gap) for _ in range(captures)]
             dwells[-1]["before_job"] = sc.margin(a, captures, rule)
             jobs = sc.part(dwells)
             kinds = [o.kind for _, _, o in jobs]
@@ -2965,6 +2970,8 @@ LOOP_SETTLE = 256
 LOOP_LEAD = 1000
 LOOP_GAP = 4000
 LOOP_PAUSE_MARGIN = 600
+# Clocks from one trial capture to the next in a part, more than a trial capture's job
+LOOP_TRIAL_SPACING = 14000
 # Per-port figures recorded from the model's closed loop, and its ACP tolerance of 0.5 dB
 LOOP_PORT_FIGURES = REPO_ROOT / "dv" / "tests" / "cases" / "loop_port_figures.csv"
 LOOP_PORT_TOLERANCE = 43
@@ -3077,7 +3084,7 @@ class LoopScenario:
                 plant = dwell.get("plant", {})
                 plant = plant if callable(plant) else dict(LOOP_PLANT, **plant)
                 wins.append((win, plant, dwell.get("interrupted", False)))
-            start = win.t + CAPTURE_SAMPLES + LOOP_GAP
+            start = win.t + CAPTURE_SAMPLES + dwell.get("gap", LOOP_GAP)
         self.position = start
         self.windows.extend((win, plant) for win, plant, _ in wins)
         self.parts += 1
@@ -3174,8 +3181,8 @@ class LoopScenario:
         word = self.control.beam_state_word(self.c, beam)
         assert word & 0x3 == adapt_ctrl.STATE_CODE[adapt_ctrl.TRIAL]
         assert (word >> 16) & 0xFF == store.generation[beam]
-        self.case.op(f"poll {adapt_ctrl.beam_state_address(self.c, beam):05X} {word & 0x07FF0003:08X} "
-                     "07FF0003", comment)
+        address = adapt_ctrl.beam_state_address(self.c, beam)
+        self.case.op(f"poll {address:05X} {word & 0x07FF0003:08X} 07FF0003", comment)
 
     def margin(self, beam, captures, rule):
         """A before_job hook for the last capture of a trial of the beam: it picks LOOP_MARGIN
