@@ -2724,7 +2724,10 @@ class Generator:
         total, margin = sc.meta["margins"][-1]
         assert 0 < total <= captures * margin, (total, margin)
         sc.wait_counter("ROLLBACK_COUNT", "worse set rolled back")
-        sc.results(0, measurement, "last trial capture of the worse set")
+        # each trial capture of a part is taken while the one before is in its job, so the
+        # captures of a part take the two capture slots in turn
+        last = (captures - 1) % 2
+        sc.results(last, measurement, "last trial capture of the worse set")
         sc.check([a], "rolled back")
         (win, measurement, outcome), = sc.part([dict(beam=a)])
         assert outcome.kind == adapt_ctrl.ON_TRIAL
@@ -2734,7 +2737,7 @@ class Generator:
         total, margin = sc.meta["margins"][-1]
         assert total <= -captures * margin < total + captures, (total, margin)
         sc.wait_counter("ACCEPT_COUNT", "better set accepted")
-        sc.results(0, measurement, "last trial capture of the better set")
+        sc.results(last, measurement, "last trial capture of the better set")
         sc.check([a], "accepted")
         sc.finish()
 
@@ -2924,11 +2927,15 @@ class Generator:
         def fitted(target):
             return lambda win, stream: self.loop_fit_plant(win, stream, cfg, target, sc.seed)
 
+        # each capture's job ends before the next part, which keeps a capture slot free
         measured = []
         for port in range(adapt_ctrl.PORTS):
             (win, measurement, outcome), = sc.part(
                 [dict(beam=a, plant=fitted(figures[number, port]))], port=port or None)
             measured.append((measurement.quality.nmse, measurement.quality.acp))
+            if outcome.kind == adapt_ctrl.COLLECTED:
+                case.op(f"poll {adapt_ctrl.LOOP_STATUS:05X} {control.loop_status():08X} 00001FFF",
+                        f"capture on port {port} accumulated")
         assert outcome.kind == adapt_ctrl.ON_TRIAL, outcome.kind
         sc.wait_beam(a, "on trial after captures on ports 0 to 3")
         sc.check([a], "references on every port")
