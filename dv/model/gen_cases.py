@@ -2873,15 +2873,18 @@ class Generator:
         sc.wait_counter("NONFINITE_COUNT", "a coefficient is not finite")
         case.rd(adapt_ctrl.SOLVE_STATUS, adapt_ctrl.SOLVE_STATUS_NONFINITE, 0x3,
                 "ended by a coefficient that is not finite")
-        case.op("wait 4")
-        case.rd(regmap.IRQ_STATUS, 1 << adapt_ctrl.IRQ_LOOP_NONFINITE,
-                1 << adapt_ctrl.IRQ_LOOP_NONFINITE, "LOOP_NONFINITE")
-        case.op("irq 1", "LOOP_NONFINITE is enabled")
         sc.check([a], "nothing mapped, the spare FREE")
         control.load(c, spare, known)
         sc.readback(spare, "spare_untouched")
-        case.wr(regmap.IRQ_STATUS, 1 << adapt_ctrl.IRQ_LOOP_NONFINITE, "clear LOOP_NONFINITE")
+        nonfinite = 1 << adapt_ctrl.IRQ_LOOP_NONFINITE
+        case.wr(regmap.IRQ_ENABLE, nonfinite, "LOOP_NONFINITE alone onto irq")
+        case.op("wait 4")
+        case.op("irq 1")
+        case.wr(regmap.IRQ_STATUS, nonfinite, "clear LOOP_NONFINITE")
         control.irq.discard(adapt_ctrl.IRQ_LOOP_NONFINITE)
+        case.op("wait 4")
+        case.op("irq 0")
+        case.wr(regmap.IRQ_ENABLE, CAPTURE_IRQS | self.LOOP_IRQS)
         case.wr(adapt.SOLVE_STEP, solver.ONE, "step 1")
         control.config.step = solver.ONE
         (win, measurement, outcome), = sc.part([dict(beam=a)])
