@@ -138,9 +138,16 @@ tests as known failures without failing the run.
        the store refuses is handled by a Free, but no test makes the store refuse it.
    * - test-only model repair
      - weakness
-     - The reference model has no operation for an abort during a measurement, so the case
-       ``loop_measure_abort`` puts the model's reference quality back by hand after the
-       interrupted job.
+     - The reference model has no operation for an abort during a measurement. Its interrupted
+       job in ``loop_measure_abort`` stores the capture as its port's reference, and the case
+       relies on the model's abort clearing every valid bit to drop it again.
+   * - trial decision boundaries
+     - weakness
+     - The sum of four measured trial captures cannot be chosen, so ``loop_margin_four`` puts
+       the accepted set's NMSE sum exactly at -4 times the margin only in the large build, and 3
+       LSB under it in the small build. The ACP side of the decision meets its boundary only in
+       the model tests (``ctrl_trial_decision_needs_the_improvement``), since the loop cases
+       allow a wide tolerance or come out well inside it.
    * - compiled LUT saturation
      - weakness
      - In the model's closed loop 18 to 36 LUT components saturate on every iteration, so
