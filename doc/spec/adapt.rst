@@ -182,6 +182,11 @@ accumulates the stream goes to ``lbg_neq_accum`` with the active ``GMP_X_DELAY``
 ``GMP_MAG_DELAY`` of the capture's chain, and otherwise its ready is held high and the beats are
 dropped. The stage takes a beat from ``lbg_align`` only when its 16-entry accumulator queue has
 room for it, so the accumulator (27 clocks a sample) slows the apply pass and loses nothing.
+A processed sample that the stage takes from ``lbg_align`` in clock a is offered to the
+accumulator from clock a+13, or from the clock after the sample before it was taken if that is
+later. So with an accumulator that is ready, the first processed sample of a pass whose beat 0
+leaves ``lbg_align`` at once is taken 13 clocks after it, and every later one 27 clocks after
+the one before.
 
 Clock count
 ~~~~~~~~~~~
@@ -192,9 +197,9 @@ the reader's R = 23 clocks from a taken request to its beat 0,
 
 .. code-block:: text
 
-   D - (T+22) = 4 * (1024 + 15 + 23 + 33) + sum over six steps of (1024 + 3 + d + 23 + 23)
-                + N + 3 + 23 + 57
-              = 10,901 + N + sum of d                      (sum of d is 0 to 6)
+   D - (T+22) = 4 * (1024 + 15 + 23 + 36) + sum over six steps of (1024 + 3 + d + 23 + 22)
+                + N + 3 + 23 + 50
+              = 10,900 + N + sum of d                      (sum of d is 0 to 6)
 
 The apply pulse follows in D+1, and the apply pass sends its last beat N + 3 + 23 + 12 clocks
 later. The error stage takes that beat at once and gives its main-lobe beat 11 clocks later,
@@ -202,7 +207,7 @@ and the quality monitor is done 25 clocks after that, in R. Altogether
 
 .. code-block:: text
 
-   R - T = 22 + (10,901 + N + sum of d) + 1 + (N + 38) + 11 + 25 = 10,998 + 2N + sum of d
+   R - T = 22 + (10,900 + N + sum of d) + 1 + (N + 38) + 11 + 25 = 10,997 + 2N + sum of d
 
 .. list-table::
    :header-rows: 1
@@ -211,10 +216,10 @@ and the quality monitor is done 25 clocks after that, in R. Altogether
      - R - T (clocks)
      - at 491.52 MHz
    * - 8,064
-     - 27,126 to 27,132
+     - 27,125 to 27,131
      - 55.2 us
    * - 1,024
-     - 13,046 to 13,052
+     - 13,045 to 13,051
      - 26.5 us
 
 The search works on 1,024 samples whatever N, so a short capture costs more than half of a long

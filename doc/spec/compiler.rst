@@ -118,10 +118,17 @@ the writes of neighbouring entries therefore overlap, and the store round trips 
 answered about 5 clocks after its request and a Write about 3, longer while a preload or a
 window access holds the slot RAM) hide behind the 64 clocks of steps 0 to 3 of the next entry.
 
-With a start in clock S and a store that answers without delay, chain j of round n has its
-FMA request in clock ``S + 4 + n*RoundClocks + j``, and ``compiler_adapt_done`` pulses in clock
-``S + 319*RoundClocks + FmaLatency + 27``. With ``FmaLatency`` = 13 that is 5,144 clocks, about
-10.5 us. A store delay only stretches the wait of a step-4 round.
+With a start in clock S and every Read answered before its step-4 round is due, chain j of round
+n has its FMA request in clock ``S + 4 + n*RoundClocks + j``. Write(63) goes out in clock
+``S + 319*RoundClocks + FmaLatency + 23``, and ``compiler_adapt_done`` pulses in the clock after
+its answer. With the Write answered w clocks after its request that is clock
+``S + 319*RoundClocks + FmaLatency + 24 + w``. A store that uses the RAM two clocks after the
+request and answers a Write in the next clock gives w = 3 and ``FmaLatency`` + 27, which is
+5,144 clocks at ``FmaLatency`` = 13, about 10.5 us. In ``lbg_adapt`` the request passes the
+store-port arbiter first, which adds 2 clocks (adaptation control section), so w = 5 there and
+a compile takes 5,146 clocks when no preload or window access holds the slot RAM. Any other
+store delay only stretches the wait of a step-4 round, or the done pulse when it holds up the
+answer of Write(63).
 
 Store requests
 ~~~~~~~~~~~~~~

@@ -117,8 +117,10 @@ for a measured-only capture, because trial captures are never accumulated.
 clock after the measurement start and the settings still taken in clock T+1. The main-lobe error
 stream goes to the normal-equation accumulator, so the apply pass runs at the accumulator's rate
 (27 clocks a sample). With ``quality_adapt_done`` in clock R and ``accum_adapt_done`` in clock
-R_a, the job decides in clock R' = max(R, R_a) + 2. For a trial capture, whose error stream is
-dropped, the job decides in clock R' = R + 2. For a measured-only capture the error stream is
+R_a, the job decides in clock R' = max(R, R_a) + 2. The accumulator takes processed sample 0 in
+clock D+53, with D the alignment's done clock (engine section, error stage), and each later
+sample 27 clocks after the one before, so R_a = D + 27N + 97, which always comes after R. For a
+trial capture, whose error stream is dropped, the job decides in clock R' = R + 2. For a measured-only capture the error stream is
 dropped too, which keeps the timing of the engine section.
 
 **Decision in clock R'.** The quality figures of the capture (``RES_NMSE``, ``RES_ACP`` and
@@ -198,9 +200,14 @@ Store ops and the store port
 
 The control has one op in flight at a time over all chains. The compiler has one store request
 in flight for its own chain. Per chain the engine has one request outstanding on
-``adapt_store_req``. A request of the compiler is sent first when both wait for the same chain,
-and every request goes out from a flop, one clock after it was asked for. An answer that arrives
-for the control is acted on in the clock after the answer.
+``adapt_store_req``. A request of the compiler is sent first when both wait for the same chain.
+Every request reaches the store from a flop of the chain's store-port arbiter. A compiler
+request sent in clock x arrives in x+2. An op that the control decides in clock x (T+1 for the
+Reserve of a capture that opens an iteration, the compiler's done clock for MapTrial) arrives in
+x+3 when no other request holds the port, so by the beam store section a table op with no
+window REMAP or FORCE beside it executes in x+4 and is answered in x+5. An answer reaches the
+control and the compiler in the clock the store gives it, and the control acts on it in the
+clock after the answer.
 
 Toward each store the control drives, from flops, ``adapt_store_beam_busy[b]`` high while beam b
 is COLLECTING or SOLVING or the job in flight holds a capture of it, and
@@ -208,6 +215,73 @@ is COLLECTING or SOLVING or the job in flight holds a capture of it, and
 pending. A job of a capture that the loop adapts from counts from T+1, so both flags change in
 clock T+1 of its take. The store therefore refuses a REMAP of a beam in the open iteration or in a job, and a
 FORCE while the engine works.
+
+Job clock count
+~~~~~~~~~~~~~~~
+
+A capture that completes its beam's iteration ends in a MapTrial, and a beam switch placed against
+that commit needs its clock. We count from the take T to the clock C in which the beam store
+executes the MapTrial. For a capture that opens the iteration (``LOOP_CAPTURES`` = 1) the rules
+above and those of the engine, accumulator, solver and compiler sections give:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Clock
+     - Step
+   * - T+1
+     - Reserve decided
+   * - A = T+6
+     - Reserve answered (decided in x, executed in x+4, answered in x+5)
+   * - T+7
+     - measurement start, A+1
+   * - T+28
+     - alignment start, 21 clocks after the measurement start
+   * - D = T + 10,928 + N + sum of d
+     - alignment done (engine section)
+   * - D+53
+     - processed sample 0 taken by the accumulator
+   * - R_a = D + 27N + 97
+     - ``accum_adapt_done``
+   * - R' = R_a + 2
+     - decision, the solver starts in R'+1
+   * - R'+1+S
+     - solver done, with S = 58,829 + 58,092 * ``SOLVE_REFINE`` clocks (solver section)
+   * - R'+2+S
+     - compiler start
+   * - R'+2+S+P
+     - compiler done, with P = 319 * ``RoundClocks`` + ``FmaLatency`` + 29 (compiler section,
+       w = 5)
+   * - C
+     - MapTrial executed, 4 clocks after the compiler's done clock
+
+Altogether, with the FMA of this block (``FmaLatency`` = 13, ``RoundClocks`` = 16),
+
+.. code-block:: text
+
+   C - T = 11,062 + 28N + sum of d + S + 319 * RoundClocks + FmaLatency
+         = 75,008 + 28N + 58,092 * SOLVE_REFINE + sum of d
+
+where the sum of d over the six refinement steps (alignment section) is 0 to 6 and depends on
+the capture. With an integer lag of 1 or more the first step always has d = 1. A capture that
+joins the iteration (the last of 2 to 4) starts its measurement in T+2, five clocks earlier,
+and gives 75,003 + 28N + 58,092 * ``SOLVE_REFINE`` + sum of d. For example N = 1,024 with no
+refinement step and a sum of d of 1 gives 103,681 clocks (211 us), and N = 8,064 with 2 steps
+gives 416,984 to 416,990 clocks (848 us).
+
+The count holds while
+
+* the capture read port stays ready during the passes, so no firmware buffer read runs,
+* no preload or window slot access holds the slot RAM during the compile, and no window REMAP or
+  FORCE executes in the clock of the Reserve or the MapTrial,
+* the control runs no other job or op, no timer expires and no abort or chain disable comes,
+* the capture is used and completes its iteration, the Reserve succeeds and the solve and the
+  compile end without a failure.
+
+Of the settings only N, ``SOLVE_REFINE``, whether the capture opens or joins its iteration
+(``LOOP_CAPTURES``) and ``FmaLatency`` enter. The other ``SOLVE_*`` values, ``ACCUM_SHIFT``,
+the weights and taps, the trial settings and the data (apart from the sum of d) change no clock.
+The solver's count is known for ``FmaLatency`` = 13 only.
 
 Capture requests
 ~~~~~~~~~~~~~~~~

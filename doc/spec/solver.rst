@@ -397,10 +397,17 @@ gives way to a store that falls in the same clock, and the last term of column j
 reads the column that the scaling has just stored, waits until every store has been written.
 
 The clock count depends on ``FmaLatency`` and ``refine_steps`` only, never on the data, except that
-a failed pivot ends the solve early. With the FMA of this block (``FmaLatency`` = 13) a solve with
-``refine_steps`` = 2 takes 175,013 clocks from the start clock to the done clock, as the solver
-unit test (``make unit-solver`` and its run script) measures. It issues 168,640 operations, so the
-FMA is busy in 96.4% of the clocks. The unit test runs the block's own FMA only, so the other
+a failed pivot ends the solve early. With the FMA of this block (``FmaLatency`` = 13) a solve
+without a pivot failure takes
+
+.. code-block:: text
+
+   done - start = 58,829 + 58,092 * refine_steps        clocks
+
+from the start clock to the done clock, every refinement step repeating the same schedule, so
+``refine_steps`` = 2 takes 175,013 clocks. The solver unit test (``make unit-solver`` and its run
+script) checks the count on its solves of 0, 2 and 3 steps. A solve of 2 steps issues 168,640
+operations, so the FMA is busy in 96.4% of the clocks. The unit test runs the block's own FMA only, so the other
 latencies that the design allows are not covered by a test. Most of the idle clocks fall in the
 last columns of the factor, where fewer than eight rows remain and the two sums of each row wait on
 the FMA latency, and at the reciprocal of each column.

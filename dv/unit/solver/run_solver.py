@@ -15,10 +15,11 @@ sys.path.insert(0, os.path.join(REPO, "dv", "model"))
 
 from lbg_model import accum, fp32, solver  # noqa: E402
 
-# FMA latency of the FMA section, and the clocks from start to done of a solve with
-# refine_steps = 2 that the solver section states
+# FMA latency of the FMA section, and the clocks from start to done of a solve that the solver
+# section states, a base and a count per refinement step
 FMA_LATENCY = 13
-SOLVE_CLOCKS_REFINE2 = 175013
+SOLVE_CLOCKS_BASE = 58829
+SOLVE_CLOCKS_PER_REFINE = 58092
 MASK48 = (1 << 48) - 1
 
 
@@ -156,11 +157,12 @@ def compare(case, run, result, trace=True):
     if run["early"] is not None and run["early"] < done_clock:
         problems.append(f"coefficients leave +0 in clock {run['early']}, "
                         f"{done_clock - run['early']} clocks before done")
-    if not result.pivot_fail and case.cfg.refine_steps == 2:
+    if not result.pivot_fail:
         clocks = done_clock - run["start"]
-        if clocks != SOLVE_CLOCKS_REFINE2:
+        want = SOLVE_CLOCKS_BASE + SOLVE_CLOCKS_PER_REFINE * case.cfg.refine_steps
+        if clocks != want:
             problems.append(f"{clocks} clocks from start to done, the solver section states "
-                            f"{SOLVE_CLOCKS_REFINE2}")
+                            f"{want} for {case.cfg.refine_steps} refinement steps")
     bad = [c for c in range(solver.N) if run["coef"][c] != result.coef[c]]
     if bad:
         c = bad[0]
