@@ -123,14 +123,46 @@ tests as known failures without failing the run.
      - weakness
      - Only pivots are checked, so a NaN or infinite step size gives unusable coefficients
        without a flag.
-   * - job clock count
-     - weakness
-     - The control section gives no clock count from a take to MapTrial, because the alignment
-       and solve times depend on the settings, so ``loop_switch_commit`` places its switch by an
-       offset of 103,720 beats after the capture completes that was found on the design. The
-       expected values of the case come from the model, but an error in the preload latch on
-       that clock would be built into the offset and not caught, and a change of the job's
-       timing by more than about 80 clocks needs the offset found again.
+   * - ``top_small_loop_switch_commit``
+     - failing test
+     - The control model (``adapt_ctrl.py``) does not follow the per-port references of the
+       adaptation control section yet. After the iteration it expects the reference valid bits
+       of ``BEAM_STATE`` clear (0x00010207 where the design gives 0x00010223 with port 1 valid)
+       and reads ``BEAM_REF`` at the old offset 0x814, which now answers with an error. These
+       three reads are the only failures. The switch on the commit clock, the DAC latency that
+       placed it and the other state, counter, result and slot checks pass.
+   * - ``top_small_loop_switch_commit_m4``
+     - failing test
+     - The same three reads of the control model as ``top_small_loop_switch_commit``, the only
+       failures of the case.
+   * - ``top_small_loop_switch_commit_m3``
+     - failing test
+     - The same three reads of the control model as ``top_small_loop_switch_commit``, the only
+       failures of the case.
+   * - ``top_small_loop_switch_commit_m2``
+     - failing test
+     - The same three reads of the control model as ``top_small_loop_switch_commit``, the only
+       failures of the case.
+   * - ``top_small_loop_switch_commit_m1``
+     - failing test
+     - The same three reads of the control model as ``top_small_loop_switch_commit``, the only
+       failures of the case.
+   * - ``top_small_loop_switch_commit_p1``
+     - failing test
+     - The same three reads of the control model as ``top_small_loop_switch_commit``, the only
+       failures of the case.
+   * - ``top_small_loop_switch_commit_p2``
+     - failing test
+     - The same three reads of the control model as ``top_small_loop_switch_commit``, the only
+       failures of the case.
+   * - ``top_small_loop_switch_commit_p3``
+     - failing test
+     - The same three reads of the control model as ``top_small_loop_switch_commit``, the only
+       failures of the case.
+   * - ``top_small_loop_switch_commit_p4``
+     - failing test
+     - The same three reads of the control model as ``top_small_loop_switch_commit``, the only
+       failures of the case.
    * - adaptation control size
      - weakness
      - ``lbg_adapt_ctrl`` keeps one table op in flight for all chains, and the engine stays busy

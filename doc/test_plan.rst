@@ -49,9 +49,12 @@ Adaptation loop
        during a solve; saturated, TDD-truncated and stalled captures with the loop on; firmware
        force accept and rollback
      - requirements' corner cases
-   * - ``loop_switch_commit``, ``loop_switch_commit_early``, ``loop_switch_commit_late``
-     - a beam switch on the clock of the beam's MapTrial and one clock either side; the switch
-       uses the half already preloaded and the next dwell the trial set
+   * - ``loop_switch_commit``, ``loop_switch_commit_m1`` to ``_m4``, ``loop_switch_commit_p1``
+       to ``_p4``
+     - a beam switch decided on the clock of the beam's MapTrial and on each of the four clocks
+       either side, placed by the job clock count of the adaptation control section; the switch
+       uses the half already preloaded and the next dwell the trial set (the large build runs
+       the commit clock and one clock either side)
      - requirements' corner case
    * - ``loop_busy_refusals``
      - REMAP of a SOLVING beam and FORCE while a job is in flight refused with ``pslverr``
@@ -89,8 +92,8 @@ register bank, accumulator, solver, compiler and actuator compile the same cover
 their points count there too.
 
 We take a switch at its decision clock (two clocks after its beat reaches the actuator), which
-is the clock that ``loop_switch_commit`` places on the MapTrial. ``loop_switch_commit_early``
-and ``loop_switch_commit_late``, one clock either side, do not hit ``cov_switch_on_commit``.
+is the clock that ``loop_switch_commit`` places on the MapTrial. The other points of the sweep,
+one to four clocks either side, do not hit ``cov_switch_on_commit``.
 
 .. list-table::
    :header-rows: 1

@@ -179,12 +179,16 @@ def _top_run(build, name, case, seed, init_seed):
 TOP_GENERATED = _generated_cases()
 TOP_SCRIPTS = sorted(p.stem for p in (Path(__file__).resolve().parent / "tests" / "cases").glob(
     "*.txt"))
+# The large build runs the switch-commit sweep only on the commit clock and one clock either side
+TOP_SMALL_ONLY = [f"loop_switch_commit_{side}{k}" for side in "mp" for k in (2, 3, 4)]
 TOP_SECOND_INIT = ["regs_reset", "hb_passthrough", "gmp_random", "reset_traffic", "reenable",
                    "loop_iteration", "loop_spares", "loop_disable_compile", "loop_solve_abort_reset",
                    "loop_compile_abort_reset"]
 
 for _build in ("large", "small"):
     for _case in TOP_GENERATED:
+        if _build == "large" and _case in TOP_SMALL_ONLY:
+            continue
         TESTS.append(
             Test(f"top_{_build}_{_case}",
                  _top_run(_build, f"top_{_build}_{_case}", f"build/cases/{_build}/{_case}", 1, 1),

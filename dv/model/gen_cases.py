@@ -2491,21 +2491,42 @@ class Generator:
         sc.readback(outcome.target, "after_watchdog")
         sc.finish()
 
-    # switches of the beam on and around the clock of its MapTrial commit
+    # the beam's switch swept over the clocks around its MapTrial commit
+    def loop_switch_commit_m4(self):
+        self.loop_switch_commit_case("loop_switch_commit_m4", -4)
+
+    def loop_switch_commit_m3(self):
+        self.loop_switch_commit_case("loop_switch_commit_m3", -3)
+
+    def loop_switch_commit_m2(self):
+        self.loop_switch_commit_case("loop_switch_commit_m2", -2)
+
+    def loop_switch_commit_m1(self):
+        self.loop_switch_commit_case("loop_switch_commit_m1", -1)
+
     def loop_switch_commit(self):
         self.loop_switch_commit_case("loop_switch_commit", 0)
 
-    def loop_switch_commit_early(self):
-        self.loop_switch_commit_case("loop_switch_commit_early", -1)
+    def loop_switch_commit_p1(self):
+        self.loop_switch_commit_case("loop_switch_commit_p1", 1)
 
-    def loop_switch_commit_late(self):
-        self.loop_switch_commit_case("loop_switch_commit_late", 1)
+    def loop_switch_commit_p2(self):
+        self.loop_switch_commit_case("loop_switch_commit_p2", 2)
+
+    def loop_switch_commit_p3(self):
+        self.loop_switch_commit_case("loop_switch_commit_p3", 3)
+
+    def loop_switch_commit_p4(self):
+        self.loop_switch_commit_case("loop_switch_commit_p4", 4)
 
     def loop_switch_commit_case(self, name, offset):
-        """A train of switches of the beam around its MapTrial commit, one of them offset clocks
-        from the commit's clock, so the beam's next preload is the first with the trial set."""
-        case = Case(name, self.build, f"the beam switched {offset:+d} clocks from the clock of its "
-                    "MapTrial commit, each switch using the half already preloaded")
+        """One iteration of a beam whose next switch decision falls offset clocks from the clock
+        in which its store executes the job's MapTrial. The switch uses the half already
+        preloaded, and the trial set is used from the beam's next preload on."""
+        from lbg_model import job_timing
+
+        case = Case(name, self.build, f"the beam's switch decision {offset:+d} clocks from the "
+                    "clock of its MapTrial commit, on the half already preloaded")
         rng = np.random.default_rng(1423)
         seed = 1423
         c = self.capture_chain(2)
@@ -2519,30 +2540,46 @@ class Generator:
         for slot, lut in luts.items():
             control.load(c, slot, lut)
         w1 = self.window(c, beam, 1001, settle, delay)
+        opening = [Command(w1.start, beam, True), Command(w1.t + CAPTURE_SAMPLES + 4000, spacer)]
 
-        # The input runs on while the job works, so the sample count follows the clocks from
-        # the capture's completion. The beam and the spacer alternate around the commit, every
-        # dwell longer than the 67 beats a switch needs, and the beam's switch at the commit
-        # preloaded about a dwell earlier.
-        commit = (w1.complete_beat() + LOOP_COMMIT_AFTER_COMPLETE + offset) * lanes
+        # The engine is idle, so it takes the capture in its completion clock T, that of the DAC
+        # handshake of beat w1.complete_beat(), and the job commits in T + take_to_commit. The
+        # DAC takes a beat in every clock and never stalls, so DAC beat j is taken in clock
+        # T + j - w1.complete_beat(), and the output FIFO stays empty, so each beat reaches the
+        # DAC at the lower bound of the chain timing after the actuator input. The switch beat
+        # of a command is at the actuator input two clocks before its decision. Of the clock
+        # count only the alignment's refinement term (sum of d) depends on the data, so it comes
+        # from the capture's buffers, taken from a shorter run that ends after the window.
+        dac_latency = TAP_AFTER_ACTUATOR_INPUT + DAC_AFTER_TAP_MIN
+        decision_after_beat = 2
+        longest = job_timing.take_to_commit(cfg.count, cfg.refine, 6) + 8
         dwell = LOOP_TRAIN_DWELL * lanes
-        span = LOOP_TRAIN_SPAN * lanes
-        commands = [Command(w1.start, beam, True), Command(w1.t + CAPTURE_SAMPLES + 4000, spacer)]
-        train = []
-        start = commit - span
-        while start <= commit + span:
-            commands += [Command(start, beam), Command(start + dwell, spacer)]
-            train.append(start)
-            start += 2 * dwell
-        x_i, x_q = self.loop_ofdm(rng, start + 4000)
+        total = (w1.complete_beat() + longest + dac_latency) * lanes + 4 * dwell + 4000
+        x_i, x_q = self.loop_ofdm(rng, total)
+        head = (w1.t + CAPTURE_SAMPLES + 6000) // 2
+        early, _ = self.loop_run(x_i[:head], x_q[:head], opening, [(0, luts)])
+        self.loop_plant(early, [(w1, LOOP_PLANT)], seed)
+        _, u, o = (fixed.unpack_iq(words) for words in w1.buffers(early))
+        sum_d = job_timing.capture_sum_d(u, o)
+        to_commit = job_timing.take_to_commit(cfg.count, cfg.refine, sum_d)
+        beat = w1.complete_beat() + to_commit + offset - decision_after_beat + dac_latency
+        switch = beat * lanes
+
+        # Apart from the opening dwells the beam and the spacer alternate from the switch on.
+        # The beam's command at the switch preloads right after the spacer's switch long before
+        # the job, so no preload holds the slot RAM during the compile.
+        commands = opening + [Command(switch, beam), Command(switch + dwell, spacer),
+                              Command(switch + 2 * dwell, beam), Command(switch + 3 * dwell, spacer)]
         old, y_old = self.loop_run(x_i, x_q, commands, [(0, luts)])
         self.loop_plant(old, [(w1, LOOP_PLANT)], seed)
         first, out1 = self.loop_measure(w1, old, cfg, control)
         assert out1.kind == adapt_ctrl.ON_TRIAL, out1.kind
+        _, u_check, o_check = (fixed.unpack_iq(words) for words in w1.buffers(old))
+        assert job_timing.capture_sum_d(u_check, o_check) == sum_d
         trial_luts = {**luts, beam: adapt_ctrl.words_lut(out1.words)}
-        _, y_new = self.loop_run(x_i, x_q, commands, [(0, luts), (train[0], trial_luts)])
-        assert not np.array_equal(y_old[0][train[0]:train[0] + dwell],
-                                  y_new[0][train[0]:train[0] + dwell])
+        _, y_new = self.loop_run(x_i, x_q, commands, [(0, luts), (switch + dwell, trial_luts)])
+        later = slice(switch + 2 * dwell, switch + 3 * dwell)
+        assert not np.array_equal(y_old[0][later], y_new[0][later])
 
         self.loop_begin(case, c, settle, delay, luts, cfg, port)
         lines = capture.play_lines(*old.obs, lanes, len(y_old[0]) // lanes)
@@ -2551,12 +2588,15 @@ class Generator:
         case.wait(PRELOAD_WAIT)
         case.expect_file(c, name, chain.dac_beats(*y_old, lanes))
         case.expect_file(c, name, chain.dac_beats(*y_new, lanes), ".alt")
-        assert commit in train
-        case.op(f"expectsw {c} {name} {commit + dwell} {commit + 2 * dwell}",
+        case.op(f"expectsw {c} {name} {switch + dwell} {switch + 2 * dwell}",
                 "old set up to the switch at the commit, the trial set from the next preload")
         case.op(f"obsplay {c} {name} {PLAY_DELAY} {port}")
         case.tx(c, name, x_i, x_q)
-        case.op(f"waitdac {c} {train[-1] // lanes}", "the last switch of the train")
+        case.op(f"waitdac {c} {(switch + 3 * dwell) // lanes}", "the spacer after the trial dwell")
+        spare_tap = adapt.eq_tap_address(c, 3, 0)
+        case.op(f"wrlat {spare_tap:05X} 00000000 {c}",
+                "DAC latency into a tap of a port that no capture uses")
+        case.rd(spare_tap, dac_latency, comment="the latency that placed the switch")
         self.loop_state_checks(case, control, c, [beam], range(self.build.slots), "on trial")
         self.loop_counter_checks(case, control)
         self.check_results(case, 0, first, "first capture")
@@ -2564,8 +2604,8 @@ class Generator:
         case.op(f"waittx {c}")
         case.op(f"drain {c}")
         case.rd(adapt_ctrl.LOOP_STATUS, 0, 0x1FFF, "no job, no iteration")
-        self.save(case, {"commit": commit, "train": train,
-                         "nmse_db": adapt_ctrl.nmse_db(first.quality.nmse)})
+        self.save(case, {"offset": offset, "switch": switch, "take_to_commit": to_commit,
+                         "sum_d": sum_d, "nmse_db": adapt_ctrl.nmse_db(first.quality.nmse)})
 
     # loop_iteration with DAC backpressure and transmit gaps outside the capture windows
     def loop_iteration_traffic(self):
@@ -2579,14 +2619,7 @@ class Generator:
 
 
 LOOP_SPACER = 7
-# Beats from a capture's completion to the beat that switches on the clock of its job's
-# MapTrial, with one capture per iteration and the solver settings of the loop cases. The
-# clock is that of the preload latch (D+1) of the last spacer switch whose beam preload still
-# reads the old table, which the boundary of the train shows when the train moves by single
-# beats, plus the 18 clocks from a switch to the latch of the next take.
-LOOP_COMMIT_AFTER_COMPLETE = 103720
 LOOP_TRAIN_DWELL = 100
-LOOP_TRAIN_SPAN = 1600
 LOOP_SETTLE = 256
 LOOP_LEAD = 1000
 LOOP_GAP = 4000
@@ -2804,8 +2837,10 @@ CASES = ["regs_reset", "hb_passthrough", "hb_tones", "cfr_ofdm", "cfr_stress", "
          "adapt_eq_weight", "adapt_low_power", "adapt_reset", "loop_iteration", "loop_rollback",
          "loop_spares", "loop_remap_timeouts", "loop_queued", "loop_trial_timer",
          "loop_disable_compile", "loop_low_power_pivot", "loop_solve_abort_reset", "loop_rejects",
-         "loop_stale", "loop_force", "loop_switch_commit", "loop_switch_commit_early",
-         "loop_switch_commit_late", "loop_busy_refusals",
+         "loop_stale", "loop_force", "loop_switch_commit_m4", "loop_switch_commit_m3",
+         "loop_switch_commit_m2", "loop_switch_commit_m1", "loop_switch_commit",
+         "loop_switch_commit_p1", "loop_switch_commit_p2", "loop_switch_commit_p3",
+         "loop_switch_commit_p4", "loop_busy_refusals",
          "loop_compile_abort_reset", "loop_obs_watchdog", "loop_iteration_traffic",
          "loop_measure_abort", "loop_compile_saturation"]
 
