@@ -120,8 +120,9 @@ stream goes to the normal-equation accumulator, so the apply pass runs at the ac
 R_a, the job decides in clock R' = max(R, R_a) + 2. The accumulator takes processed sample 0 in
 clock D+53, with D the alignment's done clock (engine section, error stage), and each later
 sample 27 clocks after the one before, so R_a = D + 27N + 97, which always comes after R. For a
-trial capture, whose error stream is dropped, the job decides in clock R' = R + 2. For a measured-only capture the error stream is
-dropped too, which keeps the timing of the engine section.
+trial capture, whose error stream is dropped, the job decides in clock R' = R + 2. For a
+measured-only capture the error stream is dropped too, which keeps the timing of the engine
+section.
 
 **Decision in clock R'.** The quality figures of the capture (``RES_NMSE``, ``RES_ACP`` and
 ``RES_ENERGY``) are written in R as the engine section says, and the control uses the same
