@@ -2568,8 +2568,8 @@ class Generator:
         # Apart from the opening dwells the beam and the spacer alternate from the switch on.
         # The beam's command at the switch preloads right after the spacer's switch long before
         # the job, so no preload holds the slot RAM during the compile.
-        commands = opening + [Command(switch, beam), Command(switch + dwell, spacer),
-                              Command(switch + 2 * dwell, beam), Command(switch + 3 * dwell, spacer)]
+        commands = opening + [Command(switch + k * dwell, (beam, spacer)[k % 2])
+                              for k in range(4)]
         old, y_old = self.loop_run(x_i, x_q, commands, [(0, luts)])
         self.loop_plant(old, [(w1, LOOP_PLANT)], seed)
         first, out1 = self.loop_measure(w1, old, cfg, control)

@@ -21,10 +21,12 @@ ALIGN_AFTER_START = 21
 # Capture reader: beat 0 of a pass 23 clocks after its request is taken
 READER_LATENCY = 23
 
-# Error stage: an accumulated processed sample 0 is taken by the accumulator 52 clocks after
-# the apply pulse, and the accumulator (accumulator section) takes one sample every 27 clocks
-# and is done 71 clocks after the last one
-ACCUM_FIRST_AFTER_APPLY = 52
+# Alignment section: with a consumer that takes every beat, apply beat i leaves 3 + R + 13 + i
+# clocks after the apply pulse. Error stage: a sample taken from the alignment in clock a is
+# offered to the accumulator from a+13. Accumulator section: one sample every 27 clocks, done
+# 71 clocks after the last one.
+APPLY_FIRST_BEAT = 3 + READER_LATENCY + 13
+ERROR_TO_ACCUM = 13
 ACCUM_SAMPLE_CLOCKS = 27
 ACCUM_DONE_AFTER_LAST = 71
 
@@ -39,7 +41,8 @@ COMPILE_LAST_WRITE = 23
 
 def refinement_sum_d(u_i, u_q, q_i, q_q):
     """Sum over the six refinement steps of d = b - a (alignment section), for the equalized
-    observation q and the actuator output u of a capture. It adds one clock per step."""
+    observation q and the actuator output u of a capture, one clock of the search for each
+    step with d = 1."""
     found = align.search(q_i, q_q, u_i, u_q)
     position = farrow.PHASES * found.integer_lag
     value = (4 * found.correlations[position // farrow.PHASES][0],
@@ -84,7 +87,8 @@ def solve_clocks(refine, fma_latency=FMA_LATENCY):
     return SOLVE_CLOCKS_BASE + refine * SOLVE_CLOCKS_PER_REFINE
 
 
-def compile_clocks(fma_latency=FMA_LATENCY, write_answer=COMPILER_REQUEST_DELAY + STORE_WRITE_ANSWER):
+def compile_clocks(fma_latency=FMA_LATENCY,
+                   write_answer=COMPILER_REQUEST_DELAY + STORE_WRITE_ANSWER):
     """Compiler start to done clock when every store Read is answered in time for its round and
     a Write is answered write_answer clocks after the compiler sends it."""
     return ((ROUNDS - 1) * round_clocks(fma_latency) + fma_latency + COMPILE_LAST_WRITE
@@ -100,7 +104,7 @@ def measurement_start(opens):
 def take_to_accum_done(count, sum_d, opens=True):
     """Clocks from the take T to accum_adapt_done (R_a) of an accumulated capture."""
     align_done = measurement_start(opens) + ALIGN_AFTER_START + search_clocks(count, sum_d)
-    first = align_done + 1 + ACCUM_FIRST_AFTER_APPLY
+    first = align_done + 1 + APPLY_FIRST_BEAT + ERROR_TO_ACCUM
     return first + ACCUM_SAMPLE_CLOCKS * (count - 1) + ACCUM_DONE_AFTER_LAST
 
 
