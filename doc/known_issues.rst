@@ -128,9 +128,9 @@ tests as known failures without failing the run.
      - The control model (``adapt_ctrl.py``) does not follow the per-port references of the
        adaptation control section yet. After the iteration it expects the reference valid bits
        of ``BEAM_STATE`` clear (0x00010207 where the design gives 0x00010223 with port 1 valid)
-       and reads ``BEAM_REF`` at the old offset 0x814, which now answers with an error. These
-       three reads are the only failures. The switch on the commit clock, the DAC latency that
-       placed it and the other state, counter, result and slot checks pass.
+       and reads ``BEAM_REF`` at the old offset 0x804 + 8i, which now answers with an error.
+       These three reads are the only failures. The switch on the commit clock, the DAC latency
+       that placed it and the other state, counter, result and slot checks pass.
    * - ``top_small_loop_switch_commit_m4``
      - failing test
      - The same three reads of the control model as ``top_small_loop_switch_commit``, the only
@@ -160,6 +160,18 @@ tests as known failures without failing the run.
      - The same three reads of the control model as ``top_small_loop_switch_commit``, the only
        failures of the case.
    * - ``top_small_loop_switch_commit_p4``
+     - failing test
+     - The same three reads of the control model as ``top_small_loop_switch_commit``, the only
+       failures of the case.
+   * - ``top_large_loop_switch_commit_m1``
+     - failing test
+     - The same three reads of the control model as ``top_small_loop_switch_commit``, the only
+       failures of the case.
+   * - ``top_large_loop_switch_commit``
+     - failing test
+     - The same three reads of the control model as ``top_small_loop_switch_commit``, the only
+       failures of the case.
+   * - ``top_large_loop_switch_commit_p1``
      - failing test
      - The same three reads of the control model as ``top_small_loop_switch_commit``, the only
        failures of the case.
