@@ -18,6 +18,8 @@ ACC_WIDTH = 48
 ACC_MAX = (1 << (ACC_WIDTH - 1)) - 1
 ACC_MIN = -(1 << (ACC_WIDTH - 1))
 MAG_MAX = 32767
+LUT_INDEX_SHIFT = 9
+LUT_INDEX_MAX = 63
 POWER_ONE = 32768
 FRAME_CLOCKS = 27
 DONE_DELAY = 71
@@ -62,6 +64,11 @@ def magnitude(i, q):
     return min(isqrt(i * i + q * q), MAG_MAX)
 
 
+def lut_index(i, q):
+    """The actuator's LUT index of a sample."""
+    return min(magnitude(i, q) >> LUT_INDEX_SHIFT, LUT_INDEX_MAX)
+
+
 def powers(i, q):
     """P_0..P_4 of one beat."""
     m = magnitude(i, q)
@@ -94,6 +101,7 @@ class Accumulator:
         self.overflow = False
         self.sampled = None
         self.samples = 0
+        self.k_max = 0
 
     @property
     def saturated(self):
@@ -132,6 +140,7 @@ class Accumulator:
         self.history = [(tuple(x), powers(*x))] + self.history[:-1]
         if hist:
             return
+        self.k_max = max(self.k_max, lut_index(*x))
         phi, clipped = self.operands()
         self.clipped |= clipped
         v = phi + [tuple(e)]

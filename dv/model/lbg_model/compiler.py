@@ -65,13 +65,18 @@ def chain_ops(coef_parts, r, base):
     return ops
 
 
-def compile_entry(old_word, coef, k):
-    """New word of entry k.
+def hold_index(k_max):
+    """Highest entry whose update is evaluated at its own ratio."""
+    return min(k_max + 1, LUT_ENTRIES - 1)
+
+
+def compile_entry(old_word, coef, k, hold=LUT_ENTRIES - 1):
+    """New word of entry k, with the update evaluated at r = min(k, hold)/64.
 
     old_word: list of 8 (i, q) signed 16-bit pairs. coef: list of 40 (re, im) binary32 patterns.
     Returns (new word, saturated count, ops by chain).
     """
-    r = entry_ratio(k)
+    r = entry_ratio(min(k, hold))
     new_word = []
     count = 0
     ops_by_chain = {}
@@ -90,14 +95,19 @@ def compile_entry(old_word, coef, k):
     return new_word, count, ops_by_chain
 
 
-def compile_slot(old_words, coef):
-    """New slot words (64 x 8 x (i, q)) and the saturation count of the compile."""
+def compile_slot(old_words, coef, k_max=LUT_ENTRIES - 1):
+    """New slot words (64 x 8 x (i, q)) and the saturation count of the compile.
+
+    Entries above h = min(k_max + 1, 63) take the update of entry h and are not counted.
+    """
+    hold = hold_index(k_max)
     words = []
     total = 0
     for k in range(LUT_ENTRIES):
-        word, count, _ = compile_entry(old_words[k], coef, k)
+        word, count, _ = compile_entry(old_words[k], coef, k, hold)
         words.append(word)
-        total += count
+        if k <= hold:
+            total += count
     return words, total
 
 

@@ -28,6 +28,10 @@ def seed(d):
     return ((253 - exponent) << 23) | ((SEED_TABLE[index] - 512) << 14)
 
 
+def exponent_all_ones(x):
+    return (x >> 23) & 0xFF == 0xFF
+
+
 def pivot_passes(d, threshold):
     exponent = (d >> 23) & 0xFF
     return (d >> 31) == 0 and 1 <= exponent <= 252 and fp32.lt(threshold, d)
@@ -63,6 +67,7 @@ class SolveResult:
     operations: int
     x_steps: list              # (XR, XI) after the first solve and after every refinement step
     trace: list = None
+    nonfinite: bool = False    # a final component has exponent 255
 
 
 class Machine:
@@ -246,7 +251,8 @@ class Machine:
             steps.append((list(xr), list(xi)))
         scale = [fma(cfg.step_size, p2(cfg.shifts[c]), MZ) for c in range(N)]
         coef = [(fma(xr[c], scale[c], MZ), fma(xi[c], scale[c], MZ)) for c in range(N)]
-        return SolveResult(coef, False, -1, self.count, steps, self.trace)
+        nonfinite = any(exponent_all_ones(part) for pair in coef for part in pair)
+        return SolveResult(coef, False, -1, self.count, steps, self.trace, nonfinite)
 
 
 def solve(re, im, cfg, trace=False):
