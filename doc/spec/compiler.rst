@@ -24,6 +24,15 @@ therefore keep the old shape shifted by the update of entry h, and the FMA work 
 count are the same for every ``k_max``. The clamp to 63 keeps ``k_max`` = 63 from wrapping the
 6-bit index to 0.
 
+Before the hold, we looked at which components saturate in the reference model's closed loop
+(``dv/model/closed_loop.py``, both builds, two beams, six iterations, seed 1, four captures of
+8,064 samples an iteration). ``k_max`` was 30 or 31 on every compile, and up to 37 components
+a compile saturated, all of them in entries 43 to 63 of branch 0 (whose base values already sit
+near 1.2) and branch 6, so at least 11 entries above ``k_max + 1``. No component at or below
+``k_max + 1`` saturated, the largest there being 20,219 in branch 0 and 3,763 in the other
+branches, so the saturation came only from the polynomial's growth above the data, which every
+compile added again to the entries it had already moved.
+
 FMA operations
 ~~~~~~~~~~~~~~
 
