@@ -6,6 +6,7 @@ is missed, 2 when the run could not complete.
 """
 
 import argparse
+import multiprocessing
 import sys
 import time
 from dataclasses import dataclass, field
@@ -44,10 +45,21 @@ LOOP_DELAY = {"large": 227.5, "small": 139.5}
 # Stimulus seeds of the calibration dwells, beside the iteration numbers
 CALIBRATION_DWELL = 1000
 
-# What the control would decide on a trial, shown only: the first capture of the set's dwell
-# against the last one of its predecessor
-TRIAL_MARGIN_DB = 0.0
-TRIAL_ACP_TOLERANCE_DB = 0.5
+# Trial judgment as the control makes it: LOOP_TRIAL_CAPTURES captures of the trial set, one
+# per port, each against its port's reference, no NMSE margin and an adjacent-channel allowance
+# of 43/256 of a log2 step (0.5 dB) a capture
+TRIAL_CAPTURES = 4
+TRIAL_MARGIN_Q88 = 0
+TRIAL_ACP_TOLERANCE_Q88 = 43
+
+# Every set is measured on the main lobe over the same streams of OFDM, seeded from
+# MEASURE_DWELL on, so that sets are compared on one signal. A set's own capture stream, with
+# new OFDM, carries its trial captures (numbers 0 to 3) and the captures of the next
+# iteration (numbers 4 to 7).
+MEASURE_STREAMS = 8
+MEASURE_DWELL = 2000
+CAPTURE_POSITIONS = 8
+COLLECT_FIRST = 4
 
 DB_PER_LOG2_Q88 = 10 * np.log10(2) / 256
 FLOAT_STAGES = ("farrow", "front", "accum", "solver", "oracle", "actuator")
@@ -65,6 +77,22 @@ def aclr_db(frequency, power, carrier, build):
     inside = np.sum(power[np.abs(frequency) <= width / 2])
     sides = [np.sum(power[np.abs(frequency - side) <= width / 2]) for side in (-offset, offset)]
     return 10 * np.log10(max(sides) / inside)
+
+
+def measured(length):
+    """Largest 5-smooth length up to length, which keeps the FFTs of the delay search fast."""
+    best = 1
+    power2 = 1
+    while power2 <= length:
+        power3 = power2
+        while power3 <= length:
+            power5 = power3
+            while power5 <= length:
+                best = max(best, power5)
+                power5 *= 5
+            power3 *= 3
+        power2 *= 2
+    return best
 
 
 def log_db(value):
@@ -124,7 +152,7 @@ class Loop:
         self.pulse = stimulus.cfr_pulse(CFR_EDGE)
         self.thresholds = tuple(threshold_code(db) for db in CFR_THRESHOLD_DB)
         self.floats = set(args.float)
-        needed = FIRST_START + plant.PORTS * CAPTURE_SPACING + 8192 + STREAM_TAIL
+        needed = FIRST_START + CAPTURE_POSITIONS * CAPTURE_SPACING + 8192 + STREAM_TAIL
         symbol = 2 * (self.carrier.fft_size + self.carrier.cp_length)
         self.symbols = -(-needed // symbol)
         chains = {}
@@ -142,12 +170,12 @@ class Loop:
 
     # Transmit side
 
-    def stream(self, target, tag, lut=None, captures=None):
-        """One dwell of OFDM through the chain model and the plant, with capture triggers."""
+    def stream(self, target, tag, lut=None, captures=None, transmit=True):
+        """One stream of OFDM through the chain model and the plant, with capture triggers."""
         seed = [self.args.seed, target.chain, target.beam, tag]
         signal, _, _ = stimulus.ofdm(self.carrier, self.symbols, seed=seed)
         x_i, x_q = stimulus.quantize(signal, RMS_DBFS)
-        captures = self.args.captures if captures is None else captures
+        captures = CAPTURE_POSITIONS if captures is None else captures
         starts = [FIRST_START + c * CAPTURE_SPACING for c in range(captures)]
         commands = [Command(1, target.beam)]
         commands += [Command(start, target.beam, capture=True) for start in starts]
@@ -166,7 +194,7 @@ class Loop:
             u_parts = result.a
         x = x_parts[0] + 1j * x_parts[1]
         u = u_parts[0] + 1j * u_parts[1]
-        sent = self.subarrays[target.chain].transmit(u, target.beam)
+        sent = self.subarrays[target.chain].transmit(u, target.beam) if transmit else None
         triggers = [capture.trigger(start, CAP_SETTLE, self.build.lanes) for start in starts]
         return Stream(x, u, x_parts, u_parts, triggers, sent)
 
@@ -184,19 +212,74 @@ class Loop:
 
     def figures(self, stream):
         """Main-lobe NMSE against x after its best delay and gain, and the worse ACLR side."""
-        inner = slice(FIRST_START, len(stream.x) - STREAM_TAIL)
+        error, frequency, power = self.main_lobe_figures(stream)
+        return 10 * np.log10(error), aclr_db(frequency, power, self.carrier, self.args.build)
+
+    def main_lobe_figures(self, stream):
+        """Normalized main-lobe error and the main lobe's power spectrum of one stream."""
+        inner = slice(FIRST_START, FIRST_START + measured(len(stream.x) - FIRST_START
+                                                          - STREAM_TAIL))
         _, _, error = plant.best_delay(stream.x[inner], stream.sent.main_lobe_dpd[inner])
         rate = plant.OVERSAMPLE * self.build.dpd_rate
         main_lobe = stream.sent.main_lobe[plant.OVERSAMPLE * inner.start:
                                           plant.OVERSAMPLE * inner.stop]
         frequency, power = spectrum(main_lobe, rate)
-        return 10 * np.log10(error), aclr_db(frequency, power, self.carrier, self.args.build)
+        return error, frequency, power
+
+    def dwell(self, target, lut, tag):
+        """The capture stream of a set and the set's main-lobe NMSE and ACLR over the
+        measurement streams."""
+        work = [(target, MEASURE_DWELL + number, lut)
+                for number in range(self.args.measure_streams)]
+        pool = None
+        if self.args.jobs > 1:
+            pool = multiprocessing.get_context("fork").Pool(min(self.args.jobs, len(work)),
+                                                            initializer=_adopt, initargs=(self,))
+            pending = pool.map_async(_measure_stream, work)
+        first = self.stream(target, tag, lut)
+        if pool is None:
+            results = [_measure_stream(item, self) for item in work]
+        else:
+            results = pending.get()
+            pool.close()
+            pool.join()
+        frequency = results[0][1]
+        power = np.mean([result[2] for result in results], axis=0)
+        nmse = 10 * np.log10(np.mean([result[0] for result in results]))
+        return first, nmse, aclr_db(frequency, power, self.carrier, self.args.build)
 
     def aligned_main_lobe(self, target, stream):
         """ML(n + d) / G with d and G the main lobe's best delay and gain against u, and d."""
-        inner = slice(FIRST_START, len(stream.u) - STREAM_TAIL)
+        inner = slice(FIRST_START, FIRST_START + measured(len(stream.u) - FIRST_START
+                                                          - STREAM_TAIL))
         delay, gain, _ = plant.best_delay(stream.u[inner], stream.sent.main_lobe_dpd[inner])
         return plant.shift(stream.sent.main_lobe_dpd, delay) / gain, delay
+
+    def operating_point(self):
+        """1e-4 CCDF peak of the PAs' input without DPD over the measurement streams, and the
+        main lobe's gain for a constant envelope at that peak against its small-signal gain."""
+        magnitude = []
+        for target in self.targets:
+            for number in range(self.args.measure_streams):
+                stream = self.stream(target, MEASURE_DWELL + number, gmp.identity_lut(), 0,
+                                     transmit=False)
+                magnitude.append(np.abs(stream.u[FIRST_START:len(stream.u) - STREAM_TAIL]))
+        magnitude = np.concatenate(magnitude)
+        rms = np.sqrt(np.mean(magnitude ** 2))
+        peak = np.quantile(magnitude, 1 - 1e-4)
+        print(f"Operating point without DPD: u at {20 * np.log10(rms / 32768):.2f} dBFS rms, "
+              f"1e-4 CCDF peak {20 * np.log10(peak / 32768):.2f} dBFS "
+              f"({20 * np.log10(peak / rms):.2f} dB above rms) over {len(magnitude)} samples")
+        for target in self.targets:
+            gains = []
+            for level in (1.0, peak):
+                sent = self.subarrays[target.chain].transmit(np.full(4096, level + 0j),
+                                                             target.beam)
+                gains.append(np.mean(sent.main_lobe_dpd[1024:3072]) / level)
+            ratio = gains[1] / gains[0]
+            print(f"  chain {target.chain} beam {target.beam}: main-lobe gain at the peak "
+                  f"{20 * np.log10(abs(ratio)):+.2f} dB and {np.degrees(np.angle(ratio)):+.1f} "
+                  "deg against small signal")
 
     # Firmware calibration
 
@@ -291,11 +374,25 @@ class Loop:
         ml = u_p + self.weight_float[target.beam, port] * (o_d / gain - u_p)
         return ml - x_p
 
+    def measure_capture(self, target, stream, number):
+        """Engine measurement of capture number of a stream, on port number mod 4."""
+        port = number % plant.PORTS
+        x, u, o, over = self.buffers(target, stream, number, port)
+        if over:
+            return None, port, (x, u, o)
+        settings = adapt.Settings(count=self.args.count, eq_taps=self.eq[target.chain, port],
+                                  weight=self.weight[target.beam, port])
+        found = (measure_ideal_delay(x, u, o, settings) if "farrow" in self.floats
+                 else adapt.measure(x, u, o, settings))
+        return found, port, (x, u, o)
+
     def iterate(self, target, stream):
-        """One iteration from the dwell's captures: accumulate, solve and compile."""
+        """One iteration from the stream's collection captures: accumulate, solve and compile.
+        The engine list holds (NMSE, ACP, port) of every used capture, Q8.8 log2."""
         args = self.args
+        numbers = range(COLLECT_FIRST, COLLECT_FIRST + args.captures)
         peak = max(np.max(np.abs(stream.x[t:t + capture.CAPTURE_SAMPLES]))
-                   for t in stream.triggers)
+                   for t in (stream.triggers[number] for number in numbers))
         shifts = self.shifts_for_peak(peak)
         float_sums = "accum" in self.floats
         aligned = self.aligned_main_lobe(target, stream)[0] if "oracle" in self.floats else None
@@ -303,17 +400,13 @@ class Loop:
         rows = []
         engine = []
         rejected = 0
-        for number in range(args.captures):
-            port = number % plant.PORTS
-            x, u, o, over = self.buffers(target, stream, number, port)
-            if over:
+        k_max = 0
+        for number in numbers:
+            found, port, (x, u, o) = self.measure_capture(target, stream, number)
+            if found is None:
                 rejected += 1
                 continue
-            settings = adapt.Settings(count=args.count, eq_taps=self.eq[target.chain, port],
-                                      weight=self.weight[target.beam, port])
-            found = (measure_ideal_delay(x, u, o, settings) if "farrow" in self.floats
-                     else adapt.measure(x, u, o, settings))
-            engine.append((log_db(found.quality.nmse), log_db(found.quality.acp), port))
+            engine.append((found.quality.nmse, found.quality.acp, port))
             if self.floats & {"front", "oracle"}:
                 e = self.error_float(target, stream, number, x, u, o, port, aligned)
                 e_parts = (np.clip(np.round(e.real), -32768, 32767).astype(np.int64),
@@ -323,8 +416,12 @@ class Loop:
                 e = found.e[0] + 1j * found.e[1]
             if float_sums:
                 rows.append((x, e))
+                processed = range(adapt.PROC_REF_START, adapt.PROC_REF_START + args.count)
+                k_max = max([k_max] + [accum.lut_index(int(x[0][n]), int(x[1][n]))
+                                       for n in processed])
             else:
                 self.feed(accumulator, x, e_parts, shifts)
+                k_max = accumulator.k_max
         if not engine:
             return None, engine, rejected, shifts, "every capture rejected"
 
@@ -338,15 +435,17 @@ class Loop:
                                   [int(v) for v in accumulator.acc_im], config)
             if result.pivot_fail:
                 return None, engine, rejected, shifts, f"pivot failed at {result.fail_column}"
+            if result.nonfinite:
+                return None, engine, rejected, shifts, "non-finite coefficient"
             coef = result.coef
         old_words = [[(int(target.lut[b, k, 0]), int(target.lut[b, k, 1]))
                       for b in range(gmp.NUM_BRANCHES)] for k in range(gmp.LUT_ENTRIES)]
-        words, saturated = compiler.compile_slot(old_words, coef)
+        words, saturated = compiler.compile_slot(old_words, coef, k_max=k_max)
         lut = np.zeros_like(target.lut)
         for k, word in enumerate(words):
             for b, (i, q) in enumerate(word):
                 lut[b, k] = (i, q)
-        note = []
+        note = [f"k_max {k_max}"]
         if accumulator.clipped:
             note.append("basis clipped")
         if accumulator.overflow:
@@ -404,7 +503,7 @@ class Loop:
               f"MHz occupied in {CHANNEL_BANDWIDTH[args.build] / 1e6:.0f} MHz at "
               f"{self.build.dpd_rate / 1e6:.2f} Msps, x at {RMS_DBFS} dBFS rms after CFR "
               f"({CFR_THRESHOLD_DB[0]} and {CFR_THRESHOLD_DB[1]} dB thresholds), "
-              f"{self.symbols} OFDM symbols a dwell, seed {args.seed}")
+              f"{self.symbols} OFDM symbols a stream, seed {args.seed}")
         print(f"Plant: 8 x 8 PAs a chain, orders {plant.PA_ORDERS}, {plant.PA_MEMORY} memory "
               f"taps, spread +-{plant.GAIN_SPREAD_DB} dB and +-{plant.PHASE_SPREAD_DEG} deg, "
               f"nonlinear spread +-{plant.NONLINEAR_SPREAD:.0%}; loop delay "
@@ -414,51 +513,87 @@ class Loop:
               f"{', '.join(str(n % plant.PORTS) for n in range(args.captures))}, SOLVE_STEP "
               f"{args.step}, SOLVE_REGULARIZATION {args.regularization:g} of the order-1 "
               f"diagonal, SOLVE_REFINE {args.refine}, shifts from the capture peak")
+        length = measured(self.symbols * 2 * (self.carrier.fft_size + self.carrier.cp_length)
+                          - FIRST_START - STREAM_TAIL)
+        print(f"Trial: {TRIAL_CAPTURES} captures on ports 0 to 3 against the references of "
+              f"their ports, LOOP_MARGIN {TRIAL_MARGIN_Q88}, LOOP_ACP_TOL "
+              f"{TRIAL_ACP_TOLERANCE_Q88}; every set measured on the main lobe over the same "
+              f"{args.measure_streams} streams of {length} samples")
         print(f"Float stand-ins: {stand_ins}; every other stage of the engine and the chain "
               "is the bit-exact model")
 
+    def judge(self, target, stream, references):
+        """Trial captures of a stream against the references of their ports: the differences
+        (NMSE, ACP, port) in Q8.8 log2, the captures not judged, and the decision."""
+        differences = []
+        skipped = []
+        for number in range(TRIAL_CAPTURES):
+            found, port, _ = self.measure_capture(target, stream, number)
+            if found is None:
+                skipped.append(f"port {port} over range")
+            elif port not in references:
+                skipped.append(f"port {port} without reference")
+            else:
+                reference = references[port]
+                differences.append((found.quality.nmse - reference[0],
+                                    found.quality.acp - reference[1], port))
+        if len(differences) < TRIAL_CAPTURES:
+            return differences, skipped, False
+        sum_nmse = sum(v[0] for v in differences)
+        sum_acp = sum(v[1] for v in differences)
+        accepted = (sum_nmse <= -TRIAL_CAPTURES * TRIAL_MARGIN_Q88
+                    and sum_acp <= TRIAL_CAPTURES * TRIAL_ACP_TOLERANCE_Q88)
+        return differences, skipped, accepted
+
     def adapt_beam(self, target):
-        """Iterations of one beam; True when both targets hold after the last one."""
+        """Iterations of one beam; True when both targets hold with the set on air after the
+        last one."""
         args = self.args
         print(f"\nChain {target.chain} beam {target.beam}")
-        print("  set  ML NMSE    ACLR  engine NMSE  engine ACP  engine figures by capture (port 0, "
-              "1, 2, 3), solve of the dwell")
-        reference = None
-        met_at = None
-        for iteration in range(args.iterations + 1):
-            stream = self.stream(target, iteration)
-            nmse, aclr = self.figures(stream)
-            if nmse <= TARGET_NMSE_DB and aclr <= TARGET_ACLR_DB and met_at is None:
-                met_at = iteration
-            if iteration == args.iterations:
-                print(f"  {iteration:3d}  {nmse:7.2f}  {aclr:7.2f}")
-                break
+        print("  iter  trial NMSE  trial ACLR  decision   on-air NMSE  on-air ACLR  engine "
+              "figures of the iteration's captures by port, trial differences, solve")
+        tag = 0
+        stream, nmse, aclr = self.dwell(target, target.lut, tag)
+        print(f"  {0:4d}  {'':10s}  {'':10s}  {'':9s}  {nmse:11.2f}  {aclr:11.2f}  identity set")
+        met_at = 0 if nmse <= TARGET_NMSE_DB and aclr <= TARGET_ACLR_DB else None
+        for iteration in range(1, args.iterations + 1):
             lut, engine, rejected, shifts, note = self.iterate(target, stream)
-            engine_nmse = np.mean([v[0] for v in engine]) if engine else np.nan
-            engine_acp = np.mean([v[1] for v in engine]) if engine else np.nan
-            notes = ["NMSE " + "/".join(f"{v[0]:.1f}" for v in engine),
-                     "ACP " + "/".join(f"{v[1]:.1f}" for v in engine), f"shifts {shifts}",
-                     f"lambda {fp32.to_double(self.regularization(shifts)):.3g}"]
-            if reference is not None and engine:
-                better = (engine[0][0] < reference[0] - TRIAL_MARGIN_DB
-                          and engine[0][1] <= reference[1] + TRIAL_ACP_TOLERANCE_DB)
-                notes.append("trial accepted" if better else "trial would roll back")
-            if engine:
-                reference = engine[-1]
+            notes = ["NMSE " + "/".join(f"{log_db(v[0]):.1f}" for v in engine),
+                     "ACP " + "/".join(f"{log_db(v[1]):.1f}" for v in engine)]
             if rejected:
                 notes.append(f"{rejected} captures rejected")
+            if lut is None:
+                print(f"  ERROR: no set from iteration {iteration} ({note}); "
+                      + "; ".join(notes))
+                return False
+            references = {port: (n, a) for n, a, port in engine}
+            tag += CAPTURE_POSITIONS
+            trial_stream, trial_nmse, trial_aclr = self.dwell(target, lut, tag)
+            differences, skipped, accepted = self.judge(target, trial_stream, references)
+            notes.append("trial dNMSE " + "/".join(f"{log_db(v[0]):+.1f}" for v in differences)
+                         + f" sum {log_db(sum(v[0] for v in differences)):+.2f}")
+            notes.append("dACP " + "/".join(f"{log_db(v[1]):+.1f}" for v in differences)
+                         + f" sum {log_db(sum(v[1] for v in differences)):+.2f}")
+            notes += skipped
+            notes.append(f"shifts {shifts}")
             if note:
                 notes.append(note)
-            print(f"  {iteration:3d}  {nmse:7.2f}  {aclr:7.2f}  {engine_nmse:11.2f}  "
-                  f"{engine_acp:10.2f}  {'; '.join(notes)}")
-            if lut is None:
-                print(f"  ERROR: no set from iteration {iteration + 1}")
-                return False
-            target.lut = lut
+            if accepted:
+                target.lut = lut
+                stream, nmse, aclr = trial_stream, trial_nmse, trial_aclr
+            else:
+                # the predecessor stays on air, and its next iteration needs new captures
+                tag += CAPTURE_POSITIONS
+                stream, nmse, aclr = self.dwell(target, target.lut, tag)
+            print(f"  {iteration:4d}  {trial_nmse:10.2f}  {trial_aclr:10.2f}  "
+                  f"{'accepted' if accepted else 'rollback':9s}  {nmse:11.2f}  {aclr:11.2f}  "
+                  + "; ".join(notes), flush=True)
+            if nmse <= TARGET_NMSE_DB and aclr <= TARGET_ACLR_DB and met_at is None:
+                met_at = iteration
         passed = nmse <= TARGET_NMSE_DB and aclr <= TARGET_ACLR_DB
-        first = "" if met_at is None else f", first met by set {met_at}"
-        print(f"  NMSE <= {TARGET_NMSE_DB} dB and ACLR <= {TARGET_ACLR_DB} dBc with set "
-              f"{args.iterations}: {'met' if passed else 'MISSED'}{first}")
+        first = "" if met_at is None else f", first met after iteration {met_at}"
+        print(f"  NMSE <= {TARGET_NMSE_DB} dB and ACLR <= {TARGET_ACLR_DB} dBc on air after "
+              f"iteration {args.iterations}: {'met' if passed else 'MISSED'}{first}")
         return passed
 
     def run(self):
@@ -469,6 +604,21 @@ class Loop:
         results = [self.adapt_beam(target) for target in self.targets]
         print(f"\nRun time {time.time() - start:.0f} s")
         return all(results)
+
+
+_WORKER_LOOP = None
+
+
+def _adopt(loop):
+    global _WORKER_LOOP
+    _WORKER_LOOP = loop
+
+
+def _measure_stream(work, loop=None):
+    """Main-lobe figures of one measurement stream, without captures."""
+    target, tag, lut = work
+    loop = _WORKER_LOOP if loop is None else loop
+    return loop.main_lobe_figures(loop.stream(target, tag, lut, 0))
 
 
 def main():
@@ -485,6 +635,12 @@ def main():
     parser.add_argument("--regularization", type=float, default=1e-6,
                         help="SOLVE_REGULARIZATION as a fraction of the order-1 diagonal")
     parser.add_argument("--refine", type=int, default=2, help="SOLVE_REFINE")
+    parser.add_argument("--measure-streams", type=int, default=MEASURE_STREAMS,
+                        help="streams over which a set's NMSE and ACLR are measured")
+    parser.add_argument("--operating-point", action="store_true",
+                        help="print the plant's operating point without DPD and stop")
+    parser.add_argument("--jobs", type=int, default=1,
+                        help="processes that measure the streams of a set")
     parser.add_argument("--loop-delay", type=float,
                         help="loop delay from the DAC to the ADC in samples (default "
                         + ", ".join(f"{v} {k}" for k, v in LOOP_DELAY.items()) + ")")
@@ -497,6 +653,9 @@ def main():
     if args.iterations < 1 or args.beams < 1:
         parser.error("at least one beam and one iteration")
     try:
+        if args.operating_point:
+            Loop(args).operating_point()
+            return 0
         passed = Loop(args).run()
     except (OSError, ValueError) as failure:
         print(f"ERROR: {failure}")
