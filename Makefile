@@ -82,11 +82,12 @@ solver-accuracy: unit-solver
 	  --rtl $(BUILD_DIR)/unit_solver/Vtb --out $(BUILD_DIR)/solver_accuracy
 
 # Closed loop of the reference model against the testbench plant, both builds, outside CI. It
-# fails when a beam misses the NMSE or ACLR target after its six iterations.
+# fails when a beam misses the NMSE or ACLR target after its six iterations. The figures do
+# not depend on JOBS, which only spreads the measurement streams of a set over processes.
 .PHONY: closed-loop-model
 closed-loop-model:
-	$(PYTHON) dv/model/closed_loop.py --build large --beams 2 --iterations 6 --seed 1
-	$(PYTHON) dv/model/closed_loop.py --build small --beams 2 --iterations 6 --seed 1
+	$(PYTHON) dv/model/closed_loop.py --build large --beams 2 --iterations 6 --seed 1 --jobs $(JOBS)
+	$(PYTHON) dv/model/closed_loop.py --build small --beams 2 --iterations 6 --seed 1 --jobs $(JOBS)
 
 # Synthesis and layout on ASAP7 with OpenROAD-flow-scripts in FLOW_HOME. SYN_TOP picks a unit
 # as the top and SYN_EXCLUDE drops sources from the list for such a run.
