@@ -11,8 +11,9 @@ from scipy import signal
 
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 
-from lbg_model import (adapt, adapt_ctrl, align, beam, capture, cfr, chain, farrow,  # noqa: E402
-                       fixed, gmp, hb, obs_model, primitives, quality, regmap, stimulus)
+from lbg_model import (accum, adapt, adapt_ctrl, align, beam, capture, cfr, chain,  # noqa: E402
+                       compiler, farrow, fixed, fp32, gmp, hb, obs_model, primitives, quality,
+                       regmap, solver, stimulus)
 from lbg_model.beam import Command  # noqa: E402
 from lbg_model.params import BEAM_TX_OFF  # noqa: E402
 
@@ -729,8 +730,10 @@ def ctrl_iteration_improves_and_is_deterministic():
     x2, trial = ctrl_capture(np.random.default_rng(6), new, 0.05)
     assert trial.quality.nmse < first.quality.nmse - 256, "at least 3 dB better"
     judged = control.job(adapt_ctrl.Capture(0, 2, 1, x2, trial))
-    assert judged.judged and judged.accepted and judged.kind == adapt_ctrl.ON_TRIAL
-    assert (judged.target, judged.source) == (2, 8), "the predecessor is the next TARGET"
+    assert judged.judged and judged.accepted and judged.kind == adapt_ctrl.ACCEPTED
+    assert judged.opened and judged.target == 2, "the predecessor is the next TARGET"
+    assert control.iteration.captures == 0, "the trial capture is not accumulated"
+    assert control.beam_state(0, 2) == adapt_ctrl.COLLECTING and control.valid_bits(0, 2) == 0
 
 
 @test
@@ -759,28 +762,34 @@ def ctrl_job_rules():
     for slot in range(8):
         control.load(0, slot, gmp.identity_lut())
     good = fake_measurement(-2560, -3000, 6000)
-    # first capture of a beam opens an iteration and is its baseline (DR-2)
-    first = control.job(adapt_ctrl.Capture(0, 1, 0, x, good))
+    # first capture of a beam opens an iteration and is the reference of its port (DR-2)
+    first = control.job(adapt_ctrl.Capture(0, 1, 0, x, good, port=0))
     assert first.kind == adapt_ctrl.COLLECTED and first.opened and first.target == 8
-    assert control.reference[(0, 1)] == (-2560, -3000)
-    assert control.beam_state_word(0, 1) == 1 | 4
+    assert control.reference == {(0, 1, 0): (-2560, -3000)}
+    assert control.beam_state_word(0, 1) == 1 | (1 << 4)
     # another beam is discarded while the iteration is open (DR-17), a stale one too
     assert control.job(adapt_ctrl.Capture(0, 4, 0, x, good)).kind == adapt_ctrl.OTHER_BEAM
     assert control.job(adapt_ctrl.Capture(0, 1, 5, x, good)).kind == adapt_ctrl.STALE
-    assert control.counts["DISCARD_COUNT"] == 2 and (0, 4) not in control.reference
+    assert control.counts["DISCARD_COUNT"] == 2 and control.valid_bits(0, 4) == 0
     # a low-power capture drops the iteration that holds its sums
     low = control.job(adapt_ctrl.Capture(0, 1, 0, x, fake_measurement(0, 0, -3000)))
     assert low.kind == adapt_ctrl.LOW_POWER and control.iteration is None
     assert control.stores[0].state[8] == 0 and control.beam_state(0, 1) == adapt_ctrl.IDLE
-    assert control.job(adapt_ctrl.Capture(0, 1, 0, x, good)).opened
-    second = control.job(adapt_ctrl.Capture(0, 1, 0, x, fake_measurement(-2600, -3010, 6000)))
-    assert second.kind == adapt_ctrl.ON_TRIAL and second.target == 8
-    assert control.reference[(0, 1)] == (-2600, -3010), "the latest used capture"
-    assert control.beam_state_word(0, 1) == 3 | 4 | (1 << 8) | (1 << 16)
-    # a second beam takes the other spare, a third is declined at once (DR-4)
+    # the next iteration clears the valid bits when it opens (DR-20, DR-22)
+    assert control.job(adapt_ctrl.Capture(0, 1, 0, x, good, port=3)).opened
+    assert control.valid_bits(0, 1) == 1 << 3
+    second = control.job(adapt_ctrl.Capture(0, 1, 0, x, fake_measurement(-2600, -3010, 6000),
+                                            port=2))
+    samples = range(adapt.PROC_REF_START, adapt.PROC_REF_START + 1024)
+    k_max = max(accum.lut_index(int(x[0][n]), int(x[1][n])) for n in samples)
+    assert second.kind == adapt_ctrl.ON_TRIAL and second.target == 8 and second.k_max == k_max
+    assert control.reference == {(0, 1, 3): (-2560, -3000), (0, 1, 2): (-2600, -3010)}
+    assert control.beam_state_word(0, 1) == 3 | (0xC << 4) | (1 << 8) | (1 << 16)
+    # a second beam takes the other spare and trial record 1, a third is declined (DR-4)
     control.job(adapt_ctrl.Capture(0, 2, 0, x, good))
     assert control.job(adapt_ctrl.Capture(0, 2, 0, x, good)).kind == adapt_ctrl.ON_TRIAL
     assert control.stores[0].state[8:] == [2, 2]
+    assert control.beam_state_word(0, 2) == 3 | (1 << 4) | (2 << 8) | (1 << 16) | (1 << 27)
     declined = control.job(adapt_ctrl.Capture(0, 3, 0, x, good))
     assert declined.kind == adapt_ctrl.NO_SPARE and not declined.results_written
     assert control.counts["DECLINE_COUNT"] == 1
@@ -788,24 +797,32 @@ def ctrl_job_rules():
     assert control.job(adapt_ctrl.Capture(0, 2, 1, x, fake_measurement(0, 0, -3000))).kind \
         == adapt_ctrl.LOW_POWER
     assert control.beam_state(0, 2) == adapt_ctrl.TRIAL
-    # judged against the predecessor: short of the margin rolls back
+    # a trial capture on a port that the iteration did not measure is discarded and counted
+    noref = control.job(adapt_ctrl.Capture(0, 2, 1, x, good, port=1))
+    assert noref.kind == adapt_ctrl.NO_REFERENCE and control.counts["TRIAL_NOREF_COUNT"] == 1
+    assert control.beam_state(0, 2) == adapt_ctrl.TRIAL
+    # judged against its own port: short of the margin rolls back
     short = fake_measurement(-2560 - 63, -3000, 6000)
     rolled = control.job(adapt_ctrl.Capture(0, 2, 1, x, short))
-    assert rolled.kind == adapt_ctrl.ROLLED_BACK and control.stores[0].map_word(2) == 2 | (2 << 8)
-    assert control.reference[(0, 2)] == (-2560, -3000), "a rejected trial is not used"
-    # margin met but the adjacent power grew past the tolerance
+    assert rolled.kind == adapt_ctrl.ROLLED_BACK and rolled.sums == (-63, 0)
+    assert control.stores[0].map_word(2) == 2 | (2 << 8)
+    assert control.reference[(0, 2, 0)] == (-2560, -3000), "a trial is never a reference"
+    # margin met on port 2 but the adjacent power grew past the tolerance
     worse = fake_measurement(-2600 - 64, -3010 + 33, 6000)
-    assert control.job(adapt_ctrl.Capture(0, 1, 1, x, worse)).kind == adapt_ctrl.ROLLED_BACK
+    assert control.job(adapt_ctrl.Capture(0, 1, 1, x, worse, port=2)).kind \
+        == adapt_ctrl.ROLLED_BACK
     assert control.counts["ROLLBACK_COUNT"] == 2
-    assert control.stores[0].state[8:] == [0, 0]
+    assert control.stores[0].state[8:] == [0, 0] and control.records[0] == [None, None]
     assert not control.force(0, 1, True), "a force needs a trial"
-    # acceptance frees the predecessor, which the next iteration reserves
+    # acceptance frees the predecessor, and Reserve opens the next iteration with no capture
     control.job(adapt_ctrl.Capture(0, 1, 2, x, good))
     control.job(adapt_ctrl.Capture(0, 1, 2, x, good))
     better = fake_measurement(-2560 - 64, -3000 + 32, 6000)
     accepted = control.job(adapt_ctrl.Capture(0, 1, 3, x, better))
-    assert accepted.accepted and accepted.opened and accepted.target == 1
+    assert accepted.kind == adapt_ctrl.ACCEPTED and accepted.opened and accepted.target == 1
     assert control.stores[0].map_word(1) == 8 | (3 << 8) and control.counts["ACCEPT_COUNT"] == 1
+    assert control.loop_status() == 2 | (1 << 4), "open, no capture accumulated"
+    assert control.beam_state_word(0, 1) == 1 | (3 << 16), "valid bits cleared at the open"
     # beams outside LOOP_BEAM_ENABLE are measured only
     only = adapt_ctrl.Control("small", ctrl_config(adapt_enable={(0, 5)}))
     assert only.job(adapt_ctrl.Capture(0, 6, 0, x, good)).kind == adapt_ctrl.NOT_ADAPTED
@@ -826,6 +843,7 @@ def ctrl_abort_and_timeouts():
     store = control.stores[0]
     assert store.map[:3] == [0, 1, 2] and store.state[8:] == [0, 0]
     assert store.generation[1] == 2 and not store.on_trial(1)
+    assert not control.reference and control.records[0] == [None, None]
     # an iteration dropped by its timer frees its reservation
     slow = adapt_ctrl.Control("small", ctrl_config(captures=3))
     slow.job(adapt_ctrl.Capture(0, 1, 0, x, good))
@@ -840,6 +858,185 @@ def ctrl_abort_and_timeouts():
     outcome = failing.job(adapt_ctrl.Capture(0, 1, 0, x, good))
     assert outcome.kind == adapt_ctrl.PIVOT_FAIL and failing.stores[0].state[8] == 0
     assert failing.stores[0].map_word(1) == 1
+
+
+def trial_control(trial_captures, margin=0, tolerance=0, ports=(0,)):
+    """A control whose beam 1 is on trial after an iteration with one capture per port."""
+    control = adapt_ctrl.Control("small", ctrl_config(captures=len(ports), margin=margin,
+                                                      tolerance=tolerance,
+                                                      trial_captures=trial_captures))
+    for slot in range(8):
+        control.load(0, slot, gmp.identity_lut())
+    x = fake_x()
+    for port in ports:
+        outcome = control.job(adapt_ctrl.Capture(0, 1, 0, x, fake_measurement(-2560, -3000, 6000),
+                                                 port=port))
+    assert outcome.kind == adapt_ctrl.ON_TRIAL
+    return control, x
+
+
+def trial_job(control, x, nmse, acp, port=0):
+    generation = control.stores[0].generation[1]
+    figures = fake_measurement(-2560 + nmse, -3000 + acp, 6000)
+    return control.job(adapt_ctrl.Capture(0, 1, generation, x, figures, port=port))
+
+
+@test
+def ctrl_trial_decision_spec_example():
+    # K = 2, a margin of 0.5 and no tolerance; 0.4, 0.7 and 0.5 are taken as 102, 179 and 128
+    # in Q8.8, and 0.1 and 0.2 as 26 and 51
+    assert adapt_ctrl.accepts(-102 - 179, -26 - 51, 2, 0x80, 0)
+    assert not adapt_ctrl.accepts(-102 - 128, -26 - 51, 2, 0x80, 0), "each better, sum short"
+    control, x = trial_control(2, margin=0x80, ports=(0, 2))
+    counted = trial_job(control, x, -102, -26, port=0)
+    assert counted.kind == adapt_ctrl.COUNTED and counted.sums == (-102, -26)
+    assert control.trial_sums(0, 0) == (-102, -26) and control.beam_state_word(0, 1) >> 24 == 1
+    decided = trial_job(control, x, -179, -51, port=2)
+    assert decided.kind == adapt_ctrl.ACCEPTED and decided.sums == (-281, -77)
+    assert control.trial_sums(0, 0) == (0, 0), "the record is freed with the decision"
+    control, x = trial_control(2, margin=0x80, ports=(0, 2))
+    trial_job(control, x, -102, -26, port=0)
+    assert trial_job(control, x, -128, -51, port=2).kind == adapt_ctrl.ROLLED_BACK
+
+
+@test
+def ctrl_trial_decision_needs_the_improvement():
+    # DR-21: a margin of 0.5 and two captures 0.4 and 0.5 worse sum to +0.9, which a test of
+    # "at most K times the margin" passed
+    assert 102 + 128 <= 2 * 0x80
+    control, x = trial_control(2, margin=0x80)
+    trial_job(control, x, 102, 0)
+    assert trial_job(control, x, 128, 0).kind == adapt_ctrl.ROLLED_BACK
+    # at the boundary on one and on four captures
+    for captures in (1, 4):
+        for nmse, kind in ((-0x80, adapt_ctrl.ACCEPTED), (-0x80 + 1, adapt_ctrl.ROLLED_BACK)):
+            control, x = trial_control(captures, margin=0x80, tolerance=3)
+            for _ in range(captures - 1):
+                assert trial_job(control, x, -0x80, 3).kind == adapt_ctrl.COUNTED
+            outcome = trial_job(control, x, nmse, 3)
+            assert outcome.kind == kind, (captures, nmse, outcome.kind)
+        control, x = trial_control(captures, margin=0, tolerance=3)
+        for _ in range(captures - 1):
+            trial_job(control, x, 0, 3)
+        assert trial_job(control, x, 0, 4).kind == adapt_ctrl.ROLLED_BACK, "ACP past K * tol"
+    # the sums are 20-bit two's complement in their registers
+    assert adapt_ctrl.sum_word(-281) == 0xFFEE7
+
+
+@test
+def ctrl_trial_records_and_timers():
+    # DR-23: a 2-capture trial on one port finds the iteration's reference twice
+    control, x = trial_control(2, margin=0x10)
+    assert trial_job(control, x, -0x20, 0).kind == adapt_ctrl.COUNTED
+    assert control.reference[(0, 1, 0)] == (-2560, -3000), "trial figures are not stored"
+    assert trial_job(control, x, -0x20, 0).kind == adapt_ctrl.ACCEPTED
+    # a timeout after one counted capture frees the record, so a bad set starts from zero
+    control, x = trial_control(2, margin=0x10)
+    trial_job(control, x, -0x400, 0)
+    control.trial_timeout(0, 1)
+    assert control.records[0] == [None, None] and control.counts["TRIAL_TIMEOUT_COUNT"] == 1
+    assert control.beam_state_word(0, 1) & 0xF0 == 0x10, "the reference stays until the open"
+    generation = control.stores[0].generation[1]
+    control.job(adapt_ctrl.Capture(0, 1, generation, x, fake_measurement(-2560, -3000, 6000)))
+    assert control.beam_state(0, 1) == adapt_ctrl.TRIAL
+    trial_job(control, x, 0x40, 0)
+    assert trial_job(control, x, 0x40, 0).kind == adapt_ctrl.ROLLED_BACK
+    # K is sampled when the set goes on trial
+    control, x = trial_control(1)
+    control.config.trial_captures = 3
+    assert trial_job(control, x, -1, 0).kind == adapt_ctrl.ACCEPTED
+
+
+@test
+def ctrl_references_cleared_by_disable_and_abort():
+    # DR-22: a slot reloaded while the chain is disabled leaves no reference behind
+    control, x = trial_control(1, ports=(0, 1))
+    control.disable(0)
+    assert control.valid_bits(0, 1) == 0 and control.beam_state(0, 1) == adapt_ctrl.IDLE
+    assert control.records[0] == [None, None]
+    control.config.captures = 1
+    generation = control.stores[0].generation[1]
+    control.job(adapt_ctrl.Capture(0, 1, generation, x, fake_measurement(-2560, -3000, 6000),
+                                   port=1))
+    assert trial_job(control, x, -0x100, 0, port=2).kind == adapt_ctrl.NO_REFERENCE
+    assert trial_job(control, x, 0x100, 0, port=1).kind == adapt_ctrl.ROLLED_BACK
+    control, x = trial_control(1, ports=(0, 3))
+    control.abort()
+    assert not control.reference and control.records[0] == [None, None]
+
+
+@test
+def ctrl_nonfinite_solve():
+    x = fake_x()
+    control = adapt_ctrl.Control("small", ctrl_config(step=0x7F7FFFFF))
+    control.load(0, 1, gmp.identity_lut())
+    outcome = control.job(adapt_ctrl.Capture(0, 1, 0, x, fake_measurement(-2560, -3000, 6000)))
+    assert outcome.kind == adapt_ctrl.NONFINITE and outcome.solve.nonfinite
+    assert not outcome.solve.pivot_fail and outcome.words is None
+    assert control.counts["NONFINITE_COUNT"] == 1 and control.irq == {24}
+    assert control.solve_status == adapt_ctrl.SOLVE_STATUS_NONFINITE
+    assert control.stores[0].state[8] == 0 and control.stores[0].map_word(1) == 1
+    for value, refused in ((0x7FC00000, True), (0x7F800000, True), (0xFF800000, True),
+                           (0xBF800000, True), (0x80000001, True), (0x80000000, False),
+                           (0x7F7FFFFF, False), (0x00000001, False)):
+        assert adapt.step_refused(value) == refused, hex(value)
+
+
+@test
+def compiler_holds_the_update_above_k_max():
+    rng = np.random.default_rng(11)
+    old = [[(int(rng.integers(-20000, 20000)), int(rng.integers(-20000, 20000)))
+            for _ in range(8)] for _ in range(64)]
+    coef = [(fp32.from_double(float(rng.normal(0, 1e-3))),
+             fp32.from_double(float(rng.normal(0, 1e-3)))) for _ in range(40)]
+    full, _ = compiler.compile_slot(old, coef)
+    assert compiler.compile_slot(old, coef, 63)[0] == full
+    held, _ = compiler.compile_slot(old, coef, 20)
+    assert held[:22] == full[:22], "entries 0 to h = 21 use their own ratio"
+    for k in (22, 40, 63):
+        _, _, ops = compiler.compile_entry(old[k], coef, k, hold=21)
+        _, _, at_h = compiler.compile_entry(old[21], coef, 21)
+        for chain in range(16):
+            assert [op[3] for op in ops[chain][:4]] == [op[3] for op in at_h[chain][:4]]
+    # a coefficient large enough to saturate everything is counted on entries 0 to h only
+    big = [(fp32.from_double(10.0), fp32.from_double(-10.0))] * 40
+    assert compiler.compile_slot(old, big, 9)[1] == 16 * 11
+    assert compiler.compile_slot(old, big, 62)[1] == 16 * 64
+    assert compiler.hold_index(63) == 63 and compiler.hold_index(0) == 1
+
+
+@test
+def accumulator_k_max():
+    acc = accum.Accumulator()
+    shifts = [0] * 5
+    delays = [0] * 8
+    assert acc.k_max == 0
+    acc.beat((32767, 0), (0, 0), True, delays, delays, shifts)
+    assert acc.k_max == 0, "a history beat is not accumulated"
+    acc.beat((3 * 512 + 511, 0), (1, 1), False, delays, delays, shifts)
+    acc.beat((1000, 1000), (1, 1), False, delays, delays, shifts)
+    assert acc.k_max == 3
+    acc.beat((23170, 23170), (1, 1), False, delays, delays, shifts)
+    assert acc.k_max == min(accum.magnitude(23170, 23170) >> 9, 63) == 63
+    acc.clear()
+    assert acc.k_max == 0
+
+
+@test
+def solver_flags_a_nonfinite_coefficient():
+    rng = np.random.default_rng(4)
+    basis = rng.normal(size=(200, 40)) + 1j * rng.normal(size=(200, 40))
+    matrix = basis.conj().T @ basis * 2 ** 20
+    vector = basis.conj().T @ rng.normal(size=200) * 2 ** 30
+    re, im = accum.entries_from_system(matrix, vector)
+    finite = solver.solve(re, im, solver.SolveConfig(refine_steps=0))
+    assert not finite.nonfinite and not finite.pivot_fail
+    huge = solver.solve(re, im, solver.SolveConfig(refine_steps=0, step_size=0x7F7FFFFF))
+    assert huge.nonfinite and not huge.pivot_fail
+    assert any(fp32.is_inf(part) for pair in huge.coef for part in pair)
+    failed = solver.solve([0] * accum.ENTRIES, [0] * accum.ENTRIES,
+                          solver.SolveConfig(refine_steps=0))
+    assert failed.pivot_fail and not failed.nonfinite
 
 
 def main():

@@ -19,6 +19,7 @@ SOLVE_STEP = ADAPT_BASE + 0x014
 SOLVE_PIVOT = ADAPT_BASE + 0x018
 SOLVE_REFINE = ADAPT_BASE + 0x01C
 ACCUM_SHIFT = ADAPT_BASE + 0x020
+ACCUM_STATUS = ADAPT_BASE + 0x024
 
 ADAPT_CTRL_MEASURE = 1
 ADAPT_COUNT_RESET = 0x1F80
@@ -38,6 +39,12 @@ RES_VALID = 1 << 0
 RES_BUSY = 1 << 1
 RES_NO_PEAK = 1 << 2
 RES_NO_GAIN = 1 << 3
+
+
+def step_refused(value):
+    """SOLVE_STEP refuses NaN, infinities and negative values, and takes -0."""
+    exponent = (value >> 23) & 0xFF
+    return exponent == 0xFF or (value >> 31 == 1 and value & 0x7FFFFFFF != 0)
 
 
 def result_reg(slot, offset):

@@ -25,10 +25,14 @@ STALE = "stale"
 OTHER_BEAM = "other beam"
 LOW_POWER = "low power"
 NO_SPARE = "no spare"
+NO_REFERENCE = "no reference"
+COUNTED = "counted"
 ROLLED_BACK = "rolled back"
+ACCEPTED = "accepted"
 COLLECTED = "collected"
 ON_TRIAL = "on trial"
 PIVOT_FAIL = "pivot fail"
+NONFINITE = "nonfinite"
 NOT_ADAPTED = "not adapted"
 INTERRUPTED = "interrupted"
 
@@ -183,6 +187,10 @@ LOOP_ITER_TIMEOUT = adapt.ADAPT_BASE + 0x054
 LOOP_TRIAL_TIMEOUT = adapt.ADAPT_BASE + 0x058
 LOOP_STATUS = adapt.ADAPT_BASE + 0x05C
 LOOP_COUNT_CLEAR = adapt.ADAPT_BASE + 0x070
+LOOP_TRIAL_CAPTURES = adapt.ADAPT_BASE + 0x074
+SOLVE_STATUS = adapt.ADAPT_BASE + 0x078
+SOLVE_STATUS_PIVOT = 1 << 0
+SOLVE_STATUS_NONFINITE = 1 << 1
 LOOP_CTRL_ENABLE = 1 << 0
 LOOP_CTRL_ABORT = 1 << 1
 TIMEOUT_RESET = 0x01000000
@@ -190,8 +198,13 @@ FLOOR_RESET = 0x8000
 
 COUNTERS = ("ROLLBACK_COUNT", "ITER_TIMEOUT_COUNT", "TRIAL_TIMEOUT_COUNT", "PIVOT_FAIL_COUNT",
             "SATURATION_COUNT", "LOW_POWER_COUNT", "DISCARD_COUNT", "DECLINE_COUNT",
-            "TRIAL_COUNT", "ACCEPT_COUNT")
+            "TRIAL_COUNT", "ACCEPT_COUNT", "TRIAL_NOREF_COUNT", "NONFINITE_COUNT")
 COUNTER_ADDRESS = {name: adapt.ADAPT_BASE + 0x080 + 4 * i for i, name in enumerate(COUNTERS)}
+
+PORTS = 4
+TRIAL_RECORDS = 2
+SUM_WIDTH = 20
+SUM_MASK = (1 << SUM_WIDTH) - 1
 
 STATE_CODE = {IDLE: 0, COLLECTING: 1, SOLVING: 2, TRIAL: 3}
 
@@ -200,6 +213,7 @@ IRQ_LOOP_TIMEOUT = 20
 IRQ_LOOP_PIVOT = 21
 IRQ_LOOP_SATURATION = 22
 IRQ_LOOP_TRIAL = 23
+IRQ_LOOP_NONFINITE = 24
 
 
 def loop_beam_enable(chain):
@@ -210,8 +224,16 @@ def beam_state_address(chain, beam):
     return adapt.ADAPT_BASE + 0x800 + 0x80 * chain + 8 * beam
 
 
-def beam_ref_address(chain, beam):
-    return beam_state_address(chain, beam) + 4
+def beam_ref_address(chain, beam, port):
+    return adapt.ADAPT_BASE + 0xC00 + 16 * (16 * chain + beam) + 4 * port
+
+
+def trial_nmse_sum_address(chain, record):
+    return adapt.ADAPT_BASE + 0x0C0 + 8 * (2 * chain + record)
+
+
+def trial_acp_sum_address(chain, record):
+    return trial_nmse_sum_address(chain, record) + 4
 
 
 def q88(value):
@@ -219,11 +241,26 @@ def q88(value):
     return value & 0xFFFF
 
 
+def sum_word(value):
+    """A 20-bit signed trial sum as its register reads it."""
+    return value & SUM_MASK
+
+
+def refuses_margin(value):
+    """LOOP_MARGIN and LOOP_ACP_TOL refuse a write with bit 15 set."""
+    return bool(value & 0x8000)
+
+
+def refuses_trial_captures(value):
+    return not 1 <= (value & 0x7) <= 4
+
+
 @dataclass
 class Config:
     """Programmed figures of the control. margin, tolerance and floor are signed Q8.8 log2 like
     the result registers, and adapt_enable holds the (chain, beam) pairs of LOOP_BEAM_ENABLE."""
     captures: int = 1
+    trial_captures: int = 1
     margin: int = 0
     tolerance: int = 0
     floor: int = -0x8000
@@ -247,6 +284,7 @@ class Capture:
     measurement: object
     x_delay: tuple = (0, 1, 2, 3, 0, 0, 1, 2)
     mag_delay: tuple = (0, 1, 2, 3, 1, 2, 0, 0)
+    port: int = 0
 
 
 @dataclass
@@ -260,6 +298,9 @@ class Outcome:
     words: list = None
     saturated: int = 0
     opened: bool = False
+    counted: int = 0                    # trial captures counted after this one
+    sums: tuple = None                  # (S_n, S_a) after this trial capture
+    k_max: int = None
 
     @property
     def results_written(self):
@@ -272,13 +313,24 @@ def signed16(value):
     return value - 0x10000 if value & 0x8000 else value
 
 
+def accepts(sum_nmse, sum_acp, captures, margin, tolerance):
+    """The trial decision on the sums of differences over K = captures trial captures."""
+    return sum_nmse <= -captures * margin and sum_acp <= captures * tolerance
+
+
 def improves(trial, reference, margin, tolerance):
-    """Trial quality (NMSE, ACP) against the reference, both signed Q8.8 log2."""
-    if reference is None:
-        return True
-    nmse, acp = trial
-    ref_nmse, ref_acp = reference
-    return nmse <= ref_nmse - margin and acp <= ref_acp + tolerance
+    """A trial decided on one capture: (NMSE, ACP) against its port's reference, signed Q8.8."""
+    return accepts(trial[0] - reference[0], trial[1] - reference[1], 1, margin, tolerance)
+
+
+@dataclass
+class TrialRecord:
+    """One of the two trial records of a chain."""
+    beam: int
+    captures: int
+    counted: int = 0
+    sum_nmse: int = 0
+    sum_acp: int = 0
 
 
 @dataclass
@@ -300,10 +352,13 @@ class Control:
         self.config = config or Config()
         self.stores = [Store(build) for _ in range(chains or build.chains)]
         self.state = {}
-        self.reference = {}
+        self.reference = {}             # (chain, beam, port) with its valid bit set
+        self.reference_ram = {}         # what BEAM_REF reads, valid or not
+        self.records = [[None] * TRIAL_RECORDS for _ in self.stores]
         self.iteration = None
         self.counts = dict.fromkeys(COUNTERS, 0)
         self.irq = set()
+        self.solve_status = 0
         self.history = []
 
     def beam_state(self, chain, beam):
@@ -325,17 +380,58 @@ class Control:
         if irq is not None:
             self.irq.add(irq)
 
+    # references and trial records
+
+    def valid_bits(self, chain, beam):
+        return sum(1 << p for p in range(PORTS) if (chain, beam, p) in self.reference)
+
+    def clear_references(self, chain, beam):
+        for p in range(PORTS):
+            self.reference.pop((chain, beam, p), None)
+
+    def store_reference(self, chain, beam, port, quality):
+        self.reference[(chain, beam, port)] = quality
+        self.reference_ram[(chain, beam, port)] = quality
+
+    def record_of(self, chain, beam):
+        for t, record in enumerate(self.records[chain]):
+            if record is not None and record.beam == beam:
+                return t, record
+        return None, None
+
+    def free_record(self, chain, beam):
+        t, _ = self.record_of(chain, beam)
+        if t is not None:
+            self.records[chain][t] = None
+
     def beam_state_word(self, chain, beam):
-        """BEAM_STATE: 1:0 state, 2 reference valid, 12:8 predecessor, 23:16 generation."""
+        """BEAM_STATE: 1:0 state, 7:4 reference valid by port, 12:8 predecessor, 23:16
+        generation, 26:24 trial captures counted, 27 trial record."""
         store = self.stores[chain]
         predecessor = store.predecessor[beam] or 0
-        valid = int((chain, beam) in self.reference)
-        return (STATE_CODE[self.beam_state(chain, beam)] | (valid << 2) | (predecessor << 8)
-                | (store.generation[beam] << 16))
+        t, record = self.record_of(chain, beam)
+        counted = record.counted if record is not None else 0
+        return (STATE_CODE[self.beam_state(chain, beam)] | (self.valid_bits(chain, beam) << 4)
+                | (predecessor << 8) | (store.generation[beam] << 16) | (counted << 24)
+                | ((t or 0) << 27))
 
-    def beam_ref_word(self, chain, beam):
-        nmse, acp = self.reference.get((chain, beam), (0, 0))
+    def beam_ref_word(self, chain, beam, port):
+        nmse, acp = self.reference_ram.get((chain, beam, port), (0, 0))
         return q88(nmse) | (q88(acp) << 16)
+
+    def trial_sums(self, chain, t):
+        """(S_n, S_a) of trial record t, zero while it is free."""
+        record = self.records[chain][t]
+        return (0, 0) if record is None else (record.sum_nmse, record.sum_acp)
+
+    def loop_status(self, job=False):
+        """LOOP_STATUS with no cleanup running."""
+        it = self.iteration
+        if it is None:
+            return int(job)
+        return int(job) | 2 | (it.chain << 2) | (it.beam << 4) | (it.captures << 9)
+
+    # jobs
 
     def job(self, capture, interrupted=False):
         """One job. interrupted stands for an abort or a chain disable while the solver or the
@@ -351,9 +447,44 @@ class Control:
         self.state[(it.chain, it.beam)] = IDLE
         self.iteration = None
 
-    def _open(self, chain, beam, target):
+    def _reserve(self, chain, beam):
+        """Reserve, opening the beam's iteration with its valid bits cleared, or None."""
+        target = self.stores[chain].reserve()
+        if target is None:
+            return None
         self.iteration = Iteration(chain, beam, target, self.config.captures)
         self.state[(chain, beam)] = COLLECTING
+        self.clear_references(chain, beam)
+        return target
+
+    def _judge(self, cap, quality):
+        cfg = self.config
+        store = self.stores[cap.chain]
+        key = (cap.chain, cap.beam)
+        reference = self.reference.get((cap.chain, cap.beam, cap.port))
+        t, record = self.record_of(*key)
+        if reference is None:
+            self.count("TRIAL_NOREF_COUNT")
+            return Outcome(NO_REFERENCE, counted=record.counted,
+                           sums=(record.sum_nmse, record.sum_acp))
+        record.sum_nmse += quality[0] - reference[0]
+        record.sum_acp += quality[1] - reference[1]
+        record.counted += 1
+        sums = (record.sum_nmse, record.sum_acp)
+        if record.counted < record.captures:
+            return Outcome(COUNTED, counted=record.counted, sums=sums)
+        self.records[cap.chain][t] = None
+        if not accepts(*sums, record.captures, cfg.margin, cfg.tolerance):
+            store.rollback(cap.beam)
+            self.state[key] = IDLE
+            self.count("ROLLBACK_COUNT", IRQ_LOOP_ROLLBACK)
+            return Outcome(ROLLED_BACK, judged=True, counted=record.captures, sums=sums)
+        store.accept(cap.beam)
+        self.count("ACCEPT_COUNT")
+        self.state[key] = IDLE
+        target = self._reserve(*key)
+        return Outcome(ACCEPTED, judged=True, accepted=True, target=target,
+                       opened=target is not None, counted=record.captures, sums=sums)
 
     def _job(self, cap):
         cfg = self.config
@@ -373,11 +504,9 @@ class Control:
         state = self.beam_state(*key)
         opened = False
         if state == IDLE:
-            target = store.reserve()
-            if target is None:
+            if self._reserve(*key) is None:
                 self.count("DECLINE_COUNT")
                 return Outcome(NO_SPARE)
-            self._open(cap.chain, cap.beam, target)
             opened = True
 
         # decision: energy floor
@@ -389,68 +518,60 @@ class Control:
                 self._drop_iteration()
             return Outcome(LOW_POWER)
 
-        # judgment of a trial, whose acceptance opens the next iteration
-        judged = accepted = False
+        # a trial capture is judged and never accumulated
         if state == TRIAL:
-            judged = True
-            accepted = improves(quality, self.reference.get(key), cfg.margin, cfg.tolerance)
-            if not accepted:
-                store.rollback(cap.beam)
-                self.state[key] = IDLE
-                self.count("ROLLBACK_COUNT", IRQ_LOOP_ROLLBACK)
-                return Outcome(ROLLED_BACK, judged=True)
-            store.accept(cap.beam)
-            self.count("ACCEPT_COUNT")
-            self.state[key] = IDLE
-            self.reference[key] = quality
-            target = store.reserve()
-            if target is None:
-                return Outcome(NO_SPARE, judged=True, accepted=True)
-            self._open(cap.chain, cap.beam, target)
-            opened = True
+            return self._judge(cap, quality)
         it = self.iteration
 
         # the capture is used
-        self.reference[key] = quality
+        self.store_reference(cap.chain, cap.beam, cap.port, quality)
         accumulate(it.acc, cap.x, cap.measurement, cfg.count, cap.x_delay, cap.mag_delay,
                    order_shifts(cfg.accum_shift))
         it.captures += 1
         if it.captures < it.needed:
-            return Outcome(COLLECTED, judged=judged, accepted=accepted, target=it.target,
-                           opened=opened)
+            return Outcome(COLLECTED, target=it.target, opened=opened)
 
         # solve, compile and commit as trial
         self.state[key] = SOLVING
         if it.acc.saturated:
             self.count("SATURATION_COUNT", IRQ_LOOP_SATURATION)
-        if self.interrupted:
-            result = solve(it.acc, solve_config(it.acc, cfg.regularization, cfg.step, cfg.pivot,
-                                                cfg.refine))
-            words = None
-            if not result.pivot_fail:
-                words, _ = compiler.compile_slot(store.contents[store.map[cap.beam]], result.coef)
-            self._drop_iteration()
-            return Outcome(INTERRUPTED, judged=judged, accepted=accepted, target=it.target,
-                           solve=result, words=words, opened=opened)
+        k_max = it.acc.k_max
+        self.solve_status = 0
         result = solve(it.acc, solve_config(it.acc, cfg.regularization, cfg.step, cfg.pivot,
                                             cfg.refine))
+        if self.interrupted:
+            words = None
+            if not result.pivot_fail and not result.nonfinite:
+                words, _ = compiler.compile_slot(store.contents[store.map[cap.beam]], result.coef,
+                                                 k_max)
+            self._drop_iteration()
+            return Outcome(INTERRUPTED, target=it.target, solve=result, words=words,
+                           opened=opened, k_max=k_max)
         if result.pivot_fail:
             self._drop_iteration()
+            self.solve_status = SOLVE_STATUS_PIVOT
             self.count("PIVOT_FAIL_COUNT", IRQ_LOOP_PIVOT)
-            return Outcome(PIVOT_FAIL, judged=judged, accepted=accepted, target=it.target,
-                           solve=result, opened=opened)
+            return Outcome(PIVOT_FAIL, target=it.target, solve=result, opened=opened,
+                           k_max=k_max)
+        if result.nonfinite:
+            self._drop_iteration()
+            self.solve_status = SOLVE_STATUS_NONFINITE
+            self.count("NONFINITE_COUNT", IRQ_LOOP_NONFINITE)
+            return Outcome(NONFINITE, target=it.target, solve=result, opened=opened,
+                           k_max=k_max)
         source = store.map[cap.beam]
-        words, saturated = compiler.compile_slot(store.contents[source], result.coef)
+        words, saturated = compiler.compile_slot(store.contents[source], result.coef, k_max)
         if saturated:
             self.count("SATURATION_COUNT", IRQ_LOOP_SATURATION)
         store.contents[it.target] = words
         store.map_trial(cap.beam, it.target)
         self.iteration = None
         self.state[key] = TRIAL
+        t = self.records[cap.chain].index(None)
+        self.records[cap.chain][t] = TrialRecord(cap.beam, cfg.trial_captures)
         self.count("TRIAL_COUNT", IRQ_LOOP_TRIAL)
-        return Outcome(ON_TRIAL, judged=judged, accepted=accepted, target=it.target,
-                       source=source, solve=result, words=words, saturated=saturated,
-                       opened=opened)
+        return Outcome(ON_TRIAL, target=it.target, source=source, solve=result, words=words,
+                       saturated=saturated, opened=opened, k_max=k_max)
 
     # timers, abort and disable
 
@@ -463,10 +584,12 @@ class Control:
         if self.beam_state(chain, beam) == TRIAL:
             self.stores[chain].rollback(beam)
             self.state[(chain, beam)] = IDLE
+            self.free_record(chain, beam)
             self.count("TRIAL_TIMEOUT_COUNT", IRQ_LOOP_TIMEOUT)
 
     def abort(self, chains=None):
-        """Abort, or chain disable for the given chains. References are kept."""
+        """Abort, or chain disable for the given chains, which also clears the reference valid
+        bits of their beams and their trial records."""
         chains = range(len(self.stores)) if chains is None else chains
         it = self.iteration
         if it is not None and it.chain in chains:
@@ -475,6 +598,13 @@ class Control:
             if chain in chains and state == TRIAL:
                 self.stores[chain].rollback(beam)
                 self.state[(chain, beam)] = IDLE
+        for chain in chains:
+            self.records[chain] = [None] * TRIAL_RECORDS
+        for key in [key for key in self.reference if key[0] in chains]:
+            del self.reference[key]
+
+    def disable(self, chain):
+        self.abort([chain])
 
     def force(self, chain, beam, accept):
         if self.beam_state(chain, beam) != TRIAL:
@@ -484,6 +614,7 @@ class Control:
         else:
             self.stores[chain].rollback(beam)
         self.state[(chain, beam)] = IDLE
+        self.free_record(chain, beam)
         return True
 
     def remap(self, chain, beam, slot):
