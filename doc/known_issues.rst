@@ -19,14 +19,27 @@ tests as known failures without failing the run.
        against -40 dBc, while NMSE meets -35 dB on every beam (-39.14 dB and -38.73 dB) and the
        tapered beams meet both targets. The best figure of an untapered beam is -40.48 dBc, on
        the small build's sixth set, which its trial rolled back. The reference model's loop
-       (``make closed-loop-model``) misses the same way, at -39.5 dBc and -37.5 dBc. Two fixes
-       were tried on the model. A wider fit of the Farrow filter (to 0.30 or 0.35 of the DPD
+       (``make closed-loop-model``: N = 8,064, four captures an iteration, trials judged per port
+       over four captures, every set measured on the same eight streams) misses the same way.
+       Beam 0 ends at -39.52 dBc (large) and -38.81 dBc (small) with NMSE of -39.60 dB and
+       -39.42 dB, and beam 1 meets both targets (-44.44 dBc and -42.79 dBc). From the third
+       iteration on, beam 0's ACLR stays within 0.2 dB (-39.50 to -39.65 dBc large, -38.81 to
+       -39.01 dBc small). The large build rolled back its sixth trial (NMSE sum over the four
+       trial captures +0.16 dB), and the small build rolled back its fifth (+4.27 dB) and
+       accepted a sixth whose main-lobe ACLR was 0.2 dB worse (NMSE sum -0.51 dB,
+       adjacent-channel sum +1.26 dB against an allowance of 2 dB). Two fixes were tried
+       on the model. A wider fit of the Farrow filter (to 0.30 or 0.35 of the DPD
        rate) changes ACLR by 0.1 dB at most, because at a half sample the four symmetric taps
        have no gain at half the DPD rate, and the error that costs ACLR lies above 0.30 of it.
        With the plant's own main-lobe error as the observation the loop still ends near -41.0
        dBc (large) and -40.2 dBc (small), and the adjacent-channel power beyond half the DPD rate,
        which no predistorter at this rate reaches, rises to -44 to -45.5 dBc a side once the loop
-       has adapted. A single dwell's ACLR also varies by about 0.5 dB.
+       has adapted. Running the large build's plant at four times the DPD rate moves that
+       loop's figures by 0.02 dB at most (``dv/tb/README.rst``, plant section), so aliasing in
+       the plant is not the cause. The ACLR of a converged set varies by 0.24 to 0.41 dB rms from one stream of
+       77,376 samples to the next. Two dwells of eight such streams on different signals agreed
+       within 0.04 dB (small) and 0.01 dB (large), one pair each, while dwells of four streams
+       differed by up to 0.18 dB, so the model's loop measures every set over eight streams.
    * - trial decision noise
      - weakness
      - The control keeps one reference quality per beam. The testbench firmware therefore
@@ -143,9 +156,15 @@ tests as known failures without failing the run.
        interrupted job.
    * - compiled LUT saturation
      - weakness
-     - In the model's closed loop 18 to 36 LUT components saturate on every iteration, so
-       ``LOOP_SATURATION`` is set on nearly every compile and says little. Which entries they
-       are has not been looked at.
+     - Without the held compile, up to 37 LUT components a compile saturated in the model's
+       closed loop (both builds, two beams, six iterations, seed 1), all in entries 43 to 63 of
+       branches 0 and 6, at least 11 entries above ``k_max + 1`` (``k_max`` was 30 or 31 on
+       every compile). So ``LOOP_SATURATION`` was set on nearly every compile and said little.
+       With ``k_max`` passed to the compile, the same runs saturated no component of any entry
+       on any of their 24 compiles, and ``make closed-loop-model`` reported none either. At or
+       below ``k_max + 1`` the largest component was 20,219 (branch 0) and at most 3,333 in the
+       other branches, so the Q2.14 format has range where the signal is. The design's loop
+       (``make closed-loop``) has not been run with the held compile.
    * - solver regularization margin
      - weakness
      - At a regularization of 1e-8 of the order-1 diagonal the binary32 solve fails a pivot in

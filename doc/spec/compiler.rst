@@ -31,7 +31,8 @@ a compile saturated, all of them in entries 43 to 63 of branch 0 (whose base val
 near 1.2) and branch 6, so at least 11 entries above ``k_max + 1``. No component at or below
 ``k_max + 1`` saturated, the largest there being 20,219 in branch 0 and 3,763 in the other
 branches, so the saturation came only from the polynomial's growth above the data, which every
-compile added again to the entries it had already moved.
+compile added again to the entries it had already moved. With the hold, the same runs saturate
+no component of any entry.
 
 FMA operations
 ~~~~~~~~~~~~~~

@@ -17,8 +17,8 @@ from scipy.signal import welch
 
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 
-from lbg_model import (accum, adapt, align, capture, chain, compiler, fp32, gmp, hb,  # noqa: E402
-                       obs_model, plant, quality, solver, stimulus)
+from lbg_model import (accum, adapt, adapt_ctrl, align, capture, chain, compiler,  # noqa: E402
+                       fp32, gmp, hb, obs_model, plant, quality, solver, stimulus)
 from lbg_model.beam import Command  # noqa: E402
 from lbg_model.params import BUILDS, GMP_RESET_MAG_DELAY, GMP_RESET_X_DELAY  # noqa: E402
 
@@ -541,8 +541,8 @@ class Loop:
             return differences, skipped, False
         sum_nmse = sum(v[0] for v in differences)
         sum_acp = sum(v[1] for v in differences)
-        accepted = (sum_nmse <= -TRIAL_CAPTURES * TRIAL_MARGIN_Q88
-                    and sum_acp <= TRIAL_CAPTURES * TRIAL_ACP_TOLERANCE_Q88)
+        accepted = adapt_ctrl.accepts(sum_nmse, sum_acp, TRIAL_CAPTURES, TRIAL_MARGIN_Q88,
+                                      TRIAL_ACP_TOLERANCE_Q88)
         return differences, skipped, accepted
 
     def adapt_beam(self, target):

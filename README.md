@@ -96,7 +96,7 @@ list.
 | solver coefficients against SciPy, worst over 10 matrices per regularized condition up to 1e6 | -70 dB or less | -116.3 dB at 1e6, -150.1 dB or better up to 1e5 | the same unit | `make solver-accuracy` (`make test` runs 3 matrices per condition as `solver_accuracy`) |
 | Farrow filter, worst band-averaged error over the 64 delays (half a sample) | -46.0 dB or less (alignment section) | -47.3 dB | -47.3 dB | `make test` (`farrow_coeffs`) |
 | closed-loop main-lobe NMSE and ACLR within 6 iterations, design's own loop on the testbench plant, N = 2,048, beam 0 (untapered) and beam 1 (tapered), set on air after the sixth iteration | -35 dB, -40 dBc | -39.1 dB, -39.9 dBc (missed); -45.2 dB, -43.5 dBc | -38.7 dB, -39.0 dBc (missed); -43.5 dB, -42.3 dBc | `make closed-loop` |
-| the same, reference model with the engine's formats bit for bit on the testbench plant, beam 0 (untapered) and beam 1 (tapered) | -35 dB, -40 dBc | -39.8 dB, -39.5 dBc (missed); -44.8 dB, -46.7 dBc | -38.8 dB, -37.5 dBc (missed); -44.5 dB, -42.6 dBc | `make closed-loop-model` |
+| the same, reference model with the engine's formats bit for bit on the testbench plant, N = 8,064, four captures an iteration, trials judged per port over four captures, every set measured on the same eight streams of 76,800 samples, beam 0 (untapered) and beam 1 (tapered) | -35 dB, -40 dBc | -39.6 dB, -39.5 dBc (missed); -44.6 dB, -44.4 dBc | -39.4 dB, -38.8 dBc (missed); -44.4 dB, -42.8 dBc | `make closed-loop-model` |
 | worst setup slack at 491.52 MHz, slow corner, before placement | 0 or more | +334.9 ps (4.43 M cells) | +592.2 ps (0.43 M cells, before the capture and adaptation RTL) | `make synth`, `make synth BUILD=small` |
 | planted one-line RTL faults caught | 30, at most 2 waived | 26 killed, 2 proved equivalent, 2 waived | the same run | `make mutants` |
 | routed unit `lbg_regs`, setup and hold slack at both corners | 0 or more | not run | +1,177.4 ps, +28.9 ps | `make pnr-lbg_regs` |
@@ -135,9 +135,9 @@ and 50 clocks, and the full-size switcher's preload and LUT invariants, bounded 
 simulation of their concurrent forms. `make mutants` plants the 30 faults of
 `dv/mutants/mutants.rst` in copies and runs each against its test. It all needs Verilator 5, slang, Yosys with `read_slang`,
 SymbiYosys, Python 3 with NumPy, SciPy and softfloatpy. `make solver-accuracy` runs the full
-solver accuracy sweep, `make closed-loop-model` the reference model's closed loop, and
-`make closed-loop` the design's closed loop on the testbench plant (both builds, about half an
-hour).
+solver accuracy sweep, `make closed-loop-model` the reference model's closed loop (both
+builds, about 25 minutes each with `JOBS=3`), and `make closed-loop` the design's closed loop
+on the testbench plant (both builds, about half an hour).
 
 ## Layout
 
