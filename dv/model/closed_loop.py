@@ -582,9 +582,10 @@ class Loop:
                 target.lut = lut
                 stream, nmse, aclr = trial_stream, trial_nmse, trial_aclr
             else:
-                # the predecessor stays on air, and its next iteration needs new captures
+                # The predecessor stays on air with its figures, and its next iteration needs
+                # new captures.
                 tag += CAPTURE_POSITIONS
-                stream, nmse, aclr = self.dwell(target, target.lut, tag)
+                stream = self.stream(target, tag, target.lut)
             print(f"  {iteration:4d}  {trial_nmse:10.2f}  {trial_aclr:10.2f}  "
                   f"{'accepted' if accepted else 'rollback':9s}  {nmse:11.2f}  {aclr:11.2f}  "
                   + "; ".join(notes), flush=True)
