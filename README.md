@@ -136,7 +136,7 @@ simulation of their concurrent forms. `make mutants` plants the 30 faults of
 `dv/mutants/mutants.rst` in copies and runs each against its test. It all needs Verilator 5, slang, Yosys with `read_slang`,
 SymbiYosys, Python 3 with NumPy, SciPy and softfloatpy. `make solver-accuracy` runs the full
 solver accuracy sweep, `make closed-loop-model` the reference model's closed loop (both
-builds, about 25 minutes each with `JOBS=3`), and `make closed-loop` the design's closed loop
+builds, 16 to 25 minutes each with `JOBS=3`), and `make closed-loop` the design's closed loop
 on the testbench plant (both builds, about half an hour).
 
 ## Layout
