@@ -18,7 +18,7 @@ from scipy.signal import welch
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 
 from lbg_model import (accum, adapt, adapt_ctrl, align, capture, chain, compiler,  # noqa: E402
-                       fp32, gmp, hb, obs_model, plant, quality, solver, stimulus)
+                       farrow, fp32, gmp, hb, obs_model, plant, quality, solver, stimulus)
 from lbg_model.beam import Command  # noqa: E402
 from lbg_model.params import BUILDS, GMP_RESET_MAG_DELAY, GMP_RESET_X_DELAY  # noqa: E402
 
@@ -62,7 +62,7 @@ CAPTURE_POSITIONS = 8
 COLLECT_FIRST = 4
 
 DB_PER_LOG2_Q88 = 10 * np.log10(2) / 256
-FLOAT_STAGES = ("farrow", "front", "accum", "solver", "oracle", "actuator")
+FLOAT_STAGES = ("farrow", "front", "weights", "noise", "accum", "solver", "oracle", "actuator")
 
 
 def spectrum(main_lobe, rate):
@@ -126,6 +126,23 @@ def measure_ideal_delay(x, u, o, settings):
                              o_d)
 
 
+def farrow_compensated(taps, frac, band, points=961, inside=30.0):
+    """Equalizer taps g with Farrow(g) at phase frac closest to the ideal delay of the given
+    taps over |F| <= band, so that the alignment's delay no longer filters the observation.
+    The occupied band is weighted by inside, which keeps its error below that of the Farrow
+    filter alone."""
+    grid = np.linspace(-band, band, points)
+    weight = np.where(np.abs(grid) <= farrow.BAND_EDGE, inside, 1.0)[:, None]
+    shifts = obs_model.EQ_CENTRE - np.arange(obs_model.EQ_TAPS)
+    basis = np.exp(2j * np.pi * np.outer(grid, shifts))
+    phase = np.asarray(farrow.phase_taps()[frac], dtype=float) / 65536.0
+    farrow_response = np.exp(2j * np.pi * np.outer(grid, np.arange(farrow.TAPS) - 1)) @ phase
+    wanted = (basis @ np.asarray(taps)) * np.exp(2j * np.pi * grid * frac / farrow.PHASES)
+    compensated, *_ = np.linalg.lstsq(weight * basis * farrow_response[:, None],
+                                      weight[:, 0] * wanted, rcond=None)
+    return compensated / np.sum(compensated)
+
+
 @dataclass
 class Target:
     chain: int
@@ -141,6 +158,7 @@ class Stream:
     u_parts: tuple
     triggers: list
     sent: object                 # plant.Transmission
+    aligned: object = None       # ML(n + d) / G, kept once computed
 
 
 class Loop:
@@ -205,7 +223,8 @@ class Loop:
         x = (stream.x_parts[0][window], stream.x_parts[1][window])
         u = (stream.u_parts[0][window], stream.u_parts[1][window])
         subarray = self.subarrays[target.chain]
-        o_i, o_q, over = subarray.observe(stream.sent.ports[port], target.beam, port, t)
+        o_i, o_q, over = subarray.observe(stream.sent.ports[port], target.beam, port, t,
+                                          noise="noise" not in self.floats)
         return x, u, (o_i, o_q), over
 
     # What the user receives
@@ -297,6 +316,7 @@ class Loop:
 
         # equalizer of each port from every beam of its chain, at unit DC gain
         fits = {}
+        fracs = {}
         for target in self.targets:
             stream, aligned = measured[target.beam]
             for port in range(plant.PORTS):
@@ -306,10 +326,19 @@ class Loop:
                 lag = found.alignment.lag + found.alignment.frac / 64
                 t = stream.triggers[number]
                 moved = plant.shift(aligned, -lag)[t:t + capture.CAPTURE_SAMPLES]
-                taps = plant.fit_equalizer(o[0] + 1j * o[1], moved)
+                if self.args.eq_through_farrow:
+                    taps = self.fit_through_farrow(o, found.alignment, aligned, t)
+                else:
+                    taps = plant.fit_equalizer(o[0] + 1j * o[1], moved)
                 fits.setdefault((target.chain, port), []).append(taps / np.sum(taps))
+                fracs.setdefault((target.chain, port), []).append(found.alignment.frac)
         for key, taps in fits.items():
             mean = np.mean(taps, axis=0)
+            if self.args.eq_farrow is not None:
+                frac = int(round(np.mean(fracs[key])))
+                mean = farrow_compensated(mean, frac, self.args.eq_farrow)
+                print(f"  chain {key[0]} port {key[1]}: equalizer fitted through the Farrow "
+                      f"filter at {frac}/64 up to {self.args.eq_farrow} of the DPD rate")
             self.eq[key] = tuple(plant.quantize_q14(tap) for tap in mean)
 
         # weights from new captures with the loaded equalizers
@@ -344,6 +373,22 @@ class Loop:
             for key in self.weight:
                 self.weight[key] = (obs_model.ONE_Q14, 0)
                 self.weight_float[key] = 1.0
+
+    def fit_through_farrow(self, o, alignment, aligned, t):
+        """Equalizer taps whose output, delayed by the alignment's Farrow filter at the found
+        position, comes closest to the main lobe over the processed samples."""
+        count = self.args.count
+        columns = []
+        for k in range(obs_model.EQ_TAPS):
+            unit = tuple((obs_model.ONE_Q14, 0) if j == k else (0, 0)
+                         for j in range(obs_model.EQ_TAPS))
+            q = obs_model.equalize(*o, unit)
+            o_d = align.apply(*q, alignment.lag, alignment.frac, count)
+            columns.append(o_d[0] + 1j * o_d[1])
+        start = t + adapt.PROC_REF_START
+        taps, *_ = np.linalg.lstsq(np.stack(columns, axis=1), aligned[start:start + count],
+                                   rcond=None)
+        return taps
 
     # Adaptation engine
 
@@ -382,9 +427,31 @@ class Loop:
             return None, port, (x, u, o)
         settings = adapt.Settings(count=self.args.count, eq_taps=self.eq[target.chain, port],
                                   weight=self.weight[target.beam, port])
+        if "weights" in self.floats:
+            settings = self.exact_settings(target, stream, number, x, u, o, settings)
         found = (measure_ideal_delay(x, u, o, settings) if "farrow" in self.floats
                  else adapt.measure(x, u, o, settings))
         return found, port, (x, u, o)
+
+    def exact_settings(self, target, stream, number, x, u, o, settings):
+        """Equalizer and weight of this capture fitted against the plant's own main lobe, the
+        way calibration fits them, so they match the set on air."""
+        if stream.aligned is None:
+            stream.aligned = self.aligned_main_lobe(target, stream)[0]
+        t = stream.triggers[number]
+        found = adapt.measure(x, u, o, settings)
+        lag = found.alignment.lag + found.alignment.frac / 64
+        moved = plant.shift(stream.aligned, -lag)[t:t + capture.CAPTURE_SAMPLES]
+        taps = plant.fit_equalizer(o[0] + 1j * o[1], moved)
+        eq = tuple(plant.quantize_q14(tap) for tap in taps / np.sum(taps))
+        found = adapt.measure(x, u, o, adapt.Settings(count=self.args.count, eq_taps=eq))
+        processed = slice(adapt.PROC_REF_START, adapt.PROC_REF_START + self.args.count)
+        u_p = u[0][processed] + 1j * u[1][processed]
+        d_p = (found.o_d[0] + 1j * found.o_d[1]) * found.alignment.gain_inv.value - u_p
+        d_ml = stream.aligned[t + processed.start:t + processed.stop] - u_p
+        weight, _ = plant.fit_weight(d_p, d_ml)
+        return adapt.Settings(count=self.args.count, eq_taps=eq,
+                              weight=plant.quantize_q14(weight))
 
     def iterate(self, target, stream):
         """One iteration from the stream's collection captures: accumulate, solve and compile.
@@ -602,7 +669,8 @@ class Loop:
         self.describe()
         self.calibrate()
         print(f"Calibrated in {time.time() - start:.0f} s")
-        results = [self.adapt_beam(target) for target in self.targets]
+        chosen = self.args.adapt or [target.beam for target in self.targets]
+        results = [self.adapt_beam(target) for target in self.targets if target.beam in chosen]
         print(f"\nRun time {time.time() - start:.0f} s")
         return all(results)
 
@@ -626,6 +694,8 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--build", choices=sorted(BUILDS), default="large")
     parser.add_argument("--beams", type=int, default=2)
+    parser.add_argument("--adapt", type=int, action="append",
+                        help="adapt only this beam of the calibrated ones (repeatable)")
     parser.add_argument("--iterations", type=int, default=ITERATION_LIMIT)
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--captures", type=int, default=4, choices=range(1, 5),
@@ -636,6 +706,11 @@ def main():
     parser.add_argument("--regularization", type=float, default=1e-6,
                         help="SOLVE_REGULARIZATION as a fraction of the order-1 diagonal")
     parser.add_argument("--refine", type=int, default=2, help="SOLVE_REFINE")
+    parser.add_argument("--eq-farrow", type=float, metavar="BAND",
+                        help="fit the equalizers through the Farrow filter's phase up to BAND "
+                        "of the DPD rate")
+    parser.add_argument("--eq-through-farrow", action="store_true",
+                        help="fit the equalizers on the capture through the Farrow filter")
     parser.add_argument("--measure-streams", type=int, default=MEASURE_STREAMS,
                         help="streams over which a set's NMSE and ACLR are measured")
     parser.add_argument("--operating-point", action="store_true",

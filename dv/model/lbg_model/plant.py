@@ -259,18 +259,19 @@ class Subarray:
         """
         self.receiver_gain[beam, port] = FULL_SCALE * 10 ** (PORT_LEVEL_DBFS / 20) / rms
 
-    def observe(self, port_signal, beam, port, first, count=8192):
+    def observe(self, port_signal, beam, port, first, count=8192, noise=True):
         """ADC samples of observation buffer i = 0..count-1 whose trigger sample is first.
 
         Buffer sample i holds the port at chain sample first + i - k, k the part of the loop
         delay beyond CAP_DELAY, with noise, rounding and clipping. Returns I, Q and whether
         the window reached full scale, which sets the over-range flag and rejects the capture.
+        Without noise (a diagnosis of the model's loop) only the rounding is left.
         """
         lanes = self.build.lanes
         lag = self.loop_delay - lanes * self.cap_delay
         delayed = stimulus.fractional_delay(port_signal, lag, half_width=64)
         analog = self.receiver_gain[beam, port] * delayed[first:first + count]
-        sigma = FULL_SCALE * 10 ** (NOISE_DBFS / 20) / np.sqrt(2)
+        sigma = FULL_SCALE * 10 ** (NOISE_DBFS / 20) / np.sqrt(2) if noise else 0.0
         analog = analog + sigma * (self.noise_rng.normal(size=count)
                                    + 1j * self.noise_rng.normal(size=count))
         i = np.round(analog.real)
