@@ -24,22 +24,54 @@ tests as known failures without failing the run.
        Beam 0 ends at -39.52 dBc (large) and -38.81 dBc (small) with NMSE of -39.60 dB and
        -39.42 dB, and beam 1 meets both targets (-44.44 dBc and -42.79 dBc). From the third
        iteration on, beam 0's ACLR stays within 0.2 dB (-39.50 to -39.65 dBc large, -38.81 to
-       -39.01 dBc small). The large build rolled back its sixth trial (NMSE sum over the four
-       trial captures +0.16 dB), and the small build rolled back its fifth (+4.27 dB) and
-       accepted a sixth whose main-lobe ACLR was 0.2 dB worse (NMSE sum -0.51 dB,
-       adjacent-channel sum +1.26 dB against an allowance of 2 dB). Two fixes were tried
-       on the model. A wider fit of the Farrow filter (to 0.30 or 0.35 of the DPD
-       rate) changes ACLR by 0.1 dB at most, because at a half sample the four symmetric taps
-       have no gain at half the DPD rate, and the error that costs ACLR lies above 0.30 of it.
-       With the plant's own main-lobe error as the observation the loop still ends near -41.0
-       dBc (large) and -40.2 dBc (small), and the adjacent-channel power beyond half the DPD rate,
-       which no predistorter at this rate reaches, rises to -44 to -45.5 dBc a side once the loop
-       has adapted. Running the large build's plant at four times the DPD rate moves that
-       loop's figures by 0.02 dB at most (``dv/tb/README.rst``, plant section), so aliasing in
-       the plant is not the cause. The ACLR of a converged set varies by 0.24 to 0.41 dB rms from one stream of
-       77,376 samples to the next. Two dwells of eight such streams on different signals agreed
-       within 0.04 dB (small) and 0.01 dB (large), one pair each, while dwells of four streams
-       differed by up to 0.18 dB, so the model's loop measures every set over eight streams.
+       -39.01 dBc small).
+
+       Most of the loss is the Farrow filter. The loop delay of the plant (227.5 and 139.5
+       samples) leaves the alignment near half a sample (fractions 32 to 37 of 64), where the
+       four taps are accurate in the occupied band but err by -15 dB at 0.30 and -6 dB at 0.40 of
+       the DPD rate, which is where the adjacent channel lies. The engine therefore sees the
+       adjacent-channel distortion filtered and corrects it too little. We swapped one piece of
+       the observation path at a time for its ideal on the large build's beam 0
+       (``dv/model/closed_loop.py --build large --beams 1 --measure-streams 4 --jobs 2``, seed
+       1, each set measured over four streams). The engine as it is ends at -39.56 dBc.
+       An ideal fractional delay at the engine's own 1/64 position (``--float farrow``) ends at
+       -40.79 dBc and -41.41 dB and meets both targets from the second iteration. The float
+       front end with a least-squares delay off the grid (``--float front``) gave the same
+       figures within 0.15 dB for the four iterations it ran, so neither the 1/64 grid nor
+       the lag search costs anything. The observation without ADC noise (``--float noise``)
+       followed the engine within 0.02 dB for three iterations, and per-capture equalizers and
+       weights fitted against the plant's main lobe (``--float weights``) followed it within
+       0.25 dB for the four iterations they ran (-39.67 dBc after the fourth, against -39.69
+       dBc). The trial decision was not swapped. The engine's decisions of that run
+       accepted every set but the sixth, and the best set it measured was -39.69 dBc, so a
+       decision on the main lobe could have gained 0.15 dB at most. With the plant's own
+       main-lobe error as the observation (``--float oracle``) the loop ends at -40.95 dBc
+       (large) and -40.2 dBc (small), the floor of the actuator and plant. Running the large
+       build's plant at four times the DPD rate moves that loop's figures by 0.02 dB at most
+       (``dv/tb/README.rst``, plant section), so aliasing in the plant is not the cause.
+
+       Firmware can recover the Farrow filter's loss with the equalizer, which it calibrates
+       anyway. ``--eq-farrow 0.4`` refits each port's five taps so that the equalizer followed
+       by the Farrow filter at the port's calibrated fraction matches the plain equalizer
+       followed by an ideal delay, in least squares up to 0.4 of the DPD rate with the occupied
+       band weighted by 30. ``--eq-through-farrow`` fits the taps on the calibration capture
+       through the engine's Farrow filter instead. For a unit equalizer the first keeps the
+       occupied band below the Farrow filter's own error and cuts the error at 0.30 of the DPD
+       rate from -15 dB to -47 dB. With eight streams a set (``--beams 1 --jobs 2``, seed 1),
+       ``--eq-farrow 0.4`` ends beam 0 at -40.64 dBc and -41.81 dB (large, met from the third
+       iteration) and at -39.72 dBc and -41.58 dB (small, best set -39.86 dBc), and
+       ``--eq-through-farrow`` at -40.40 dBc and -41.71 dB (large, met from the third
+       iteration) and -39.55 dBc and -41.47 dB (small). So the large build meets the target,
+       and the small build still misses it by 0.3 to 0.45 dB, within 0.5 dB of its oracle
+       floor. None of the firmware settings tried closes that gap. SOLVE_STEP
+       0.7 with ``--eq-farrow 0.4`` converged more slowly on the small build (-39.26 dBc after
+       three iterations against -39.77 dBc) and was stopped. The regularization,
+       fewer captures, LOOP_MARGIN and LOOP_ACP_TOL, the branch delays and the column shifts
+       were not tried. The ACLR of a converged set varies by 0.24 to 0.41 dB rms from one
+       stream of 77,376 samples to the next. Two dwells of eight such streams on different
+       signals agreed within 0.04 dB (small) and 0.01 dB (large), one pair each, while dwells
+       of four streams differed by up to 0.18 dB, so the model's loop measures every set over
+       eight streams and the four-stream figures above compare pieces on the same streams only.
    * - trial decision noise
      - weakness
      - The control keeps one reference quality per beam. The testbench firmware therefore
