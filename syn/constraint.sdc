@@ -7,18 +7,15 @@ set io_delay [expr {$clk_period * $io_fraction}]
 
 create_clock -name clk -period $clk_period [get_ports clk]
 
-# Port budgets
+# Port budgets, on every port but the clock
 set reset_port [get_ports -quiet rst_n]
-set data_inputs [all_inputs -no_clocks]
-if {[llength $reset_port] > 0} {
-  set data_inputs [delete_from_list $data_inputs $reset_port]
-}
-set_input_delay $io_delay -clock clk $data_inputs
+set_input_delay $io_delay -clock clk [all_inputs -no_clocks]
 set_output_delay $io_delay -clock clk [all_outputs]
 
-# rst_n is asserted asynchronously and released through the reset synchronizer, so no timed
-# path starts at the port. In a unit run without the synchronizer this leaves reset untimed.
-if {[llength $reset_port] > 0} {
+# In lbg_top rst_n reaches only the reset synchronizer, whose flops it clears asynchronously, so
+# no timed path starts at the port. A unit's rst_n stands for the synchronized reset of its
+# parent, a flop output, so its recovery and removal are timed with the port budget.
+if {[llength $reset_port] > 0 && $::env(DESIGN_NAME) eq "lbg_top"} {
   set_false_path -from $reset_port
 }
 

@@ -53,7 +53,7 @@ proc path_depth {path_end} {
 
 # Path ends are only valid until the next search, so each list is used up before the next
 set failures 0
-foreach {corner check} {WC max BC min} {
+foreach {corner check} {WC max WC min BC max BC min} {
   set kind [expr {$check eq "max" ? "setup" : "hold"}]
   set tns 0.0
   set violating 0
@@ -82,20 +82,45 @@ foreach {corner check} {WC max BC min} {
   }
 }
 
-# Router violations left after detailed routing
-set drc_report $::env(REPORTS_DIR)/5_route_drc.rpt
-if {[file exists $drc_report]} {
-  set handle [open $drc_report r]
-  set drc_count [regexp -all -line {^\s*violation type} [read $handle]]
-  close $handle
-  puts $summary "detailed route: $drc_count DRC violations"
-  incr failures $drc_count
+# Open nets and router violations after detailed routing. A routed stage without its DRC
+# report fails, because a missing report would otherwise read as clean.
+if {$stage eq "6_final"} {
+  set open_nets 0
+  foreach net [$block getNets] {
+    if {[$net isSpecial] || [$net getSigType] in {POWER GROUND}} {
+      continue
+    }
+    if {[llength [$net getITerms]] + [llength [$net getBTerms]] < 2} {
+      continue
+    }
+    if {[$net getWire] eq "NULL"} {
+      incr open_nets
+    }
+  }
+  puts $summary "detailed route: $open_nets unrouted nets"
+  incr failures $open_nets
+
+  set drc_report $::env(REPORTS_DIR)/5_route_drc.rpt
+  if {[file exists $drc_report]} {
+    set handle [open $drc_report r]
+    set drc_count [regexp -all -line {^\s*violation type} [read $handle]]
+    close $handle
+    puts $summary "detailed route: $drc_count DRC violations"
+    incr failures $drc_count
+  } else {
+    puts $summary "detailed route: no DRC report"
+    incr failures
+  }
 }
 close $summary
 
 # Full reports of the worst paths
 report_checks -corner WC -path_delay max -group_path_count $path_count -fields {fanout cap slew} \
     > $::env(REPORTS_DIR)/lbg_sta_setup_wc.rpt
+report_checks -corner WC -path_delay min -group_path_count $path_count \
+    > $::env(REPORTS_DIR)/lbg_sta_hold_wc.rpt
+report_checks -corner BC -path_delay max -group_path_count $path_count -fields {fanout cap slew} \
+    > $::env(REPORTS_DIR)/lbg_sta_setup_bc.rpt
 report_checks -corner BC -path_delay min -group_path_count $path_count \
     > $::env(REPORTS_DIR)/lbg_sta_hold_bc.rpt
 
