@@ -89,9 +89,11 @@ closed-loop-model:
 	$(PYTHON) dv/model/closed_loop.py --build small --beams 2 --iterations 6 --seed 1
 
 # Synthesis and layout on ASAP7 with OpenROAD-flow-scripts in FLOW_HOME. SYN_TOP picks a unit
-# as the top and SYN_EXCLUDE drops sources from the list for such a run.
+# as the top, SYN_PARAMS sets its parameters (NAME VALUE pairs) and SYN_EXCLUDE drops sources
+# from the list for such a run.
 BUILD ?= large
 SYN_TOP ?= lbg_top
+SYN_PARAMS ?=
 SYN_EXCLUDE ?=
 PNR_BUILD ?= small
 NUM_CORES ?= 2
@@ -109,7 +111,8 @@ flow-check:
 synth: flow-check
 	rm -rf $(SYN_WORK)
 	@mkdir -p $(SYN_WORK)
-	$(PYTHON) syn/prepare.py $(LIST_$(BUILD)) $(SYN_WORK) --exclude $(SYN_EXCLUDE)
+	$(PYTHON) syn/prepare.py $(LIST_$(BUILD)) $(SYN_WORK) --exclude $(SYN_EXCLUDE) \
+	  --params "$(SYN_PARAMS)"
 	$(ORFS) WORK_HOME=$(SYN_WORK) LBG_TOP=$(SYN_TOP) LBG_SOURCES=$(SYN_WORK)/sources.mk synth
 	$(ORFS) WORK_HOME=$(SYN_WORK) LBG_TOP=$(SYN_TOP) LBG_SOURCES=$(SYN_WORK)/sources.mk \
 	  LBG_STA_STAGE=1_synth run RUN_SCRIPT=$(CURDIR)/syn/sta.tcl RUN_LOG_NAME_STEM=lbg_sta
@@ -117,17 +120,33 @@ synth: flow-check
 
 # Layout unit by unit on the small build, because the whole small build is past what the
 # flow routes in reasonable time. Each unit goes to a routed, extracted design and is timed
-# at both corners with the reset tree timed. Runs outside CI and takes hours.
-PNR_UNITS ?= lbg_regs lbg_gmp_branch lbg_cfr_cpg lbg_magnitude lbg_recip lbg_hb_interp \
-	lbg_cfr_detect lbg_beam_store lbg_beam_switcher
+# at both corners with the reset tree timed. Units past about 60,000 cells are laid out
+# through their leaves, and lbg_quality at a reduced filter size (PNR_PARAMS_<unit>). Runs
+# outside CI and takes hours.
+PNR_DATAPATH = lbg_regs lbg_hb_interp lbg_cfr_detect lbg_cfr_cpg lbg_magnitude lbg_recip \
+	lbg_gmp_branch lbg_beam_store lbg_beam_switcher
+PNR_CAPTURE = lbg_capture_slot lbg_capture_regs
+PNR_ADAPT = lbg_adapt_reader lbg_farrow lbg_align_corr lbg_align_mac lbg_align_gain \
+	lbg_align_select lbg_obs_model lbg_quality lbg_neq_basis lbg_neq_mac lbg_fp32_fma \
+	lbg_solver_conv lbg_solver_decode lbg_solver_issue lbg_solver_seq lbg_lut_compiler \
+	lbg_adapt_regs lbg_adapt_ctrl_regs lbg_adapt_ctrl_table lbg_adapt_ctrl_bg \
+	lbg_adapt_store_arb
+PNR_UNITS ?= $(PNR_DATAPATH) $(PNR_CAPTURE) $(PNR_ADAPT)
+PNR_PARAMS_lbg_quality = Taps 4
 
 pnr: $(addprefix pnr-,$(PNR_UNITS))
+	$(PYTHON) syn/pnr_table.py $(addprefix $(BUILD_DIR)/pnr/$(PNR_BUILD)_,$(PNR_UNITS))
+
+# Results table of the layouts in build/pnr, failing on a missing or unreadable report
+.PHONY: pnr-table
+pnr-table:
+	$(PYTHON) syn/pnr_table.py $(addprefix $(BUILD_DIR)/pnr/$(PNR_BUILD)_,$(PNR_UNITS))
 
 pnr-%: flow-check
 	rm -rf $(BUILD_DIR)/pnr/$(PNR_BUILD)_$*
 	@mkdir -p $(BUILD_DIR)/pnr/$(PNR_BUILD)_$*
 	$(PYTHON) syn/prepare.py $(LIST_$(PNR_BUILD)) $(BUILD_DIR)/pnr/$(PNR_BUILD)_$* \
-	  --exclude $(SYN_EXCLUDE)
+	  --exclude $(SYN_EXCLUDE) --params "$(PNR_PARAMS_$*)"
 	$(ORFS) $(call PNR_ARGS,$*) finish
 	$(ORFS) $(call PNR_ARGS,$*) LBG_STA_STAGE=6_final LBG_STA_STRICT=1 \
 	  run RUN_SCRIPT=$(CURDIR)/syn/sta.tcl RUN_LOG_NAME_STEM=lbg_sta
@@ -135,6 +154,46 @@ pnr-%: flow-check
 
 PNR_ARGS = WORK_HOME=$(abspath $(BUILD_DIR)/pnr/$(PNR_BUILD)_$(1)) LBG_TOP=$(1) \
 	LBG_SOURCES=$(abspath $(BUILD_DIR)/pnr/$(PNR_BUILD)_$(1))/sources.mk LBG_RESET_TIMED=1
+
+# Simulation of the synthesized small build, outside CI, on the netlist of make synth BUILD=small
+# with the PDK's cell models and our macro models. netlist-x runs it in Icarus from unknown
+# state and checks every control output through reset and one APB read. netlist-test runs the
+# top-level testbench on it with Verilator, without the bound checkers, which reach into the
+# RTL hierarchy. Only the pin checker of lbg_top stays.
+NETLIST ?= $(abspath $(BUILD_DIR)/synth/small_lbg_top/results/asap7/lbg/base/1_2_yosys.v)
+NETLIST_CELLS = $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*.v))
+NETLIST_MACROS = $(shell grep -v '^//' $(MODELS))
+NETLIST_CASES ?= gmp_random
+IVERILOG ?= iverilog
+VVP ?= vvp
+
+.PHONY: netlist-check netlist-x netlist-sim netlist-test
+netlist-check: flow-check
+	@test -f $(NETLIST) || { echo "no netlist $(NETLIST), run make synth BUILD=small"; exit 1; }
+
+netlist-x: netlist-check
+	@mkdir -p $(BUILD_DIR)/netlist_x
+	$(IVERILOG) -g2012 -DLBG_SMALL -s lbg_netlist_x_tb -o $(BUILD_DIR)/netlist_x/sim \
+	  rtl/common/lbg_pkg.sv $(NETLIST_CELLS) $(NETLIST_MACROS) $(NETLIST) \
+	  dv/netlist/lbg_netlist_x_tb.sv
+	$(VVP) -n $(BUILD_DIR)/netlist_x/sim | tee $(BUILD_DIR)/netlist_x/run.log
+	@grep -q '^PASS' $(BUILD_DIR)/netlist_x/run.log
+
+netlist-sim: netlist-check
+	$(VERILATOR) $(VERILATOR_SIM_FLAGS) -Wno-SPECIFYIGN +define+LBG_SMALL --top-module $(TB_TOP) \
+	  --Mdir $(BUILD_DIR)/sim_netlist -o V$(TB_TOP) +incdir+dv/tb rtl/common/lbg_pkg.sv \
+	  $(NETLIST_CELLS) $(NETLIST_MACROS) $(NETLIST) dv/chk/lbg_top_known_chk.sv \
+	  dv/chk/lbg_top_chk.sv $(TB_FILES)
+
+netlist-test: netlist-sim
+	$(PYTHON) dv/model/gen_cases.py --build small --out $(BUILD_DIR)/cases \
+	  $(addprefix --case ,$(NETLIST_CASES))
+	@mkdir -p $(BUILD_DIR)/netlist_test
+	for c in $(NETLIST_CASES); do \
+	  $(BUILD_DIR)/sim_netlist/V$(TB_TOP) +case=$(BUILD_DIR)/cases/small/$$c +seed=1 \
+	    +outdir=$(BUILD_DIR)/netlist_test +verilator+seed+1 +verilator+rand+reset+2 \
+	    || exit 1; \
+	done
 
 # Line and branch coverage of rtl/ on coverage builds of the unit testbenches and the top-level
 # testbench, from the tests of dv/tests.py. It fails under 90% of lines or branches and when a

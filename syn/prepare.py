@@ -27,6 +27,7 @@ def main():
     parser.add_argument("flist")
     parser.add_argument("work")
     parser.add_argument("--exclude", nargs="*", default=[])
+    parser.add_argument("--params", default="", help="top-level parameters, as NAME VALUE pairs")
     args = parser.parse_args()
 
     root = pathlib.Path.cwd()
@@ -55,6 +56,10 @@ def main():
         "export VERILOG_DEFINES = " + " ".join(f"-D {d}" for d in defines),
         "export VERILOG_INCLUDE_DIRS = " + " ".join(str(source_dir / d) for d in incdirs),
     ]
+    if args.params.split():
+        if len(args.params.split()) % 2:
+            sys.exit("prepare: --params takes NAME VALUE pairs")
+        lines.append("export VERILOG_TOP_PARAMS = " + " ".join(args.params.split()))
     (work / "sources.mk").write_text("\n".join(lines) + "\n")
 
 

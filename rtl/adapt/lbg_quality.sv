@@ -7,18 +7,21 @@
 module lbg_quality
   import lbg_pkg::*;
   import lbg_adapt_pkg::*;
-(
-    input  logic                                                 clk,
-    input  logic                                                 rst_n,
-    input  lbg_ml_beat_t                                         model_quality_beat,
-    input  logic signed  [QualityTaps-1:0][QualityCoefWidth-1:0] regs_quality_taps,
-    output logic                                                 quality_adapt_done,
-    output lbg_quality_t                                         quality_adapt_result
+#(
+    // Unique coefficients of the channel filter, a power of two
+    parameter int unsigned Taps = QualityTaps
+) (
+    input  logic                                          clk,
+    input  logic                                          rst_n,
+    input  lbg_ml_beat_t                                  model_quality_beat,
+    input  logic signed  [Taps-1:0][QualityCoefWidth-1:0] regs_quality_taps,
+    output logic                                          quality_adapt_done,
+    output lbg_quality_t                                  quality_adapt_result
 );
 
   // Channel filter
-  localparam int unsigned FilterTaps = 2 * QualityTaps - 1;
-  localparam int unsigned Centre = QualityTaps - 1;
+  localparam int unsigned FilterTaps = 2 * Taps - 1;
+  localparam int unsigned Centre = Taps - 1;
   localparam int unsigned FillWidth = $clog2(FilterTaps + 1);
   localparam logic [FillWidth-1:0] FillFull = FillWidth'(FilterTaps);
   localparam int unsigned CoefFrac = QualityCoefWidth - 1;
@@ -26,7 +29,7 @@ module lbg_quality
   localparam int unsigned ProductWidth = PreWidth + QualityCoefWidth;
   localparam int unsigned ProductDrop = 8;
   localparam int unsigned TermWidth = ProductWidth - ProductDrop;
-  localparam int unsigned TreeLevels = $clog2(QualityTaps);
+  localparam int unsigned TreeLevels = $clog2(Taps);
   localparam int unsigned SumWidth = TermWidth + TreeLevels;
   localparam int unsigned OutDrop = CoefFrac - ProductDrop;
   localparam int unsigned ScaledWidth = SumWidth - OutDrop;
@@ -252,7 +255,7 @@ module lbg_quality
 
   // Coefficients, loaded together with the pre-adds of a capture's first beat, so the last
   // products of the previous capture still use its own coefficients
-  logic signed [QualityTaps-1:0][QualityCoefWidth-1:0] taps_q2;
+  logic signed [Taps-1:0][QualityCoefWidth-1:0] taps_q2;
 
   always_ff @(posedge clk) begin
     if (flags_q[StageHistory].first) begin
@@ -261,8 +264,8 @@ module lbg_quality
   end
 
   // Stage 2: symmetric pre-adds
-  logic signed [QualityTaps-1:0][PreWidth-1:0] pre_i_q2;
-  logic signed [QualityTaps-1:0][PreWidth-1:0] pre_q_q2;
+  logic signed [Taps-1:0][PreWidth-1:0] pre_i_q2;
+  logic signed [Taps-1:0][PreWidth-1:0] pre_q_q2;
 
   always_ff @(posedge clk) begin
     if (flags_q[StageHistory].valid) begin
@@ -278,7 +281,7 @@ module lbg_quality
   // Stage 3: products, then one adder level a stage
   for (genvar level = 0; level <= TreeLevels; level++) begin : g_tree
     localparam int unsigned Width = TermWidth + level;
-    localparam int unsigned Count = QualityTaps >> level;
+    localparam int unsigned Count = Taps >> level;
 
     logic signed [Width-1:0] sum_i_q[Count];
     logic signed [Width-1:0] sum_q_q[Count];
