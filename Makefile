@@ -155,19 +155,20 @@ pnr-%: flow-check
 PNR_ARGS = WORK_HOME=$(abspath $(BUILD_DIR)/pnr/$(PNR_BUILD)_$(1)) LBG_TOP=$(1) \
 	LBG_SOURCES=$(abspath $(BUILD_DIR)/pnr/$(PNR_BUILD)_$(1))/sources.mk LBG_RESET_TIMED=1
 
-# Simulation of the synthesized small build, outside CI, on the netlist of make synth BUILD=small
-# with the PDK's cell models and our macro models. netlist-x runs it in Icarus from unknown
-# state and checks every control output through reset and one APB read. netlist-test runs the
-# top-level testbench on it with Verilator, without the bound checkers, which reach into the
-# RTL hierarchy. Only the pin checker of lbg_top stays.
+# Simulation of the synthesized small build in Icarus, outside CI, on the netlist of make synth
+# BUILD=small with the PDK's cell models and our macro models. netlist-x starts it from unknown
+# state and checks every control output through reset and one APB read. netlist-test plays
+# top-level cases on it with the script operations that need no testbench class, against the
+# model's vectors. The bound checkers reach into the RTL hierarchy and are left out. Verilator
+# is not used here, because it needs hours to build a netlist of this size.
 NETLIST ?= $(abspath $(BUILD_DIR)/synth/small_lbg_top/results/asap7/lbg/base/1_2_yosys.v)
 NETLIST_CELLS = $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*.v))
 NETLIST_MACROS = $(shell grep -v '^//' $(MODELS))
-NETLIST_CASES ?= gmp_random
+NETLIST_CASES ?= tx_off_edges
 IVERILOG ?= iverilog
 VVP ?= vvp
 
-.PHONY: netlist-check netlist-x netlist-sim netlist-test
+.PHONY: netlist-check netlist-x netlist-test
 netlist-check: flow-check
 	@test -f $(NETLIST) || { echo "no netlist $(NETLIST), run make synth BUILD=small"; exit 1; }
 
@@ -179,20 +180,17 @@ netlist-x: netlist-check
 	$(VVP) -n $(BUILD_DIR)/netlist_x/sim | tee $(BUILD_DIR)/netlist_x/run.log
 	@grep -q '^PASS' $(BUILD_DIR)/netlist_x/run.log
 
-netlist-sim: netlist-check
-	$(VERILATOR) $(VERILATOR_SIM_FLAGS) -Wno-SPECIFYIGN +define+LBG_SMALL --top-module $(TB_TOP) \
-	  --Mdir $(BUILD_DIR)/sim_netlist -o V$(TB_TOP) +incdir+dv/tb rtl/common/lbg_pkg.sv \
-	  $(NETLIST_CELLS) $(NETLIST_MACROS) $(NETLIST) dv/chk/lbg_top_known_chk.sv \
-	  dv/chk/lbg_top_chk.sv $(TB_FILES)
-
-netlist-test: netlist-sim
+netlist-test: netlist-check
+	@mkdir -p $(BUILD_DIR)/netlist_test
+	$(IVERILOG) -g2012 -DLBG_SMALL -s lbg_netlist_tb -o $(BUILD_DIR)/netlist_test/sim \
+	  rtl/common/lbg_pkg.sv $(NETLIST_CELLS) $(NETLIST_MACROS) $(NETLIST) \
+	  dv/netlist/lbg_netlist_tb.sv
 	$(PYTHON) dv/model/gen_cases.py --build small --out $(BUILD_DIR)/cases \
 	  $(addprefix --case ,$(NETLIST_CASES))
-	@mkdir -p $(BUILD_DIR)/netlist_test
 	for c in $(NETLIST_CASES); do \
-	  $(BUILD_DIR)/sim_netlist/V$(TB_TOP) +case=$(BUILD_DIR)/cases/small/$$c +seed=1 \
-	    +outdir=$(BUILD_DIR)/netlist_test +verilator+seed+1 +verilator+rand+reset+2 \
-	    || exit 1; \
+	  $(VVP) -n $(BUILD_DIR)/netlist_test/sim +case=$(BUILD_DIR)/cases/small/$$c \
+	    | tee $(BUILD_DIR)/netlist_test/$$c.log; \
+	  grep -q '^PASS' $(BUILD_DIR)/netlist_test/$$c.log || exit 1; \
 	done
 
 # Line and branch coverage of rtl/ on coverage builds of the unit testbenches and the top-level

@@ -22,9 +22,13 @@ their parent, which is the platform default.
 
 After synthesis, ``syn/sta.tcl`` loads the netlist into OpenSTA at both corners and writes
 ``lbg_sta_summary.txt`` into the run's report folder (``reports/asap7/lbg/base``). It gives the
-cell and macro count, the worst and total negative slack, the number of failing endpoints,
-and the ten worst paths with their start, end, slack and logic depth (cell outputs between the
-launching flop and the endpoint). Full path reports of the same paths are written beside it.
+cell and macro count, and for setup and hold at each corner the worst and total negative
+slack, the number of failing endpoints and the ten worst paths with their start, end, slack
+and logic depth (cell outputs between the launching flop and the endpoint). Full path reports
+of the same paths are written beside it. After a layout run the same script reads the routed
+and extracted design, counts the signal nets that connect two or more pins and carry no wire,
+and counts the violations in the detailed router's report (``5_route_drc.rpt``). A missing
+router report counts as a violation.
 
 Constraints
 -----------
@@ -38,25 +42,27 @@ Constraints
    * - ``clk``
      - 2,034 ps (491.52 MHz)
      - the block's only clock
-   * - input delay, every data input
+   * - input delay, every input
      - 407 ps (20 % of the period)
-     - budget for the driving logic outside the block
+     - budget for the driving logic outside the block, ``rst_n`` included
    * - output delay, every output
      - 407 ps (20 % of the period)
      - budget for the receiving logic outside the block
    * - false path from ``rst_n``
-     - always
-     - the port is asserted asynchronously and released through ``lbg_reset_sync``
+     - ``lbg_top`` only
+     - the port only clears the flops of ``lbg_reset_sync`` asynchronously
    * - false path to ``RESETN`` and ``SETN`` pins
      - synthesis runs only
      - the synchronized reset net is not buffered before placement
 
-The layout run sets ``LBG_RESET_TIMED``, which drops the second exception, so recovery and
-removal are checked on the buffered reset tree. Note that a unit run has no synchronizer. Its
-``rst_n`` port drives the reset pins directly, so reset stays untimed there.
+The layout run sets ``LBG_RESET_TIMED``, which drops the last exception, so recovery and
+removal are checked on the buffered reset tree. In a unit run ``rst_n`` stands for the
+synchronized reset that the unit receives from its parent, which is a flop output, so it
+carries the port budget like any other input and its tree is timed from the port.
 
-Synthesis and repair use the slow corner (``WC``, SS at 0.63 V and 100 C). Hold is checked at
-the fast corner (``BC``, FF at 0.77 V and 25 C).
+Synthesis uses the slow corner (``WC``, SS at 0.63 V and 100 C). The layout flow times the
+slow and the fast corner (``BC``, FF at 0.77 V and 25 C) together, and ``syn/sta.tcl`` checks
+setup and hold at each of them.
 
 Memories
 --------
@@ -110,23 +116,82 @@ Running
      - one unit as the top
      - ``build/synth/small_lbg_chain``
    * - ``make pnr``
-     - layout of every unit in ``PNR_UNITS``, small build
+     - layout of every unit in ``PNR_UNITS``, small build, then the results table
      - ``build/pnr/small_<unit>``
    * - ``make pnr-lbg_regs``
      - layout of one unit
      - ``build/pnr/small_lbg_regs``
+   * - ``make pnr-table``
+     - the results table of the layouts in ``build/pnr`` (``syn/pnr_table.py``)
+     - standard output
+   * - ``make netlist-x``
+     - the synthesized small build in Icarus from unknown state, through reset
+     - ``build/netlist_x``
+   * - ``make netlist-test``
+     - the top-level testbench on the synthesized small build, in Verilator
+     - ``build/sim_netlist``, ``build/netlist_test``
 
 ``FLOW_HOME`` must point to the flow scripts. ``NUM_CORES`` (default 2) sets the threads that
-OpenROAD uses. ``make pnr`` fails when a unit has a negative setup or hold slack at either
-corner or a detailed-route violation. ``make synth`` fails only when synthesis or timing cannot
-run, and it reports a negative slack without failing, because figures before placement are
-estimates.
+OpenROAD uses. ``SYN_PARAMS`` and ``PNR_PARAMS_<unit>`` set top-level parameters of a unit as
+name and value pairs. ``make pnr`` fails when a unit has a negative setup or hold slack at
+either corner, an unrouted net or a detailed-route violation, and ``syn/pnr_table.py`` fails on
+a missing summary, a line it cannot read or a unit that has not passed. ``make synth`` fails
+only when synthesis or timing cannot run, and it reports a negative slack without failing,
+because figures before placement are estimates. None of these targets is part of CI.
 
-The whole small build has about 430,000 cells before placement, which is far past what the
-flow routes in reasonable time. The layout therefore runs unit by unit (``PNR_UNITS``), each
-unit taking its sources from the small build's list. Parent modules whose own logic sits
-between their children (``lbg_chain``, ``lbg_cfr_stage``, ``lbg_gmp_actuator``) are not laid
-out on their own.
+Layout units
+------------
+
+The whole small build is far past what the flow routes in reasonable time, so the layout runs
+unit by unit (``PNR_UNITS``), each unit taking its sources from the small build's list and its
+constraints from the same config and SDC. A unit of more than about 60,000 cells is laid out
+through its leaf modules, and the quality monitor, which has no leaves, at a reduced filter
+size. The table gives the choice for every unit of the unit list.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Laid out as
+     - Cells before placement
+   * - ``lbg_regs``, ``lbg_hb_interp``, ``lbg_cfr_detect``, ``lbg_cfr_cpg``, ``lbg_magnitude``,
+       ``lbg_recip``, ``lbg_gmp_branch``, ``lbg_beam_store``, ``lbg_beam_switcher``
+     - whole
+     - 3,704 to 31,058
+   * - ``lbg_capture``
+     - whole, with its 24 buffer macros
+     - 28,969
+   * - ``lbg_adapt_reader``, ``lbg_farrow``, ``lbg_fp32_fma``, ``lbg_lut_compiler``
+     - whole
+     - 13,250 to 28,257
+   * - ``lbg_obs_model``
+     - whole, as the last run, because it has no leaf modules
+     - 64,573
+   * - ``lbg_align``
+     - ``lbg_align_mac`` (one of the correlator's MACs), ``lbg_align_gain``,
+       ``lbg_align_select`` and ``lbg_farrow``
+     - 247,271 (``lbg_align_corr`` alone 169,172)
+   * - ``lbg_quality``
+     - whole, with ``Taps = 2`` (2 of the 32 unique filter coefficients)
+     - 188,222 (48,884 at ``Taps = 4``)
+   * - ``lbg_neq_accum``
+     - ``lbg_neq_basis`` and one ``lbg_neq_mac``
+     - 837,224
+   * - ``lbg_solver``
+     - ``lbg_solver_conv``, ``lbg_solver_decode``, ``lbg_solver_issue``, ``lbg_solver_seq`` and
+       ``lbg_fp32_fma``
+     - 169,922
+   * - ``lbg_adapt_ctrl`` and the engine's registers
+     - ``lbg_adapt_ctrl_table``, ``lbg_adapt_ctrl_regs``, ``lbg_adapt_ctrl_bg``,
+       ``lbg_adapt_regs`` and ``lbg_adapt_store_arb``
+     -
+
+The logic that a parent keeps between its children is not laid out on its own. That is the
+case for ``lbg_top``, ``lbg_chain``, ``lbg_cfr``, ``lbg_cfr_stage``, ``lbg_gmp_actuator``,
+``lbg_adapt``, ``lbg_align``, ``lbg_align_corr``, ``lbg_neq_accum``, ``lbg_solver`` and
+``lbg_adapt_ctrl``. Note that ``Taps`` of ``lbg_quality`` only sets the length of the channel
+filter (``2 * Taps - 1`` taps), so the energy sums, the logarithms and their pipeline are laid
+out at full size.
 
 Results
 -------

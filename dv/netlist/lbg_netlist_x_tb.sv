@@ -72,13 +72,13 @@ module lbg_netlist_x_tb;
   always #(ClockHalfPeriod) clk = ~clk;
 
   // Every control output, one bit each
-  function automatic logic [6*NumChains+3:0] control_outputs();
-    return {s_axis_tx_tready, s_axis_beam_tready, m_axis_dac_tvalid, s_axis_obs_tready, pready,
-            pslverr, irq};
-  endfunction
+  logic [3*NumChains+3:0] control_outputs;
+  assign control_outputs = {
+    s_axis_tx_tready, s_axis_beam_tready, m_axis_dac_tvalid, s_axis_obs_tready, pready, pslverr, irq
+  };
 
   task automatic check_known(input string when);
-    if ($isunknown(control_outputs())) begin
+    if ($isunknown(control_outputs)) begin
       errors++;
       if (errors <= 10) begin
         $display("FAIL %s: unknown control output, tx_tready %b beam_tready %b dac_tvalid %b",
