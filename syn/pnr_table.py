@@ -86,7 +86,7 @@ def row(result):
     unit = result["unit"]
     cells = f"{result['cells']:,}"
     if result["macros"]:
-        cells += f" and {result['macros']} macros"
+        cells += f" and {result['macros']} macro" + ("s" if result["macros"] > 1 else "")
     if result["params"]:
         unit += " (" + ", ".join(
             " = ".join(pair) for pair in zip(*[iter(result["params"].split())] * 2)) + ")"
