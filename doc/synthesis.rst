@@ -270,30 +270,49 @@ synthesis of the large build spends about 70 minutes in ABC, about half of it on
    * - Target
      - Unit
      - Cells
-     - Setup slack (ps)
-     - Hold slack (ps)
+     - WC setup (ps)
+     - WC hold (ps)
+     - BC setup (ps)
+     - BC hold (ps)
      - Route violations
      - Status
-   * - ``make pnr-lbg_regs``
-     - ``lbg_regs``
-     - 3,941
-     - +1,177.4
-     - +28.9
+   * - ``make pnr-lbg_fp32_fma``
+     - ``lbg_fp32_fma``
+     - 12,798
+     - +702.9
+     - +78.3
+     - +1,434.8
+     - +36.1
      - 0
      - passed
-   * - ``make pnr-lbg_gmp_branch``
-     - ``lbg_gmp_branch``
-     - 10,526 and 2 macros
-     - +382.1
-     - +20.5
+   * - ``make pnr-lbg_cfr_cpg``
+     - ``lbg_cfr_cpg``
+     - 8,838 and 1 macro
+     - +423.5
+     - +69.6
+     - +1,272.0
+     - +23.0
      - 0
      - passed
 
-The routed ``lbg_gmp_branch`` keeps +382.1 ps of setup slack on the multiplier stage that had
-about +590 ps in the synthesis of the small build, so placement and wiring took about a third
-of the synthesis margin on this path. Each of the two layouts took about 45 minutes, most of
-it in detailed routing. The other units of ``PNR_UNITS`` have not been laid out yet, and
-neither build has been laid out as a whole.
+``syn/pnr_table.py`` writes this table from the run folders (``make pnr-table``). No unit
+has an unrouted net. The ``lbg_cfr_cpg`` layout was made under the earlier constraints, which
+put a false path on ``rst_n`` and no input delay, and its routed design was then timed again
+with ``syn/sta.tcl`` under the present ones (the port budget on ``rst_n`` in place of the false
+path). Its figures above are from that second timing. The worst path of the FMA is the 12x12
+partial products of ``lbg_fp32_fma_sum`` (22 cells deep), and that of the CPG its pulse
+products (30 cells deep). The worst hold path of the FMA runs between two adjacent flops,
+and that of the CPG from a flop into the pulse macro's read enable. The reset tree, timed from
+the port, keeps at least +1,624 ps for recovery and +229 ps for removal in both units. Each
+layout took between 1.5 and 2 hours on the shared machine, most of it in detailed routing.
+
+Two earlier layouts, under the earlier constraints and with setup checked at the slow corner
+and hold at the fast corner only, passed with ``lbg_regs`` (3,941 cells, +1,177.4 ps setup,
++28.9 ps hold) and ``lbg_gmp_branch`` (10,526 cells and 2 macros, +382.1 ps, +20.5 ps). They
+have not been repeated under the present constraints yet. A layout of ``lbg_adapt_reader``
+(28,257 cells) was stopped by the machine running out of memory in detailed routing, where it
+had reached 8 GB, and has not been repeated. Every other unit of ``PNR_UNITS`` has not been
+laid out yet.
 
 .. list-table:: Adaptation units alone, slow corner setup and fast corner hold, before placement
    :header-rows: 1
