@@ -99,8 +99,8 @@ list.
 | the same, reference model with the engine's formats bit for bit on the testbench plant, beam 0 (untapered) and beam 1 (tapered) | -35 dB, -40 dBc | -39.8 dB, -39.5 dBc (missed); -44.8 dB, -46.7 dBc | -38.8 dB, -37.5 dBc (missed); -44.5 dB, -42.6 dBc | `make closed-loop-model` |
 | worst setup slack at 491.52 MHz, slow corner, before placement | 0 or more | +334.9 ps (4.43 M cells) | +592.2 ps (0.43 M cells, before the capture and adaptation RTL) | `make synth`, `make synth BUILD=small` |
 | planted one-line RTL faults caught | 30, at most 2 waived | 26 killed, 2 proved equivalent, 2 waived | the same run | `make mutants` |
-| routed unit `lbg_regs`, setup and hold slack at both corners | 0 or more | not run | +1,177.4 ps, +28.9 ps | `make pnr-lbg_regs` |
-| routed unit `lbg_gmp_branch`, setup and hold slack at both corners | 0 or more | not run | +382.1 ps, +20.5 ps | `make pnr-lbg_gmp_branch` |
+| routed unit `lbg_fp32_fma`, worst setup and hold slack over both corners, route violations | 0 or more, none | not run | +702.9 ps, +36.1 ps, none | `make pnr-lbg_fp32_fma` |
+| routed unit `lbg_cfr_cpg`, the same | 0 or more, none | not run | +423.5 ps, +23.0 ps, none | `make pnr-lbg_cfr_cpg` (laid out under the earlier constraints, timed under the present ones) |
 
 The CFR figures come from the design's DAC output in simulation, on 15 OFDM symbols (large) and
 31 (small) of the team's own generated signals. The solver figure comes from the solver's unit
@@ -109,10 +109,17 @@ matrices of regularized conditions 1 to 1e6. The closed-loop figures are measure
 testbench plant's far-field main lobe, not on the engine's own estimate. The large build's
 synthesis contains every unit, while the small build's figure predates the capture and
 adaptation RTL (see `doc/synthesis.rst`). Neither build has been laid out as a whole, because
-at 4.43 million cells (large) both are far past what the flow routes in reasonable time. `make pnr` therefore lays out the units listed in
-its `PNR_UNITS` variable one by one on the small build, and only `lbg_regs` and
-`lbg_gmp_branch` have been routed so far. `doc/synthesis.rst` gives the flow, the constraints
-and every figure.
+at 4.43 million cells (large) both are far past what the flow routes in reasonable time.
+`make pnr` therefore lays out the units of its `PNR_UNITS` variable one by one on the small
+build, from one config and one SDC. Units past about 60,000 cells go through their leaf
+modules: `lbg_align` through `lbg_align_mac` (one MAC of its correlator), `lbg_align_gain`,
+`lbg_align_select` and `lbg_farrow`, `lbg_neq_accum` through `lbg_neq_basis` and one
+`lbg_neq_mac`, `lbg_solver` through its four leaves and `lbg_fp32_fma`, and `lbg_adapt_ctrl`
+through its table, register and background leaves with `lbg_adapt_regs` and
+`lbg_adapt_store_arb`. `lbg_quality`, which has no leaves, is laid out with 2 of its 32 filter
+coefficients (`Taps = 2`), and `lbg_obs_model` (64,573 cells) whole. So far `lbg_fp32_fma` and
+`lbg_cfr_cpg` have been routed and pass, and the other units have not been laid out yet
+(`doc/known_issues.rst`). `doc/synthesis.rst` gives the flow, the constraints and every figure.
 
 ## Running
 
@@ -137,7 +144,9 @@ simulation of their concurrent forms. `make mutants` plants the 30 faults of
 SymbiYosys, Python 3 with NumPy, SciPy and softfloatpy. `make solver-accuracy` runs the full
 solver accuracy sweep, `make closed-loop-model` the reference model's closed loop, and
 `make closed-loop` the design's closed loop on the testbench plant (both builds, about half an
-hour).
+hour). `make synth`, `make pnr`, `make netlist-x` and `make netlist-test` run synthesis, the
+unit layouts and the netlist simulations in Icarus outside CI, with OpenROAD-flow-scripts in
+`FLOW_HOME` (`doc/synthesis.rst`).
 
 ## Layout
 
