@@ -176,21 +176,20 @@ size. The table gives the choice for every unit of the unit list.
      - 188,222 (48,884 at ``Taps = 4``)
    * - ``lbg_neq_accum``
      - ``lbg_neq_basis`` and one ``lbg_neq_mac``
-     - 837,224
+     - 837,224 (one ``lbg_neq_mac`` 23,750)
    * - ``lbg_solver``
      - ``lbg_solver_conv``, ``lbg_solver_decode``, ``lbg_solver_issue``, ``lbg_solver_seq`` and
        ``lbg_fp32_fma``
      - 169,922
-   * - ``lbg_adapt_ctrl`` and the engine's registers
-     - ``lbg_adapt_ctrl_table``, ``lbg_adapt_ctrl_regs``, ``lbg_adapt_ctrl_bg``,
-       ``lbg_adapt_regs`` and ``lbg_adapt_store_arb``
-     -
+   * - ``lbg_adapt_ctrl`` (with its table and background leaves), ``lbg_adapt_ctrl_regs``,
+       ``lbg_adapt_regs``, ``lbg_adapt_store_arb``
+     - whole
+     - 2,358 to 17,688 (``lbg_adapt_ctrl`` 11,520)
 
 The logic that a parent keeps between its children is not laid out on its own. That is the
 case for ``lbg_top``, ``lbg_chain``, ``lbg_cfr``, ``lbg_cfr_stage``, ``lbg_gmp_actuator``,
-``lbg_adapt``, ``lbg_align``, ``lbg_align_corr``, ``lbg_neq_accum``, ``lbg_solver`` and
-``lbg_adapt_ctrl``. Note that ``Taps`` of ``lbg_quality`` only sets the length of the channel
-filter (``2 * Taps - 1`` taps), so the energy sums, the logarithms and their pipeline are laid
+``lbg_adapt``, ``lbg_align``, ``lbg_align_corr``, ``lbg_neq_accum`` and ``lbg_solver``. Note
+that ``Taps`` of ``lbg_quality`` only sets the length of the channel filter (``2 * Taps - 1`` taps), so the energy sums, the logarithms and their pipeline are laid
 out at full size.
 
 Results
