@@ -189,8 +189,9 @@ size. The table gives the choice for every unit of the unit list.
 The logic that a parent keeps between its children is not laid out on its own. That is the
 case for ``lbg_top``, ``lbg_chain``, ``lbg_cfr``, ``lbg_cfr_stage``, ``lbg_gmp_actuator``,
 ``lbg_adapt``, ``lbg_align``, ``lbg_align_corr``, ``lbg_neq_accum`` and ``lbg_solver``. Note
-that ``Taps`` of ``lbg_quality`` only sets the length of the channel filter (``2 * Taps - 1`` taps), so the energy sums, the logarithms and their pipeline are laid
-out at full size.
+that ``Taps`` of ``lbg_quality`` only sets the length of the channel filter
+(``2 * Taps - 1`` taps), so the energy sums, the logarithms and their pipeline are laid out
+at full size.
 
 Results
 -------
