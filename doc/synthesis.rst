@@ -375,6 +375,26 @@ others. In the synthesis of the large build no path of ``lbg_obs_model`` is amon
 slack is +334.9 ps or more. The accumulator's cells are mostly its 83,000 flops of sums and
 their read multiplexers.
 
+Netlist simulation
+------------------
+
+``make netlist-x`` and ``make netlist-test`` simulate the netlist that ``make synth BUILD=small``
+writes (``1_2_yosys.v``, or any other through ``NETLIST``) in Icarus, with the ASAP7 cell
+models of the flow's platform folder and the macro models of ``rtl/macro_models``. Icarus
+starts every flop and macro output at X, which is what ``make netlist-x`` relies on. It holds
+every input idle and known, applies reset for 8 clocks and fails when any ``tvalid``,
+``tready``, ``pready``, ``pslverr`` or ``irq`` is unknown at the end of reset, in the 64
+clocks after it, or in any clock of one APB read. ``make netlist-test`` plays the generated
+case ``tx_off_edges`` (``NETLIST_CASES``), which loads the LUTs of two beams through APB, runs
+2,000 input samples through the chain across five switches between TX off and two beams, and
+compares all 4,000 DAC beats and the chain counters with the reference model. The player is
+described in ``dv/tb/README.rst``. The bound checkers are left out, because they reach into
+the RTL hierarchy.
+
+Verilator would run the top-level testbench itself, but building the 29,000-cell netlist of
+``lbg_capture`` already took 9 minutes on the shared machine, so the whole small build would
+take many hours. Icarus compiles the netlist in minutes and runs it at a few clocks a second.
+
 Caveats
 -------
 
@@ -386,8 +406,7 @@ Caveats
   the take and switch enables of ``lbg_beam_switcher`` now come from flops. The figures above
   were measured before that change and have not been repeated on it. The resizer buffers both nets after placement.
 - Instance caching in the slang frontend is still marked experimental by its authors. The
-  check that it changes nothing is the top-level test on the synthesized netlist, which has
-  not been run yet.
+  check that it changes nothing is ``make netlist-test`` on the synthesized netlist.
 - A routed unit is timed with its ports at 20 % of the period. The true budget at a unit
   boundary is set by its neighbours, so a unit result says nothing about paths that cross
   units.
