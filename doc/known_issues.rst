@@ -80,16 +80,19 @@ tests as known failures without failing the run.
      - partly run
      - ``make pnr`` lays out the units of ``PNR_UNITS`` one by one (``doc/synthesis.rst`` gives
        the list and which large units go through their leaves or at a reduced size). Of them
-       only ``lbg_fp32_fma`` and ``lbg_adapt_reader`` have been routed with the present
-       constraints so far, and ``lbg_cfr_cpg`` with the earlier ones. The other units have not
-       been laid out yet. ``lbg_obs_model`` (64,573 cells) has no leaf modules and no size
-       parameter, so it is laid out whole, which takes about 19 GB. Neither build has been laid
-       out whole, because both are far past the size the flow routes in reasonable time.
+       ``lbg_fp32_fma`` has been routed under the present constraints and passes, and
+       ``lbg_cfr_cpg`` was routed under the earlier ones and passes when timed under the present
+       ones. The layout of ``lbg_adapt_reader`` was stopped when the shared machine ran out of
+       memory in detailed routing. The other units have not been laid out yet, and ``lbg_regs``
+       and ``lbg_gmp_branch`` have passed under the earlier constraints only. ``lbg_obs_model``
+       (64,573 cells) has no leaf modules and no size parameter, so it is laid out whole, which
+       needs about 19 GB. Neither build has been laid out whole, because both are far past the
+       size the flow routes in reasonable time.
    * - netlist runs
      - not run
-     - ``make netlist-x`` and ``make netlist-test`` need the netlist of ``make synth
-       BUILD=small``, which has not been run on the present RTL. Until the netlist test passes,
-       nothing confirms that the synthesis frontend's instance caching changes nothing.
+     - ``make netlist-x`` and ``make netlist-test`` have not completed on the netlist of
+       ``make synth BUILD=small``. Until the netlist test passes, nothing confirms that the
+       synthesis frontend's instance caching changes nothing.
    * - CPG area
      - weakness
      - A CPG of the large build synthesizes to about 17,100 cells, so the 64 CPGs hold 1.09 of the
