@@ -128,8 +128,8 @@ Running
      - the synthesized small build in Icarus from unknown state, through reset
      - ``build/netlist_x``
    * - ``make netlist-test``
-     - the top-level testbench on the synthesized small build, in Verilator
-     - ``build/sim_netlist``, ``build/netlist_test``
+     - a top-level case on the synthesized small build, in Icarus
+     - ``build/netlist_test``
 
 ``FLOW_HOME`` must point to the flow scripts. ``NUM_CORES`` (default 2) sets the threads that
 OpenROAD uses. ``SYN_PARAMS`` and ``PNR_PARAMS_<unit>`` set top-level parameters of a unit as
