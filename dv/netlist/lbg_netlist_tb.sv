@@ -13,33 +13,33 @@ module lbg_netlist_tb;
   localparam int unsigned MaxCommands = 256;
   localparam int unsigned BeatWidth = IqWidth * Lanes;
 
-  logic                                clk;
-  logic                                rst_n;
-  logic [NumChains-1:0]                s_axis_tx_tvalid;
-  logic [NumChains-1:0]                s_axis_tx_tready;
-  logic [NumChains-1:0][IqWidth-1:0]   s_axis_tx_tdata;
-  logic [NumChains-1:0]                s_axis_beam_tvalid;
-  logic [NumChains-1:0]                s_axis_beam_tready;
-  logic [NumChains-1:0][63:0]          s_axis_beam_tdata;
-  logic [NumChains-1:0]                m_axis_dac_tvalid;
-  logic [NumChains-1:0]                m_axis_dac_tready;
-  logic [NumChains-1:0][BeatWidth-1:0] m_axis_dac_tdata;
-  logic                                s_axis_obs_tvalid;
-  logic                                s_axis_obs_tready;
-  logic [BeatWidth-1:0]                s_axis_obs_tdata;
-  logic [ChainIdWidth-1:0]             s_axis_obs_tid;
-  logic [2:0]                          s_axis_obs_tuser;
-  logic [ApbAddrWidth-1:0]             paddr;
-  logic                                psel;
-  logic                                penable;
-  logic                                pwrite;
-  logic [ApbDataWidth-1:0]             pwdata;
-  logic [3:0]                          pstrb;
-  logic [2:0]                          pprot;
-  logic [ApbDataWidth-1:0]             prdata;
-  logic                                pready;
-  logic                                pslverr;
-  logic                                irq;
+  logic                                   clk;
+  logic                                   rst_n;
+  logic [   NumChains-1:0]                s_axis_tx_tvalid;
+  logic [   NumChains-1:0]                s_axis_tx_tready;
+  logic [   NumChains-1:0][  IqWidth-1:0] s_axis_tx_tdata;
+  logic [   NumChains-1:0]                s_axis_beam_tvalid;
+  logic [   NumChains-1:0]                s_axis_beam_tready;
+  logic [   NumChains-1:0][         63:0] s_axis_beam_tdata;
+  logic [   NumChains-1:0]                m_axis_dac_tvalid;
+  logic [   NumChains-1:0]                m_axis_dac_tready;
+  logic [   NumChains-1:0][BeatWidth-1:0] m_axis_dac_tdata;
+  logic                                   s_axis_obs_tvalid;
+  logic                                   s_axis_obs_tready;
+  logic [   BeatWidth-1:0]                s_axis_obs_tdata;
+  logic [ChainIdWidth-1:0]                s_axis_obs_tid;
+  logic [             2:0]                s_axis_obs_tuser;
+  logic [ApbAddrWidth-1:0]                paddr;
+  logic                                   psel;
+  logic                                   penable;
+  logic                                   pwrite;
+  logic [ApbDataWidth-1:0]                pwdata;
+  logic [             3:0]                pstrb;
+  logic [             2:0]                pprot;
+  logic [ApbDataWidth-1:0]                prdata;
+  logic                                   pready;
+  logic                                   pslverr;
+  logic                                   irq;
 
   lbg_top u_dut (
       .clk               (clk),
@@ -88,22 +88,22 @@ module lbg_netlist_tb;
   endtask
 
   // Chain 0 streams
-  logic [IqWidth-1:0]   tx_mem      [MaxBeats];
-  int unsigned          tx_count;
-  int unsigned          tx_index;
-  logic [63:0]          beam_mem    [MaxCommands];
-  int unsigned          beam_count;
-  int unsigned          beam_index;
-  logic [BeatWidth-1:0] dac_mem     [MaxBeats];
-  int unsigned          dac_count;
-  int unsigned          dac_index;
-  logic                 dac_expected;
+  logic        [  IqWidth-1:0] tx_mem       [   MaxBeats];
+  int unsigned                 tx_count;
+  int unsigned                 tx_index;
+  logic        [         63:0] beam_mem     [MaxCommands];
+  int unsigned                 beam_count;
+  int unsigned                 beam_index;
+  logic        [BeatWidth-1:0] dac_mem      [   MaxBeats];
+  int unsigned                 dac_count;
+  int unsigned                 dac_index;
+  logic                        dac_expected;
 
   // Feeders and sink change pins on the falling edge, and a handshake seen a quarter clock later
   // is the one that the next rising edge takes
   always @(negedge clk) begin
     s_axis_tx_tvalid[0] = tx_index < tx_count;
-    s_axis_tx_tdata[0]  = tx_index < tx_count ? tx_mem[tx_index] : '0;
+    s_axis_tx_tdata[0] = tx_index < tx_count ? tx_mem[tx_index] : '0;
     s_axis_beam_tvalid[0] = beam_index < beam_count;
     s_axis_beam_tdata[0] = beam_index < beam_count ? beam_mem[beam_index] : '0;
     #(Settle);
@@ -115,8 +115,9 @@ module lbg_netlist_tb;
       end else if (!dac_expected || dac_index >= dac_count) begin
         fail("DAC beat without an expectation");
       end else if (m_axis_dac_tdata[0] !== dac_mem[dac_index]) begin
-        fail($sformatf("DAC beat %0d is %h, expected %h", dac_index, m_axis_dac_tdata[0],
-                       dac_mem[dac_index]));
+        fail($sformatf(
+             "DAC beat %0d is %h, expected %h", dac_index, m_axis_dac_tdata[0], dac_mem[dac_index]
+             ));
       end else begin
         dac_index++;
       end
@@ -160,14 +161,14 @@ module lbg_netlist_tb;
                      input logic [ApbDataWidth-1:0] data, output logic [ApbDataWidth-1:0] rdata,
                      output logic error);
     int unsigned waited;
-    paddr = addr;
+    paddr  = addr;
     pwrite = write;
     pwdata = data;
-    pstrb = 4'hF;
-    psel = 1'b1;
+    pstrb  = 4'hF;
+    psel   = 1'b1;
     @(negedge clk);
     penable = 1'b1;
-    waited = 0;
+    waited  = 0;
     #(Settle);
     while (pready !== 1'b1) begin
       if (waited == op_timeout) fail($sformatf("APB access to %h: no pready", addr));
@@ -177,20 +178,30 @@ module lbg_netlist_tb;
     end
     rdata = prdata;
     error = pslverr;
-    if (pslverr === 1'bx || pslverr === 1'bz) fail($sformatf("APB access to %h: pslverr unknown", addr));
+    if (pslverr === 1'bx || pslverr === 1'bz)
+      fail($sformatf("APB access to %h: pslverr unknown", addr));
     @(negedge clk);
     psel = 1'b0;
     penable = 1'b0;
   endtask
 
+  function automatic logic busy();
+    return tx_index < tx_count || beam_index < beam_count ||
+        (dac_expected && dac_index < dac_count);
+  endfunction
+
   task automatic wait_drained();
     int unsigned waited;
     waited = 0;
-    while (tx_index < tx_count || beam_index < beam_count || (dac_expected && dac_index < dac_count))
-        begin
+    while (busy()) begin
       if (waited == op_timeout) begin
-        fail($sformatf("drain: %0d of %0d inputs, %0d of %0d DAC beats", tx_index, tx_count,
-                       dac_index, dac_count));
+        fail($sformatf(
+             "drain: %0d of %0d inputs, %0d of %0d DAC beats",
+             tx_index,
+             tx_count,
+             dac_index,
+             dac_count
+             ));
       end
       @(negedge clk);
       waited++;
@@ -214,7 +225,9 @@ module lbg_netlist_tb;
 
     file = $fopen(path, "r");
     if (file == 0) fail({"no script ", path});
-    while ($fgets(line, file) > 0) begin
+    while ($fgets(
+        line, file
+    ) > 0) begin
       for (int k = 0; k < line.len(); k++) begin
         if (line.substr(k, k) == "#") begin
           line = line.substr(0, k - 1);

@@ -8,35 +8,35 @@ module lbg_netlist_x_tb;
   localparam int unsigned IdleClocks = 64;
   localparam int unsigned ApbMaxWait = 129;
 
-  logic                                   clk;
-  logic                                   rst_n;
-  logic [NumChains-1:0]                   s_axis_tx_tvalid;
-  logic [NumChains-1:0]                   s_axis_tx_tready;
-  logic [NumChains-1:0][IqWidth-1:0]      s_axis_tx_tdata;
-  logic [NumChains-1:0]                   s_axis_beam_tvalid;
-  logic [NumChains-1:0]                   s_axis_beam_tready;
-  logic [NumChains-1:0][63:0]             s_axis_beam_tdata;
-  logic [NumChains-1:0]                   m_axis_dac_tvalid;
-  logic [NumChains-1:0]                   m_axis_dac_tready;
-  logic [NumChains-1:0][IqWidth*Lanes-1:0] m_axis_dac_tdata;
-  logic                                   s_axis_obs_tvalid;
-  logic                                   s_axis_obs_tready;
-  logic [IqWidth*Lanes-1:0]               s_axis_obs_tdata;
-  logic [ChainIdWidth-1:0]                s_axis_obs_tid;
-  logic [2:0]                             s_axis_obs_tuser;
-  logic [ApbAddrWidth-1:0]                paddr;
-  logic                                   psel;
-  logic                                   penable;
-  logic                                   pwrite;
-  logic [ApbDataWidth-1:0]                pwdata;
-  logic [3:0]                             pstrb;
-  logic [2:0]                             pprot;
-  logic [ApbDataWidth-1:0]                prdata;
-  logic                                   pready;
-  logic                                   pslverr;
-  logic                                   irq;
+  logic                                               clk;
+  logic                                               rst_n;
+  logic        [    NumChains-1:0]                    s_axis_tx_tvalid;
+  logic        [    NumChains-1:0]                    s_axis_tx_tready;
+  logic        [    NumChains-1:0][      IqWidth-1:0] s_axis_tx_tdata;
+  logic        [    NumChains-1:0]                    s_axis_beam_tvalid;
+  logic        [    NumChains-1:0]                    s_axis_beam_tready;
+  logic        [    NumChains-1:0][             63:0] s_axis_beam_tdata;
+  logic        [    NumChains-1:0]                    m_axis_dac_tvalid;
+  logic        [    NumChains-1:0]                    m_axis_dac_tready;
+  logic        [    NumChains-1:0][IqWidth*Lanes-1:0] m_axis_dac_tdata;
+  logic                                               s_axis_obs_tvalid;
+  logic                                               s_axis_obs_tready;
+  logic        [IqWidth*Lanes-1:0]                    s_axis_obs_tdata;
+  logic        [ ChainIdWidth-1:0]                    s_axis_obs_tid;
+  logic        [              2:0]                    s_axis_obs_tuser;
+  logic        [ ApbAddrWidth-1:0]                    paddr;
+  logic                                               psel;
+  logic                                               penable;
+  logic                                               pwrite;
+  logic        [ ApbDataWidth-1:0]                    pwdata;
+  logic        [              3:0]                    pstrb;
+  logic        [              2:0]                    pprot;
+  logic        [ ApbDataWidth-1:0]                    prdata;
+  logic                                               pready;
+  logic                                               pslverr;
+  logic                                               irq;
 
-  int unsigned                            errors;
+  int unsigned                                        errors;
 
   lbg_top u_dut (
       .clk               (clk),
@@ -83,8 +83,8 @@ module lbg_netlist_x_tb;
       if (errors <= 10) begin
         $display("FAIL %s: unknown control output, tx_tready %b beam_tready %b dac_tvalid %b",
                  when, s_axis_tx_tready, s_axis_beam_tready, m_axis_dac_tvalid,
-                 " obs_tready %b pready %b pslverr %b irq %b", s_axis_obs_tready, pready,
-                 pslverr, irq);
+                 " obs_tready %b pready %b pslverr %b irq %b", s_axis_obs_tready, pready, pslverr,
+                 irq);
       end
     end
   endtask
@@ -129,7 +129,7 @@ module lbg_netlist_x_tb;
     // One APB read of the first register. The inputs change on the falling edge, so pready seen
     // there is what the next rising edge samples.
     paddr = '0;
-    psel = 1'b1;
+    psel  = 1'b1;
     @(negedge clk);
     check_known("APB setup");
     penable = 1'b1;
