@@ -85,8 +85,8 @@ tests as known failures without failing the run.
        ones. The layout of ``lbg_adapt_reader`` was stopped when the shared machine ran out of
        memory in detailed routing. The other units have not been laid out yet, and ``lbg_regs``
        and ``lbg_gmp_branch`` have passed under the earlier constraints only. ``lbg_obs_model``
-       (64,573 cells) has no leaf modules and no size parameter, so it is laid out whole, which
-       needs about 19 GB. Neither build has been laid out whole, because both are far past the
+       (64,573 cells) and ``lbg_neq_basis`` (63,220) have no leaf modules and no size
+       parameter, so they are laid out whole, which needs about 19 GB each. Neither build has been laid out whole, because both are far past the
        size the flow routes in reasonable time.
    * - netlist runs
      - not run

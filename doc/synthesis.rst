@@ -146,7 +146,9 @@ The whole small build is far past what the flow routes in reasonable time, so th
 unit by unit (``PNR_UNITS``), each unit taking its sources from the small build's list and its
 constraints from the same config and SDC. A unit of more than about 60,000 cells is laid out
 through its leaf modules, and the quality monitor, which has no leaves, at a reduced filter
-size. The table gives the choice for every unit of the unit list.
+size. ``lbg_obs_model`` and ``lbg_neq_basis`` are just past that size and have neither leaves
+nor a size parameter, so they are laid out whole, which needs about 19 GB each. The table
+gives the choice for every unit of the unit list.
 
 .. list-table::
    :header-rows: 1
@@ -165,7 +167,7 @@ size. The table gives the choice for every unit of the unit list.
      - whole
      - 13,250 to 28,257
    * - ``lbg_obs_model``
-     - whole, as the last run, because it has no leaf modules
+     - whole, as one of the last runs, because it has no leaf modules
      - 64,573
    * - ``lbg_align``
      - ``lbg_align_mac`` (one of the correlator's MACs), ``lbg_align_gain``,
@@ -175,8 +177,8 @@ size. The table gives the choice for every unit of the unit list.
      - whole, with ``Taps = 2`` (2 of the 32 unique filter coefficients)
      - 188,222 (48,884 at ``Taps = 4``)
    * - ``lbg_neq_accum``
-     - ``lbg_neq_basis`` and one ``lbg_neq_mac``
-     - 837,224 (one ``lbg_neq_mac`` 23,750)
+     - ``lbg_neq_basis`` (whole, as one of the last runs) and one ``lbg_neq_mac``
+     - 837,224 (``lbg_neq_basis`` 63,220, one ``lbg_neq_mac`` 23,750)
    * - ``lbg_solver``
      - ``lbg_solver_conv``, ``lbg_solver_decode``, ``lbg_solver_issue``, ``lbg_solver_seq`` and
        ``lbg_fp32_fma``
