@@ -180,9 +180,9 @@ gives the choice for every unit of the unit list.
      - ``lbg_neq_basis`` (whole, as one of the last runs) and one ``lbg_neq_mac``
      - 837,224 (``lbg_neq_basis`` 63,220, one ``lbg_neq_mac`` 23,750)
    * - ``lbg_solver``
-     - ``lbg_solver_conv``, ``lbg_solver_decode``, ``lbg_solver_issue``, ``lbg_solver_seq`` and
-       ``lbg_fp32_fma``
-     - 169,922
+     - ``lbg_solver_conv``, ``lbg_solver_decode``, ``lbg_solver_seq`` and ``lbg_fp32_fma``
+       (``lbg_solver_issue`` is not laid out, see below)
+     - 169,922 (``lbg_solver_issue`` 125,216)
    * - ``lbg_adapt_ctrl`` (with its table and background leaves), ``lbg_adapt_ctrl_regs``,
        ``lbg_adapt_regs``, ``lbg_adapt_store_arb``
      - whole
@@ -190,7 +190,9 @@ gives the choice for every unit of the unit list.
 
 The logic that a parent keeps between its children is not laid out on its own. That is the
 case for ``lbg_top``, ``lbg_chain``, ``lbg_cfr``, ``lbg_cfr_stage``, ``lbg_gmp_actuator``,
-``lbg_adapt``, ``lbg_align``, ``lbg_align_corr``, ``lbg_neq_accum`` and ``lbg_solver``. Note
+``lbg_adapt``, ``lbg_align``, ``lbg_align_corr``, ``lbg_neq_accum`` and ``lbg_solver``.
+``lbg_solver_issue``, whose register file sits in flops, has 125,216 cells and neither leaves
+nor a size parameter, so it is not in ``PNR_UNITS`` and has not been laid out. Note
 that ``Taps`` of ``lbg_quality`` only sets the length of the channel filter
 (``2 * Taps - 1`` taps), so the energy sums, the logarithms and their pipeline are laid out
 at full size.

@@ -114,7 +114,8 @@ at 4.43 million cells (large) both are far past what the flow routes in reasonab
 build, from one config and one SDC. Units past about 60,000 cells go through their leaf
 modules: `lbg_align` through `lbg_align_mac` (one MAC of its correlator), `lbg_align_gain`,
 `lbg_align_select` and `lbg_farrow`, `lbg_neq_accum` through `lbg_neq_basis` (63,220
-cells, whole) and one `lbg_neq_mac`, and `lbg_solver` through its four leaves and `lbg_fp32_fma`. `lbg_quality`, which has no leaves, is laid out with 2 of its 32 filter
+cells, whole) and one `lbg_neq_mac`, and `lbg_solver` through its leaves and `lbg_fp32_fma`, except `lbg_solver_issue`
+(125,216 cells), which is not laid out. `lbg_quality`, which has no leaves, is laid out with 2 of its 32 filter
 coefficients (`Taps = 2`), and `lbg_obs_model` (64,573 cells) whole. So far `lbg_fp32_fma` and
 `lbg_cfr_cpg` have been routed and pass, and the other units have not been laid out yet
 (`doc/known_issues.rst`). `doc/synthesis.rst` gives the flow, the constraints and every figure.
