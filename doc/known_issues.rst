@@ -87,7 +87,7 @@ tests as known failures without failing the run.
        and ``lbg_gmp_branch`` have passed under the earlier constraints only. ``lbg_obs_model``
        (64,573 cells) and ``lbg_neq_basis`` (63,220) have no leaf modules and no size
        parameter, so they are laid out whole, which needs about 19 GB each. The solver's issue
-       unit ``lbg_solver_issue`` has 125,216 cells, most of them its register file in flops,
+       unit ``lbg_solver_issue`` has 125,216 cells, with its register file in flops,
        and neither leaves nor a size parameter, so it is left out of ``PNR_UNITS`` and has no
        layout. Neither build has been laid out whole, because both are far past the
        size the flow routes in reasonable time.
