@@ -182,7 +182,7 @@ gives the choice for every unit of the unit list.
    * - ``lbg_solver``
      - ``lbg_solver_conv``, ``lbg_solver_decode``, ``lbg_solver_seq`` and ``lbg_fp32_fma``
        (``lbg_solver_issue`` is not laid out, see below)
-     - 169,922 (``lbg_solver_issue`` 125,216)
+     - 169,922 (``lbg_solver_issue`` 125,216, the other three 1,134 to 2,310)
    * - ``lbg_adapt_ctrl`` (with its table and background leaves), ``lbg_adapt_ctrl_regs``,
        ``lbg_adapt_regs``, ``lbg_adapt_store_arb``
      - whole
