@@ -136,12 +136,25 @@ tests as known failures without failing the run.
        are evaluated only at elaboration and on some ``return`` lines, so its line figures are
        pessimistic.
    * - layout
+     - partly run
+     - ``make pnr`` lays out the units of ``PNR_UNITS`` one by one (``doc/synthesis.rst`` gives
+       the list and which large units go through their leaves or at a reduced size). Of them
+       ``lbg_fp32_fma`` has been routed under the present constraints and passes, and
+       ``lbg_cfr_cpg`` was routed under the earlier ones and passes when timed under the present
+       ones. The layout of ``lbg_adapt_reader`` was stopped when the shared machine ran out of
+       memory in detailed routing. The other units have not been laid out yet, and ``lbg_regs``
+       and ``lbg_gmp_branch`` have passed under the earlier constraints only. ``lbg_obs_model``
+       (64,573 cells) and ``lbg_neq_basis`` (63,220) have no leaf modules and no size
+       parameter, so they are laid out whole, which needs about 19 GB each. The solver's issue
+       unit ``lbg_solver_issue`` has 125,216 cells, with its register file in flops,
+       and neither leaves nor a size parameter, so it is left out of ``PNR_UNITS`` and has no
+       layout. Neither build has been laid out whole, because both are far past the
+       size the flow routes in reasonable time.
+   * - netlist runs
      - not run
-     - Only ``lbg_regs`` and ``lbg_gmp_branch`` have been routed (``make pnr-<unit>``). The
-       other units of ``PNR_UNITS`` have not been laid out, and neither build has been laid out
-       whole, because both are far past the size the flow routes in reasonable time. The netlist
-       top-level test and the netlist run from unknown state, which would also confirm the
-       synthesis frontend's instance caching, have not been run.
+     - ``make netlist-x`` and ``make netlist-test`` have not completed on the netlist of
+       ``make synth BUILD=small``. Until the netlist test passes, nothing confirms that the
+       synthesis frontend's instance caching changes nothing.
    * - CPG area
      - weakness
      - A CPG of the large build synthesizes to about 17,100 cells, so the 64 CPGs hold 1.09 of the

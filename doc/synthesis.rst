@@ -22,9 +22,13 @@ their parent, which is the platform default.
 
 After synthesis, ``syn/sta.tcl`` loads the netlist into OpenSTA at both corners and writes
 ``lbg_sta_summary.txt`` into the run's report folder (``reports/asap7/lbg/base``). It gives the
-cell and macro count, the worst and total negative slack, the number of failing endpoints,
-and the ten worst paths with their start, end, slack and logic depth (cell outputs between the
-launching flop and the endpoint). Full path reports of the same paths are written beside it.
+cell and macro count, and for setup and hold at each corner the worst and total negative
+slack, the number of failing endpoints and the ten worst paths with their start, end, slack
+and logic depth (cell outputs between the launching flop and the endpoint). Full path reports
+of the same paths are written beside it. After a layout run the same script reads the routed
+and extracted design, counts the signal nets that connect two or more pins and carry no wire,
+and counts the violations in the detailed router's report (``5_route_drc.rpt``). A missing
+router report counts as a violation.
 
 Constraints
 -----------
@@ -38,25 +42,27 @@ Constraints
    * - ``clk``
      - 2,034 ps (491.52 MHz)
      - the block's only clock
-   * - input delay, every data input
+   * - input delay, every input
      - 407 ps (20 % of the period)
-     - budget for the driving logic outside the block
+     - budget for the driving logic outside the block, ``rst_n`` included
    * - output delay, every output
      - 407 ps (20 % of the period)
      - budget for the receiving logic outside the block
    * - false path from ``rst_n``
-     - always
-     - the port is asserted asynchronously and released through ``lbg_reset_sync``
+     - ``lbg_top`` only
+     - the port only clears the flops of ``lbg_reset_sync`` asynchronously
    * - false path to ``RESETN`` and ``SETN`` pins
      - synthesis runs only
      - the synchronized reset net is not buffered before placement
 
-The layout run sets ``LBG_RESET_TIMED``, which drops the second exception, so recovery and
-removal are checked on the buffered reset tree. Note that a unit run has no synchronizer. Its
-``rst_n`` port drives the reset pins directly, so reset stays untimed there.
+The layout run sets ``LBG_RESET_TIMED``, which drops the last exception, so recovery and
+removal are checked on the buffered reset tree. In a unit run ``rst_n`` stands for the
+synchronized reset that the unit receives from its parent, which is a flop output, so it
+carries the port budget like any other input and its tree is timed from the port.
 
-Synthesis and repair use the slow corner (``WC``, SS at 0.63 V and 100 C). Hold is checked at
-the fast corner (``BC``, FF at 0.77 V and 25 C).
+Synthesis uses the slow corner (``WC``, SS at 0.63 V and 100 C). The layout flow times the
+slow and the fast corner (``BC``, FF at 0.77 V and 25 C) together, and ``syn/sta.tcl`` checks
+setup and hold at each of them.
 
 Memories
 --------
@@ -110,23 +116,86 @@ Running
      - one unit as the top
      - ``build/synth/small_lbg_chain``
    * - ``make pnr``
-     - layout of every unit in ``PNR_UNITS``, small build
+     - layout of every unit in ``PNR_UNITS``, small build, then the results table
      - ``build/pnr/small_<unit>``
    * - ``make pnr-lbg_regs``
      - layout of one unit
      - ``build/pnr/small_lbg_regs``
+   * - ``make pnr-table``
+     - the results table of the layouts in ``build/pnr`` (``syn/pnr_table.py``)
+     - standard output
+   * - ``make netlist-x``
+     - the synthesized small build in Icarus from unknown state, through reset
+     - ``build/netlist_x``
+   * - ``make netlist-test``
+     - a top-level case on the synthesized small build, in Icarus
+     - ``build/netlist_test``
 
 ``FLOW_HOME`` must point to the flow scripts. ``NUM_CORES`` (default 2) sets the threads that
-OpenROAD uses. ``make pnr`` fails when a unit has a negative setup or hold slack at either
-corner or a detailed-route violation. ``make synth`` fails only when synthesis or timing cannot
-run, and it reports a negative slack without failing, because figures before placement are
-estimates.
+OpenROAD uses. ``SYN_PARAMS`` and ``PNR_PARAMS_<unit>`` set top-level parameters of a unit as
+name and value pairs. ``make pnr`` fails when a unit has a negative setup or hold slack at
+either corner, an unrouted net or a detailed-route violation, and ``syn/pnr_table.py`` fails on
+a missing summary, a line it cannot read or a unit that has not passed. ``make synth`` fails
+only when synthesis or timing cannot run, and it reports a negative slack without failing,
+because figures before placement are estimates. None of these targets is part of CI.
 
-The whole small build has about 430,000 cells before placement, which is far past what the
-flow routes in reasonable time. The layout therefore runs unit by unit (``PNR_UNITS``), each
-unit taking its sources from the small build's list. Parent modules whose own logic sits
-between their children (``lbg_chain``, ``lbg_cfr_stage``, ``lbg_gmp_actuator``) are not laid
-out on their own.
+Layout units
+------------
+
+The whole small build is far past what the flow routes in reasonable time, so the layout runs
+unit by unit (``PNR_UNITS``), each unit taking its sources from the small build's list and its
+constraints from the same config and SDC. A unit of more than about 60,000 cells is laid out
+through its leaf modules, and the quality monitor, which has no leaves, at a reduced filter
+size. ``lbg_obs_model`` and ``lbg_neq_basis`` are just past that size and have neither leaves
+nor a size parameter, so they are laid out whole, which needs about 19 GB each. The table
+gives the choice for every unit of the unit list.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Laid out as
+     - Cells before placement
+   * - ``lbg_regs``, ``lbg_hb_interp``, ``lbg_cfr_detect``, ``lbg_cfr_cpg``, ``lbg_magnitude``,
+       ``lbg_recip``, ``lbg_gmp_branch``, ``lbg_beam_store``, ``lbg_beam_switcher``
+     - whole
+     - 3,704 to 31,058
+   * - ``lbg_capture``
+     - whole, with its 24 buffer macros
+     - 28,969
+   * - ``lbg_adapt_reader``, ``lbg_farrow``, ``lbg_fp32_fma``, ``lbg_lut_compiler``
+     - whole
+     - 13,250 to 28,257
+   * - ``lbg_obs_model``
+     - whole, as one of the last runs, because it has no leaf modules
+     - 64,573
+   * - ``lbg_align``
+     - ``lbg_align_mac`` (one of the correlator's MACs), ``lbg_align_gain``,
+       ``lbg_align_select`` and ``lbg_farrow``
+     - 247,271 (``lbg_align_corr`` alone 169,172)
+   * - ``lbg_quality``
+     - whole, with ``Taps = 2`` (2 of the 32 unique filter coefficients)
+     - 188,222 (48,884 at ``Taps = 4``)
+   * - ``lbg_neq_accum``
+     - ``lbg_neq_basis`` (whole, as one of the last runs) and one ``lbg_neq_mac``
+     - 837,224 (``lbg_neq_basis`` 63,220, one ``lbg_neq_mac`` 23,750)
+   * - ``lbg_solver``
+     - ``lbg_solver_conv``, ``lbg_solver_decode``, ``lbg_solver_seq`` and ``lbg_fp32_fma``
+       (``lbg_solver_issue`` is not laid out, see below)
+     - 169,922 (``lbg_solver_issue`` 125,216, the other three 1,134 to 2,310)
+   * - ``lbg_adapt_ctrl`` (with its table and background leaves), ``lbg_adapt_ctrl_regs``,
+       ``lbg_adapt_regs``, ``lbg_adapt_store_arb``
+     - whole
+     - 2,358 to 17,688 (``lbg_adapt_ctrl`` 11,520)
+
+The logic that a parent keeps between its children is not laid out on its own. That is the
+case for ``lbg_top``, ``lbg_chain``, ``lbg_cfr``, ``lbg_cfr_stage``, ``lbg_gmp_actuator``,
+``lbg_adapt``, ``lbg_align``, ``lbg_align_corr``, ``lbg_neq_accum`` and ``lbg_solver``.
+``lbg_solver_issue``, whose register file sits in flops, has 125,216 cells and neither leaves
+nor a size parameter, so it is not in ``PNR_UNITS`` and has not been laid out. Note
+that ``Taps`` of ``lbg_quality`` only sets the length of the channel filter
+(``2 * Taps - 1`` taps), so the energy sums, the logarithms and their pipeline are laid out
+at full size.
 
 Results
 -------
@@ -205,30 +274,49 @@ synthesis of the large build spends about 70 minutes in ABC, about half of it on
    * - Target
      - Unit
      - Cells
-     - Setup slack (ps)
-     - Hold slack (ps)
+     - WC setup (ps)
+     - WC hold (ps)
+     - BC setup (ps)
+     - BC hold (ps)
      - Route violations
      - Status
-   * - ``make pnr-lbg_regs``
-     - ``lbg_regs``
-     - 3,941
-     - +1,177.4
-     - +28.9
+   * - ``make pnr-lbg_fp32_fma``
+     - ``lbg_fp32_fma``
+     - 12,798
+     - +702.9
+     - +78.3
+     - +1,434.8
+     - +36.1
      - 0
      - passed
-   * - ``make pnr-lbg_gmp_branch``
-     - ``lbg_gmp_branch``
-     - 10,526 and 2 macros
-     - +382.1
-     - +20.5
+   * - ``make pnr-lbg_cfr_cpg``
+     - ``lbg_cfr_cpg``
+     - 8,838 and 1 macro
+     - +423.5
+     - +69.6
+     - +1,272.0
+     - +23.0
      - 0
      - passed
 
-The routed ``lbg_gmp_branch`` keeps +382.1 ps of setup slack on the multiplier stage that had
-about +590 ps in the synthesis of the small build, so placement and wiring took about a third
-of the synthesis margin on this path. Each of the two layouts took about 45 minutes, most of
-it in detailed routing. The other units of ``PNR_UNITS`` have not been laid out yet, and
-neither build has been laid out as a whole.
+``syn/pnr_table.py`` writes this table from the run folders (``make pnr-table``). No unit
+has an unrouted net. The ``lbg_cfr_cpg`` layout was made under the earlier constraints, which
+put a false path on ``rst_n`` and no input delay, and its routed design was then timed again
+with ``syn/sta.tcl`` under the present ones (the port budget on ``rst_n`` in place of the false
+path). Its figures above are from that second timing. The worst path of the FMA is the 12x12
+partial products of ``lbg_fp32_fma_sum`` (22 cells deep), and that of the CPG its pulse
+products (30 cells deep). The worst hold path of the FMA runs between two adjacent flops,
+and that of the CPG from a flop into the pulse macro's read enable. The reset tree, timed from
+the port, keeps at least +1,624 ps for recovery and +229 ps for removal in both units. Each
+layout took between 1.5 and 2 hours on the shared machine, most of it in detailed routing.
+
+Two earlier layouts, under the earlier constraints and with setup checked at the slow corner
+and hold at the fast corner only, passed with ``lbg_regs`` (3,941 cells, +1,177.4 ps setup,
++28.9 ps hold) and ``lbg_gmp_branch`` (10,526 cells and 2 macros, +382.1 ps, +20.5 ps). They
+have not been repeated under the present constraints yet. A layout of ``lbg_adapt_reader``
+(28,257 cells) was stopped by the machine running out of memory in detailed routing, where it
+had reached 8 GB, and has not been repeated. Every other unit of ``PNR_UNITS`` has not been
+laid out yet.
 
 .. list-table:: Adaptation units alone, slow corner setup and fast corner hold, before placement
    :header-rows: 1
@@ -291,6 +379,26 @@ others. In the synthesis of the large build no path of ``lbg_obs_model`` is amon
 slack is +334.9 ps or more. The accumulator's cells are mostly its 83,000 flops of sums and
 their read multiplexers.
 
+Netlist simulation
+------------------
+
+``make netlist-x`` and ``make netlist-test`` simulate the netlist that ``make synth BUILD=small``
+writes (``1_2_yosys.v``, or any other through ``NETLIST``) in Icarus, with the ASAP7 cell
+models of the flow's platform folder and the macro models of ``rtl/macro_models``. Icarus
+starts every flop and macro output at X, which is what ``make netlist-x`` relies on. It holds
+every input idle and known, applies reset for 8 clocks and fails when any ``tvalid``,
+``tready``, ``pready``, ``pslverr`` or ``irq`` is unknown at the end of reset, in the 64
+clocks after it, or in any clock of one APB read. ``make netlist-test`` plays the generated
+case ``tx_off_edges`` (``NETLIST_CASES``), which loads the LUTs of two beams through APB, runs
+2,000 input samples through the chain across five switches between TX off and two beams, and
+compares all 4,000 DAC beats and the chain counters with the reference model. The player is
+described in ``dv/tb/README.rst``. The bound checkers are left out, because they reach into
+the RTL hierarchy.
+
+Verilator would run the top-level testbench itself, but building the 29,000-cell netlist of
+``lbg_capture`` already took 9 minutes on the shared machine, so the whole small build would
+take many hours. Icarus compiles the netlist in minutes and runs it at a few clocks a second.
+
 Caveats
 -------
 
@@ -302,8 +410,7 @@ Caveats
   the take and switch enables of ``lbg_beam_switcher`` now come from flops. The figures above
   were measured before that change and have not been repeated on it. The resizer buffers both nets after placement.
 - Instance caching in the slang frontend is still marked experimental by its authors. The
-  check that it changes nothing is the top-level test on the synthesized netlist, which has
-  not been run yet.
+  check that it changes nothing is ``make netlist-test`` on the synthesized netlist.
 - A routed unit is timed with its ports at 20 % of the period. The true budget at a unit
   boundary is set by its neighbours, so a unit result says nothing about paths that cross
   units.
