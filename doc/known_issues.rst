@@ -52,15 +52,19 @@ tests as known failures without failing the run.
        than the plant following the beam schedule, and reads the main lobe from the plant's
        history. The iteration and trial timeouts are never reached, and the CI smoke tests
        (``closed_loop_smoke_large``, ``closed_loop_smoke_small``) see only an accepted trial.
-   * - mutant equivalence
+   * - mutant equivalence and waivers
      - weakness
-     - Two of the 30 rows of ``dv/mutants/mutants.rst`` are shown equivalent by a Yosys miter
-       solved with ABC from a common all-zero state, not by eqy or mcy as the requirements name
-       them, because eqy compares from every matched state and these faults are equivalent only
-       from reset. Two more rows are waived, the most the requirements allow: row 3, whose proof
-       gave no answer in 39 minutes, and row 10, which is invisible at the ports of ``lbg_top``
-       by reasoning only. The draw holds no line of ``rtl/chain``, ``rtl/common``, ``rtl/gmp``,
-       ``rtl/hb``, ``rtl/regs`` or ``rtl/top``.
+     - Rows of ``dv/mutants/mutants.rst`` marked equivalent are shown by a Yosys miter solved
+       with ABC from a common all-zero state, not by eqy or mcy as the requirements name them,
+       because eqy compares from every matched state and such faults are equivalent only from
+       reset. Rows 10 and 16 are waived, the most the requirements allow. Row 10 shows only in
+       ``ACCUM_STATUS`` after an abort during a measurement, where the specification clears the
+       accumulator only when an iteration opens while the design also clears it on the abort,
+       so no case reads that register there. The shares in proportion to the logic lines give
+       ``rtl/chain``, ``rtl/hb`` and ``rtl/top`` no row. Row 25 (a CPG that reads its pulse RAM in
+       clocks without a walking beat) survives and fails ``make mutants``. The extra reads are
+       never used by reasoning, but the module miter sees the RAM's read enable and read data
+       differ, and the proof over the whole ``lbg_cfr`` has not finished.
    * - formal proofs of the beam store and switch
      - partly bounded
      - At 2 beams, 4 slots and 4-entry LUTs ``make formal`` proves in full the store's write and

@@ -400,11 +400,12 @@ Mutants
 -------
 
 ``make mutants`` checks the tests rather than the design. It plants 30 one-line faults in copies
-of the repository, on lines drawn at random from the logic of ``rtl/`` and half of them in
-control logic, and runs against each the test of ``dv/tests.py`` that should catch it. The
-faults, how their lines were drawn, the catching tests and the outcome of each are in
-``dv/mutants/mutants.rst``, where two rows are proved equivalent to the design and two are
-waived with their reasons.
+of the repository and runs against each the test of ``dv/tests.py`` that should catch it, a unit
+test wherever one builds the line. The lines were drawn once with a seeded ``shuf`` from the
+logic of ``rtl/``, each folder getting a share in proportion to its logic lines and half of the
+rows falling in control logic. The faults, how their lines were drawn, the catching tests and
+the outcome of each are in ``dv/mutants/mutants.rst``, where two rows are waived with
+their reasons and one survivor is still open.
 
 Closed loop
 -----------

@@ -459,10 +459,10 @@ def plant(mutant, copy):
     return index + 1
 
 
-EQUIV_READ = """read_slang --top {top} -f rtl/lbg_small.f syn/macro_stubs.v
+EQUIV_READ = """read_slang --top {top} -f rtl/lbg_small.f {macros}
 hierarchy -top {top}
 proc
-expose -evert t:fakeram* t:fakeregfile*
+{expose}
 flatten
 setundef -zero -init
 opt_clean
@@ -491,8 +491,17 @@ write_aiger -zinit {out}
 def prove_equivalent(mutant, copy, timeout=2400):
     """Proves with a miter of the original and the mutant module that no input sequence, resets
     included, tells them apart from the same all-zero initial state (ABC dprove). RAM macros are
-    cut out, so both sides share their read data and their inputs are compared."""
-    top = Path(mutant.file).stem
+    cut out, so both sides share their read data and their inputs are compared. An outcome that
+    names a module (in ``lbg_cfr``) compares that enclosing module instead, and one that says
+    "with the RAM models" keeps the behavioural models of the macros inside the miter."""
+    enclosing = re.search(r"\bin ``(\w+)``", mutant.outcome)
+    top = enclosing.group(1) if enclosing else Path(mutant.file).stem
+    if "with the RAM models" in mutant.outcome:
+        macros = " ".join(sorted(str(p.relative_to(ROOT))
+                                 for p in (ROOT / "rtl" / "macro_models").glob("*.sv")))
+        expose = ""
+    else:
+        macros, expose = "syn/macro_stubs.v", "expose -evert t:fakeram* t:fakeregfile*"
     work = (copy / "equiv").resolve()
     if work.exists():
         shutil.rmtree(work)
@@ -500,7 +509,8 @@ def prove_equivalent(mutant, copy, timeout=2400):
     env = dict(os.environ, TMPDIR="/tmp")
     for name, tree in (("gold", ROOT), ("gate", copy)):
         script = work / f"{name}.ys"
-        script.write_text(EQUIV_READ.format(top=top, name=name, out=work / f"{name}.il"))
+        script.write_text(EQUIV_READ.format(top=top, name=name, out=work / f"{name}.il",
+                                            macros=macros, expose=expose))
         status = run(f"yosys -q -l {work}/{name}.log -s {script}", tree, work / f"{name}.out",
                      timeout, env)
         if status != 0:

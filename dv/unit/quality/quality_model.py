@@ -120,6 +120,11 @@ def cases(seed):
     out.append((x, x, x, DEFAULT_TAPS))
     x = carrier(rng, 1500, 20000)
     out.append((x, clip([(a * 1.5, b * 1.5) for a, b in x]), x, DEFAULT_TAPS))
+
+    # One-sample captures in a row, so that energies of one component follow each other closely
+    for _ in range(9):
+        x = carrier(rng, 1, 3000)
+        out.append((x, x, x, DEFAULT_TAPS))
     return out
 
 

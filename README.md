@@ -98,7 +98,7 @@ list.
 | closed-loop main-lobe NMSE and ACLR within 6 iterations, design's own loop on the testbench plant, N = 2,048, beam 0 (untapered) and beam 1 (tapered), set on air after the sixth iteration | -35 dB, -40 dBc | -39.1 dB, -39.9 dBc (missed); -45.2 dB, -43.5 dBc | -38.7 dB, -39.0 dBc (missed); -43.5 dB, -42.3 dBc | `make closed-loop` |
 | the same, reference model with the engine's formats bit for bit on the testbench plant, beam 0 (untapered) and beam 1 (tapered) | -35 dB, -40 dBc | -39.8 dB, -39.5 dBc (missed); -44.8 dB, -46.7 dBc | -38.8 dB, -37.5 dBc (missed); -44.5 dB, -42.6 dBc | `make closed-loop-model` |
 | worst setup slack at 491.52 MHz, slow corner, before placement | 0 or more | +334.9 ps (4.43 M cells) | +592.2 ps (0.43 M cells, before the capture and adaptation RTL) | `make synth`, `make synth BUILD=small` |
-| planted one-line RTL faults caught | 30, at most 2 waived | 26 killed, 2 proved equivalent, 2 waived | the same run | `make mutants` |
+| planted one-line RTL faults caught | 30, at most 2 waived | 27 killed, 2 waived, 1 survived (row 25, see `doc/known_issues.rst`) | the same run | `make mutants` |
 | routed unit `lbg_regs`, setup and hold slack at both corners | 0 or more | not run | +1,177.4 ps, +28.9 ps | `make pnr-lbg_regs` |
 | routed unit `lbg_gmp_branch`, setup and hold slack at both corners | 0 or more | not run | +382.1 ps, +20.5 ps | `make pnr-lbg_gmp_branch` |
 
@@ -135,7 +135,8 @@ and 50 clocks, and the full-size switcher's preload and LUT invariants, bounded 
 proof at FIFO depths 4 and 3, with one and two beats per input beat, that the chain's credit
 gate and output queue lose and repeat no beat from `s_axis_tx` to `m_axis_dac` and keep moving
 while the DAC is ready, and the simulation of their concurrent forms. `make mutants` plants the 30 faults of
-`dv/mutants/mutants.rst` in copies and runs each against its test. It all needs Verilator 5, slang, Yosys with `read_slang`,
+`dv/mutants/mutants.rst`, drawn by unit of `rtl/` with a seeded `shuf`, in copies, runs each
+against its test and prints the counts of each unit. It all needs Verilator 5, slang, Yosys with `read_slang`,
 SymbiYosys, Python 3 with NumPy, SciPy and softfloatpy. `make solver-accuracy` runs the full
 solver accuracy sweep, `make closed-loop-model` the reference model's closed loop, and
 `make closed-loop` the design's closed loop on the testbench plant (both builds, about half an
