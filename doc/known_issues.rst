@@ -19,14 +19,59 @@ tests as known failures without failing the run.
        against -40 dBc, while NMSE meets -35 dB on every beam (-39.14 dB and -38.73 dB) and the
        tapered beams meet both targets. The best figure of an untapered beam is -40.48 dBc, on
        the small build's sixth set, which its trial rolled back. The reference model's loop
-       (``make closed-loop-model``) misses the same way, at -39.5 dBc and -37.5 dBc. Two fixes
-       were tried on the model. A wider fit of the Farrow filter (to 0.30 or 0.35 of the DPD
-       rate) changes ACLR by 0.1 dB at most, because at a half sample the four symmetric taps
-       have no gain at half the DPD rate, and the error that costs ACLR lies above 0.30 of it.
-       With the plant's own main-lobe error as the observation the loop still ends near -41.0
-       dBc (large) and -40.2 dBc (small), and the adjacent-channel power beyond half the DPD rate,
-       which no predistorter at this rate reaches, rises to -44 to -45.5 dBc a side once the loop
-       has adapted. A single dwell's ACLR also varies by about 0.5 dB.
+       (``make closed-loop-model``: N = 8,064, four captures an iteration, trials judged per port
+       over four captures, every set measured on the same eight streams) misses the same way.
+       Beam 0 ends at -39.52 dBc (large) and -38.81 dBc (small) with NMSE of -39.60 dB and
+       -39.42 dB, and beam 1 meets both targets (-44.44 dBc and -42.79 dBc). From the third
+       iteration on, beam 0's ACLR stays within 0.2 dB (-39.50 to -39.65 dBc large, -38.81 to
+       -39.01 dBc small).
+
+       Most of the loss is the Farrow filter. The loop delay of the plant (227.5 and 139.5
+       samples) leaves the alignment near half a sample (fractions 32 to 37 of 64), where the
+       four taps are accurate in the occupied band but err by -15 dB at 0.30 and -6 dB at 0.40 of
+       the DPD rate, which is where the adjacent channel lies. The engine therefore sees the
+       adjacent-channel distortion filtered and corrects it too little. We swapped one piece of
+       the observation path at a time for its ideal on the large build's beam 0
+       (``dv/model/closed_loop.py --build large --beams 1 --measure-streams 4 --jobs 2``, seed
+       1, each set measured over four streams). The engine as it is ends at -39.56 dBc.
+       An ideal fractional delay at the engine's own 1/64 position (``--float farrow``) ends at
+       -40.79 dBc and -41.41 dB and meets both targets from the second iteration. The float
+       front end with a least-squares delay off the grid (``--float front``) gave the same
+       figures within 0.15 dB for the four iterations it ran, so neither the 1/64 grid nor
+       the lag search costs anything. The observation without ADC noise (``--float noise``)
+       followed the engine within 0.02 dB for three iterations, and per-capture equalizers and
+       weights fitted against the plant's main lobe (``--float weights``) followed it within
+       0.25 dB for the four iterations they ran (-39.67 dBc after the fourth, against -39.69
+       dBc). The trial decision was not swapped. The engine's decisions of that run
+       accepted every set but the sixth, and the best set it measured was -39.69 dBc, so a
+       decision on the main lobe could have gained 0.15 dB at most. With the plant's own
+       main-lobe error as the observation (``--float oracle``) the loop ends at -40.95 dBc
+       (large) and -40.2 dBc (small), the floor of the actuator and plant. Running the large
+       build's plant at four times the DPD rate moves that loop's figures by 0.02 dB at most
+       (``dv/tb/README.rst``, plant section), so aliasing in the plant is not the cause.
+
+       Firmware can recover the Farrow filter's loss with the equalizer, which it calibrates
+       anyway. ``--eq-farrow 0.4`` refits each port's five taps so that the equalizer followed
+       by the Farrow filter at the port's calibrated fraction matches the plain equalizer
+       followed by an ideal delay, in least squares up to 0.4 of the DPD rate with the occupied
+       band weighted by 30. ``--eq-through-farrow`` fits the taps on the calibration capture
+       through the engine's Farrow filter instead. For a unit equalizer the first keeps the
+       occupied band below the Farrow filter's own error and cuts the error at 0.30 of the DPD
+       rate from -15 dB to -47 dB. With eight streams a set (``--beams 1 --jobs 2``, seed 1),
+       ``--eq-farrow 0.4`` ends beam 0 at -40.64 dBc and -41.81 dB (large, met from the third
+       iteration) and at -39.72 dBc and -41.58 dB (small, best set -39.86 dBc), and
+       ``--eq-through-farrow`` at -40.40 dBc and -41.71 dB (large, met from the third
+       iteration) and -39.55 dBc and -41.47 dB (small). So the large build meets the target,
+       and the small build still misses it by 0.3 to 0.45 dB, within 0.5 dB of its oracle
+       floor. None of the firmware settings tried closes that gap. SOLVE_STEP
+       0.7 with ``--eq-farrow 0.4`` converged more slowly on the small build (-39.26 dBc after
+       three iterations against -39.77 dBc) and was stopped. The regularization,
+       fewer captures, LOOP_MARGIN and LOOP_ACP_TOL, the branch delays and the column shifts
+       were not tried. The ACLR of a converged set varies by 0.24 to 0.41 dB rms from one
+       stream of 77,376 samples to the next. Two dwells of eight such streams on different
+       signals agreed within 0.04 dB (small) and 0.01 dB (large), one pair each, while dwells
+       of four streams differed by up to 0.18 dB, so the model's loop measures every set over
+       eight streams and the four-stream figures above compare pieces on the same streams only.
    * - trial decision noise
      - weakness
      - The control keeps one reference quality per beam. The testbench firmware therefore
@@ -141,14 +186,58 @@ tests as known failures without failing the run.
      - weakness
      - Only pivots are checked, so a NaN or infinite step size gives unusable coefficients
        without a flag.
-   * - job clock count
-     - weakness
-     - The control section gives no clock count from a take to MapTrial, because the alignment
-       and solve times depend on the settings, so ``loop_switch_commit`` places its switch by an
-       offset of 103,720 beats after the capture completes that was found on the design. The
-       expected values of the case come from the model, but an error in the preload latch on
-       that clock would be built into the offset and not caught, and a change of the job's
-       timing by more than about 80 clocks needs the offset found again.
+   * - ``top_small_loop_switch_commit``
+     - failing test
+     - The control model (``adapt_ctrl.py``) does not follow the per-port references of the
+       adaptation control section yet. After the iteration it expects the reference valid bits
+       of ``BEAM_STATE`` clear (0x00010207 where the design gives 0x00010223 with port 1 valid)
+       and reads ``BEAM_REF`` at the old offset 0x804 + 8i, which now answers with an error.
+       These three reads are the only failures. The switch on the commit clock, the DAC latency
+       that placed it and the other state, counter, result and slot checks pass.
+   * - ``top_small_loop_switch_commit_m4``
+     - failing test
+     - The same three reads of the control model as ``top_small_loop_switch_commit``, the only
+       failures of the case.
+   * - ``top_small_loop_switch_commit_m3``
+     - failing test
+     - The same three reads of the control model as ``top_small_loop_switch_commit``, the only
+       failures of the case.
+   * - ``top_small_loop_switch_commit_m2``
+     - failing test
+     - The same three reads of the control model as ``top_small_loop_switch_commit``, the only
+       failures of the case.
+   * - ``top_small_loop_switch_commit_m1``
+     - failing test
+     - The same three reads of the control model as ``top_small_loop_switch_commit``, the only
+       failures of the case.
+   * - ``top_small_loop_switch_commit_p1``
+     - failing test
+     - The same three reads of the control model as ``top_small_loop_switch_commit``, the only
+       failures of the case.
+   * - ``top_small_loop_switch_commit_p2``
+     - failing test
+     - The same three reads of the control model as ``top_small_loop_switch_commit``, the only
+       failures of the case.
+   * - ``top_small_loop_switch_commit_p3``
+     - failing test
+     - The same three reads of the control model as ``top_small_loop_switch_commit``, the only
+       failures of the case.
+   * - ``top_small_loop_switch_commit_p4``
+     - failing test
+     - The same three reads of the control model as ``top_small_loop_switch_commit``, the only
+       failures of the case.
+   * - ``top_large_loop_switch_commit_m1``
+     - failing test
+     - The same three reads of the control model as ``top_small_loop_switch_commit``, the only
+       failures of the case.
+   * - ``top_large_loop_switch_commit``
+     - failing test
+     - The same three reads of the control model as ``top_small_loop_switch_commit``, the only
+       failures of the case.
+   * - ``top_large_loop_switch_commit_p1``
+     - failing test
+     - The same three reads of the control model as ``top_small_loop_switch_commit``, the only
+       failures of the case.
    * - adaptation control size
      - weakness
      - ``lbg_adapt_ctrl`` keeps one table op in flight for all chains, and the engine stays busy
@@ -162,14 +251,27 @@ tests as known failures without failing the run.
        non-finite solve yet, so ``make coverage`` reports them until those cases exist.
    * - test-only model repair
      - weakness
-     - The reference model has no operation for an abort during a measurement, so the case
-       ``loop_measure_abort`` puts the model's reference quality back by hand after the
-       interrupted job.
+     - The reference model has no operation for an abort during a measurement. Its interrupted
+       job in ``loop_measure_abort`` stores the capture as its port's reference, and the case
+       relies on the model's abort clearing every valid bit to drop it again.
+   * - trial decision boundaries
+     - weakness
+     - The sum of four measured trial captures cannot be chosen, so ``loop_margin_four`` puts
+       the accepted set's NMSE sum exactly at -4 times the margin only in the large build, and 3
+       LSB under it in the small build. The ACP side of the decision meets its boundary only in
+       the model tests (``ctrl_trial_decision_needs_the_improvement``), since the loop cases
+       allow a wide tolerance or come out well inside it.
    * - compiled LUT saturation
      - weakness
-     - In the model's closed loop 18 to 36 LUT components saturate on every iteration, so
-       ``LOOP_SATURATION`` is set on nearly every compile and says little. Which entries they
-       are has not been looked at.
+     - Without the held compile, up to 37 LUT components a compile saturated in the model's
+       closed loop (both builds, two beams, six iterations, seed 1), all in entries 43 to 63 of
+       branches 0 and 6, at least 11 entries above ``k_max + 1`` (``k_max`` was 30 or 31 on
+       every compile). So ``LOOP_SATURATION`` was set on nearly every compile and said little.
+       With ``k_max`` passed to the compile, the same runs saturated no component of any entry
+       on any of their 24 compiles, and ``make closed-loop-model`` reported none either. At or
+       below ``k_max + 1`` the largest component was 20,219 (branch 0) and at most 3,333 in the
+       other branches, so the Q2.14 format has range where the signal is. The design's loop
+       (``make closed-loop``) has not been run with the held compile.
    * - solver regularization margin
      - weakness
      - At a regularization of 1e-8 of the order-1 diagonal the binary32 solve fails a pivot in
