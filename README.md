@@ -98,7 +98,7 @@ list.
 | closed-loop main-lobe NMSE and ACLR within 6 iterations, design's own loop on the testbench plant, N = 2,048, beam 0 (untapered) and beam 1 (tapered), set on air after the sixth iteration | -35 dB, -40 dBc | -39.1 dB, -39.9 dBc (missed); -45.2 dB, -43.5 dBc | -38.7 dB, -39.0 dBc (missed); -43.5 dB, -42.3 dBc | `make closed-loop` |
 | the same, reference model with the engine's formats bit for bit on the testbench plant, N = 8,064, four captures an iteration, trials judged per port over four captures, every set measured on the same eight streams of 76,800 samples, beam 0 (untapered) and beam 1 (tapered) | -35 dB, -40 dBc | -39.6 dB, -39.5 dBc (missed); -44.6 dB, -44.4 dBc | -39.4 dB, -38.8 dBc (missed); -44.4 dB, -42.8 dBc | `make closed-loop-model` |
 | worst setup slack at 491.52 MHz, slow corner, before placement | 0 or more | +334.9 ps (4.43 M cells) | +592.2 ps (0.43 M cells, before the capture and adaptation RTL) | `make synth`, `make synth BUILD=small` |
-| planted one-line RTL faults caught | 30, at most 2 waived | 27 killed, 2 waived, 1 survived (row 25, see `doc/known_issues.rst`) | the same run | `make mutants` |
+| planted one-line RTL faults caught | 30, at most 2 waived | 27 killed (row 18 after a new quality case), 2 waived, 1 survived (row 25, see `doc/known_issues.rst`) | the same run | `make mutants` |
 | routed unit `lbg_regs`, setup and hold slack at both corners | 0 or more | not run | +1,177.4 ps, +28.9 ps | `make pnr-lbg_regs` |
 | routed unit `lbg_gmp_branch`, setup and hold slack at both corners | 0 or more | not run | +382.1 ps, +20.5 ps | `make pnr-lbg_gmp_branch` |
 
