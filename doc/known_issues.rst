@@ -109,7 +109,7 @@ tests as known failures without failing the run.
        ``rtl/chain``, ``rtl/hb`` and ``rtl/top`` no row. Row 25 (a CPG that reads its pulse RAM in
        clocks without a walking beat) survives and fails ``make mutants``. The extra reads are
        never used by reasoning, but the module miter sees the RAM's read enable and read data
-       differ, and the proof over the whole ``lbg_cfr`` has not finished.
+       differ, and the miter of the whole ``lbg_cfr`` was stopped unbuilt after ten minutes.
    * - formal proofs of the beam store and switch
      - partly bounded
      - At 2 beams, 4 slots and 4-entry LUTs ``make formal`` proves in full the store's write and
