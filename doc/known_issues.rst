@@ -97,15 +97,18 @@ tests as known failures without failing the run.
        than the plant following the beam schedule, and reads the main lobe from the plant's
        history. The iteration and trial timeouts are never reached, and the CI smoke tests
        (``closed_loop_smoke_large``, ``closed_loop_smoke_small``) see only an accepted trial.
-   * - mutant equivalence
+   * - mutant equivalence and waivers
      - weakness
-     - Two of the 30 rows of ``dv/mutants/mutants.rst`` are shown equivalent by a Yosys miter
-       solved with ABC from a common all-zero state, not by eqy or mcy as the requirements name
-       them, because eqy compares from every matched state and these faults are equivalent only
-       from reset. Two more rows are waived, the most the requirements allow: row 3, whose proof
-       gave no answer in 39 minutes, and row 10, which is invisible at the ports of ``lbg_top``
-       by reasoning only. The draw holds no line of ``rtl/chain``, ``rtl/common``, ``rtl/gmp``,
-       ``rtl/hb``, ``rtl/regs`` or ``rtl/top``.
+     - Rows of ``dv/mutants/mutants.rst`` marked equivalent are shown by a Yosys miter solved
+       with ABC from a common all-zero state, not by eqy or mcy as the requirements name them,
+       because eqy compares from every matched state and such faults are equivalent only from
+       reset. Rows 16 and 25 are waived, the most the requirements allow. Row 16 changes only
+       ``prdata`` of an engine read that answers ``pslverr``, which the specification leaves
+       open. Row 25 (a CPG that reads its pulse RAM in clocks without a walking beat) is waived
+       by reasoning, because the extra reads are never used, while the module miter sees the
+       RAM's read enable and read data differ and the miter of the whole ``lbg_cfr`` was
+       stopped unbuilt after ten minutes. The shares in proportion to the logic lines give
+       ``rtl/chain``, ``rtl/hb`` and ``rtl/top`` no row.
    * - formal proofs of the beam store and switch
      - partly bounded
      - At 2 beams, 4 slots and 4-entry LUTs ``make formal`` proves in full the store's write and

@@ -320,7 +320,8 @@ Abort and chain disable
 
 A write of 1 to ``LOOP_CTRL.ABORT`` in clock Q, and a write that clears ``LOOP_CTRL.ENABLE``,
 abort the loop from clock Q+1. The job in flight ends as follows: during a measurement the
-error stream is dropped and the measurement completes with its results, during a solve the solver
+error stream is dropped, the accumulator is cleared (``ACCUM_STATUS`` reads 0 once the cleanup
+has ended) and the measurement completes with its results, during a solve the solver
 is aborted, during a compile the compiler is aborted and its outstanding store request is
 answered first. No further op of the job is sent. Then the control sends Free for the TARGET
 slot of the open iteration and Rollback for every beam on trial, chain by chain and beam by beam

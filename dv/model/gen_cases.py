@@ -2352,6 +2352,7 @@ class Generator:
         self.loop_wait_cleanup(case)
         sc.results(0, measurement, "the aborted measurement completes")
         sc.check([a], "nothing used, spare freed")
+        case.rd(adapt.ACCUM_STATUS, 0, 0x3F, "accumulator cleared by the abort")
         sc.finish()
 
     # a step size large enough that the compile saturates, which is counted and flagged while

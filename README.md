@@ -98,7 +98,7 @@ list.
 | closed-loop main-lobe NMSE and ACLR within 6 iterations, design's own loop on the testbench plant, N = 2,048, beam 0 (untapered) and beam 1 (tapered), set on air after the sixth iteration | -35 dB, -40 dBc | -39.1 dB, -39.9 dBc (missed); -45.2 dB, -43.5 dBc | -38.7 dB, -39.0 dBc (missed); -43.5 dB, -42.3 dBc | `make closed-loop` |
 | the same, reference model with the engine's formats bit for bit on the testbench plant, N = 8,064, four captures an iteration, trials judged per port over four captures, every set measured on the same eight streams of 76,800 samples, beam 0 (untapered) and beam 1 (tapered) | -35 dB, -40 dBc | -39.6 dB, -39.5 dBc (missed); -44.6 dB, -44.4 dBc | -39.4 dB, -38.8 dBc (missed); -44.4 dB, -42.8 dBc | `make closed-loop-model` |
 | worst setup slack at 491.52 MHz, slow corner, before placement | 0 or more | +334.9 ps (4.43 M cells) | +592.2 ps (0.43 M cells, before the capture and adaptation RTL) | `make synth`, `make synth BUILD=small` |
-| planted one-line RTL faults caught | 30, at most 2 waived | 26 killed, 2 proved equivalent, 2 waived | the same run | `make mutants` |
+| planted one-line RTL faults caught | 30, at most 2 waived | 28 killed, 2 waived | the same run | `make mutants` |
 | routed unit `lbg_fp32_fma`, worst setup and hold slack over both corners, route violations | 0 or more, none | not run | +702.9 ps, +36.1 ps, none | `make pnr-lbg_fp32_fma` |
 | routed unit `lbg_cfr_cpg`, the same | 0 or more, none | not run | +423.5 ps, +23.0 ps, none | `make pnr-lbg_cfr_cpg` (laid out under the earlier constraints, timed under the present ones) |
 
@@ -141,7 +141,8 @@ and 50 clocks, and the full-size switcher's preload and LUT invariants, bounded 
 proof at FIFO depths 4 and 3, with one and two beats per input beat, that the chain's credit
 gate and output queue lose and repeat no beat from `s_axis_tx` to `m_axis_dac` and keep moving
 while the DAC is ready, and the simulation of their concurrent forms. `make mutants` plants the 30 faults of
-`dv/mutants/mutants.rst` in copies and runs each against its test. It all needs Verilator 5, slang, Yosys with `read_slang`,
+`dv/mutants/mutants.rst`, drawn by unit of `rtl/` with a seeded `shuf`, in copies, runs each
+against its test and prints the counts of each unit. It all needs Verilator 5, slang, Yosys with `read_slang`,
 SymbiYosys, Python 3 with NumPy, SciPy and softfloatpy. `make solver-accuracy` runs the full
 solver accuracy sweep, `make closed-loop-model` the reference model's closed loop (both
 builds, 16 to 25 minutes each with `JOBS=3`), and `make closed-loop` the design's closed loop
