@@ -172,10 +172,12 @@ package lbg_tb_pkg;
   class lbg_apb_master;
     tb_vif_t vif;
     int unsigned timeout;
+    semaphore lock;
 
     function new(tb_vif_t vif_handle, int unsigned op_timeout);
       vif = vif_handle;
       timeout = op_timeout;
+      lock = new(1);
     endfunction
 
     function void idle();
@@ -211,6 +213,9 @@ package lbg_tb_pkg;
                   input logic [ApbDataWidth-1:0] wdata, input logic [3:0] strb,
                   output logic [ApbDataWidth-1:0] rdata, output logic err, output bit stuck);
       int unsigned waited;
+
+      // Firmware threads share the port, one transfer at a time
+      lock.get(1);
 
       // Setup phase
       @(negedge vif.clk);
@@ -251,6 +256,7 @@ package lbg_tb_pkg;
 
       @(negedge vif.clk);
       idle();
+      lock.put(1);
     endtask
   endclass
 
@@ -649,6 +655,7 @@ package lbg_tb_pkg;
 
     task run();
       obs_timed_t timed;
+      lbg_beam_cmd_t command;
       forever begin
         @(negedge vif.clk);
         cycle++;
@@ -683,6 +690,11 @@ package lbg_tb_pkg;
           if (vif.rst_n === 1'b1 && vif.s_axis_tx_tvalid[c] === 1'b1
               && vif.s_axis_tx_tready[c] === 1'b1)
             input_accepted(c);
+          if (vif.rst_n === 1'b1 && plants[c] != null && vif.s_axis_beam_tvalid[c] === 1'b1
+              && vif.s_axis_beam_tready[c] === 1'b1) begin
+            command = vif.s_axis_beam_tdata[c];
+            plants[c].command(64'(command.start), int'(command.beam));
+          end
           if (vif.rst_n === 1'b1 && vif.m_axis_dac_tvalid[c] === 1'b1
               && vif.m_axis_dac_tready[c] === 1'b1) begin
             dac_handshake(c);
@@ -1052,6 +1064,7 @@ package lbg_tb_pkg;
         if (obs.plants[c] != null) begin
           obs.plants[c].record_close();
           obs.plants[c].probe_close();
+          obs.plants[c].measure_close();
         end
       end
       obs.plant_errors();
@@ -1468,6 +1481,7 @@ package lbg_tb_pkg;
             end
           end
           "plantbeam": if (plant_ready(chain, where)) obs.plants[chain].point(args[1].atoi());
+          "plantsched": if (plant_ready(chain, where)) obs.plants[chain].follow_schedule();
           "plantport": if (plant_ready(chain, where)) obs.plants[chain].select(args[1].atoi());
           "plantgain": begin
             if (plant_ready(chain, where))

@@ -284,6 +284,8 @@ package lbg_tb_plant_pkg;
     int unsigned switch_beam[$];
     int unsigned pointed;
     int unsigned active_beam;
+    bit following;
+    int unsigned sample_beam[PortRing];
 
     // Observation receiver
     int unsigned port_selected;
@@ -301,6 +303,9 @@ package lbg_tb_plant_pkg;
     int port_fd;
     int adc_fd;
     longint probe_from;
+    int measure_fd;
+    longint unsigned measure_first[$];
+    longint unsigned measure_last[$];
 
     function new(int unsigned chain_index, int unsigned seed);
       this.chain = chain_index;
@@ -321,6 +326,8 @@ package lbg_tb_plant_pkg;
       record_fd = 0;
       port_fd = 0;
       adc_fd = 0;
+      measure_fd = 0;
+      following = 1'b0;
       clear();
       prepare(0);
     endfunction
@@ -329,6 +336,7 @@ package lbg_tb_plant_pkg;
     function void clear();
       foreach (prepared[b]) prepared[b] = 1'b0;
       foreach (beam_history[k]) beam_history[k] = 0;
+      foreach (sample_beam[k]) sample_beam[k] = 0;
       foreach (drive_re[k]) begin
         drive_re[k] = 0.0;
         drive_im[k] = 0.0;
@@ -600,10 +608,43 @@ package lbg_tb_plant_pkg;
         lbg_plant_log::error($sformatf("plant %0d: beam %0d out of range", chain, beam));
         return;
       end
+      if (following) begin
+        lbg_plant_log::error($sformatf("plant %0d: pointed while it follows the schedule", chain));
+        return;
+      end
       prepare(beam);
       pointed = beam;
       if (port_fd != 0) $fdisplay(port_fd, "# point %0d %0d", beam, samples);
       switch_start.push_back(Oversample * samples);
+      switch_beam.push_back(beam);
+    endfunction
+
+    // From now on the phase shifters take each beam command of the chain from its start sample
+    // on, which needs the plant's sample count to be the chain's sample number. Commands for TX
+    // off or an invalid beam leave the steering as it is.
+    function void follow_schedule();
+      if (samples != 0)
+        lbg_plant_log::error($sformatf(
+                             "plant %0d: follows the schedule after %0d samples", chain, samples));
+      following = 1'b1;
+    endfunction
+
+    function void command(longint unsigned start, int unsigned beam);
+      if (!following || beam >= NumBeams) return;
+      if (start < samples || (switch_start.size() > 0
+                              && Oversample * start < switch_start[switch_start.size()-1])) begin
+        lbg_plant_log::error($sformatf(
+                             "plant %0d: command for beam %0d at %0d arrives at sample %0d",
+                             chain,
+                             beam,
+                             start,
+                             samples
+                             ));
+        return;
+      end
+      prepare(beam);
+      pointed = beam;
+      switch_start.push_back(Oversample * start);
       switch_beam.push_back(beam);
     endfunction
 
@@ -666,6 +707,7 @@ package lbg_tb_plant_pkg;
       end
       for (int t = TapSpan; t > 0; t--) beam_history[t] = beam_history[t-1];
       beam_history[0] = active_beam;
+      if (aligned % 2 == 0) sample_beam[(aligned/2)%PortRing] = active_beam;
 
       // Common analog taps
       analog_in_re[2] = analog_in_re[1];
@@ -745,6 +787,7 @@ package lbg_tb_plant_pkg;
             lobe_now_re,
             lobe_now_im
         );
+      if (measure_fd != 0) measure_sample(aligned, lobe_now_re, lobe_now_im);
 
       // A decimated sample j is complete once aligned sample 2j + 47 is in
       if (aligned >= longint'(ResampleCentre) && (aligned - longint'(ResampleCentre)) % 2 == 0)
@@ -843,6 +886,12 @@ package lbg_tb_plant_pkg;
       gain = gain_of(pointed, port_selected);
       for (int lane = 0; lane < Lanes; lane++) begin
         n = longint'(samples) - Lanes + lane;
+
+        // Under the schedule the receiver gain is that of the beam the observed sample was
+        // sent with, so a capture near a switch never sees the other beam's gain
+        index = n - $rtoi($floor(loop_delay_samples));
+        if (following && index >= 0)
+          gain = gain_of(sample_beam[index%PortRing], port_selected);
         analog_re = 0.0;
         analog_im = 0.0;
         for (int t = 0; t < DelayTaps; t++) begin
@@ -933,6 +982,45 @@ package lbg_tb_plant_pkg;
     function void record_close();
       if (record_fd != 0) $fclose(record_fd);
       record_fd = 0;
+    endfunction
+
+    // Main lobe at the plant rate over DPD sample ranges [first, last), given in order, into
+    // one file of fixed-width lines: plant sample index and the IEEE 754 bits of re and im
+    function void measure_open(string file_name);
+      if (measure_fd != 0) return;
+      measure_fd = $fopen(file_name, "w");
+      if (measure_fd == 0)
+        lbg_plant_log::error($sformatf("plant %0d: cannot write %s", chain, file_name));
+    endfunction
+
+    function void measure_range(longint unsigned first, longint unsigned last);
+      if (first < samples || (measure_last.size() > 0
+                              && first < measure_last[measure_last.size()-1])) begin
+        lbg_plant_log::error($sformatf(
+                             "plant %0d: record of %0d to %0d given at sample %0d",
+                             chain,
+                             first,
+                             last,
+                             samples
+                             ));
+        return;
+      end
+      measure_first.push_back(first);
+      measure_last.push_back(last);
+    endfunction
+
+    function void measure_sample(longint aligned, real re, real im);
+      while (measure_last.size() > 0 && aligned >= 2 * longint'(measure_last[0])) begin
+        void'(measure_first.pop_front());
+        void'(measure_last.pop_front());
+      end
+      if (measure_first.size() > 0 && aligned >= 2 * longint'(measure_first[0]))
+        $fdisplay(measure_fd, "%h %h %h", aligned, $realtobits(re), $realtobits(im));
+    endfunction
+
+    function void measure_close();
+      if (measure_fd != 0) $fclose(measure_fd);
+      measure_fd = 0;
     endfunction
 
     // Main lobe and ports at the DPD rate, and every ADC sample before and after the noise,
