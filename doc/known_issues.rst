@@ -36,6 +36,13 @@ tests as known failures without failing the run.
        sets that were better on the main lobe rolled back, so the untapered beams stall near
        -39 dB after four iterations. One reference per beam and port, or a trial judged over
        several captures, would help.
+   * - populated range of delayed magnitudes
+     - weakness
+     - The accumulator's ``k_max`` takes the LUT index of samples only. A branch with a magnitude
+       delay e_b also fits its polynomial at the magnitudes of up to e_b history beats of each
+       capture, which can lie above ``k_max``, so the compiler then holds its update constant
+       from a lower entry than the data reach. The effect is conservative, and it needs the top
+       magnitudes of an iteration to fall only among its seven history beats per capture.
    * - closed-loop testbench
      - weakness
      - ``make closed-loop`` runs N = 2,048 rather than 8,064 to keep each build near 15 minutes,
@@ -136,6 +143,12 @@ tests as known failures without failing the run.
      - ``lbg_adapt_ctrl`` keeps one table op in flight for all chains, and the engine stays busy
        through the solve and the compile, so no other capture is measured then. A MapTrial that
        the store refuses is handled by a Free, but no test makes the store refuse it.
+   * - trial cover points
+     - not covered
+     - ``cov_loop_trial_decide_k4``, ``cov_loop_trial_counted``, ``cov_loop_trial_noref`` and
+       ``cov_loop_nonfinite`` name no test in the test plan, because no loop case sets
+       ``LOOP_TRIAL_CAPTURES`` above 1, captures a trial on an unmeasured port or drives a
+       non-finite solve yet, so ``make coverage`` reports them until those cases exist.
    * - test-only model repair
      - weakness
      - The reference model has no operation for an abort during a measurement, so the case

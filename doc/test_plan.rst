@@ -232,6 +232,21 @@ and ``loop_switch_commit_late``, one clock either side, do not hit ``cov_switch_
    * - ``cov_loop_rollback``
      - a trial is rolled back by judgment
      - ``top_small_loop_rollback``
+   * - ``cov_loop_trial_decide_k1``
+     - a trial is decided on its capture with ``LOOP_TRIAL_CAPTURES`` = 1
+     - ``top_small_loop_iteration``
+   * - ``cov_loop_trial_decide_k4``
+     - a trial is decided on its fourth capture with ``LOOP_TRIAL_CAPTURES`` = 4
+     -
+   * - ``cov_loop_trial_counted``
+     - a trial capture is counted into its record and is not the last
+     -
+   * - ``cov_loop_trial_noref``
+     - a trial capture is discarded because its port has no valid reference
+     -
+   * - ``cov_loop_nonfinite``
+     - a solve of the loop ends on a coefficient that is not finite
+     -
    * - ``cov_loop_low_power``
      - a capture is rejected as low power
      - ``top_small_loop_low_power_pivot``
@@ -265,6 +280,12 @@ and ``loop_switch_commit_late``, one clock either side, do not hit ``cov_switch_
    * - ``cov_compiler_saturation``
      - a compile ends with saturated entries
      - ``unit_compiler``, ``top_small_loop_compile_saturation``
+   * - ``cov_compiler_held``
+     - a compile ends with entries held above h = min(k_max + 1, 63)
+     - ``unit_compiler``
+   * - ``cov_solver_nonfinite``
+     - a solve ends with a non-finite coefficient
+     - ``unit_solver``
    * - ``cov_actuator_saturation``
      - the actuator saturates an output sample
      - ``unit_gmp``, ``top_small_gmp_random``

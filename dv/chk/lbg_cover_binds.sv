@@ -70,7 +70,10 @@ bind lbg_adapt_ctrl lbg_cover_ctrl u_cover_ctrl (
     .event_next     (event_next),
     .event_q        (event_q),
     .solver_abort   (ctrl_solver_abort),
-    .compiler_abort (ctrl_compiler_abort)
+    .compiler_abort (ctrl_compiler_abort),
+    .judge          (job_table_judge),
+    .judge_last     (judge_last_q),
+    .trial_captures (table_job_trial.captures)
 );
 
 bind lbg_regs lbg_cover_regs u_cover_regs (
@@ -91,13 +94,15 @@ bind lbg_neq_accum lbg_cover_accum u_cover_accum (
 bind lbg_solver lbg_cover_solver u_cover_solver (
     .clk       (clk),
     .rst_n     (rst_n),
-    .pivot_fail(solver_adapt_done && solver_adapt_pivot_fail)
+    .pivot_fail(solver_adapt_done && solver_adapt_pivot_fail),
+    .nonfinite (solver_adapt_nonfinite)
 );
 
 bind lbg_lut_compiler lbg_cover_compiler u_cover_compiler (
     .clk      (clk),
     .rst_n    (rst_n),
-    .saturated(compiler_adapt_done && (compiler_adapt_sat_count != '0))
+    .saturated(compiler_adapt_done && (compiler_adapt_sat_count != '0)),
+    .held     (compiler_adapt_done && !compiler_adapt_error && (hold_q != '1))
 );
 
 bind lbg_gmp_actuator lbg_cover_gmp u_cover_gmp (
