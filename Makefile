@@ -193,11 +193,11 @@ formal-sim:
 	$(FORMAL_DIR)/sim/Vtb +verilator+seed+1 +verilator+rand+reset+2
 
 # Closed loop of the design on the testbench plant, calibrated and scheduled by the testbench
-# firmware, two beams per build with N = 2,048, outside CI. The small build runs both beams in
-# one simulation, and the large build one simulation per chain side by side. It fails when a
-# beam misses a target after its six iterations or a run does not complete.
+# firmware, outside CI: two beams on every chain with N = 8,064, each build in one simulation
+# (all four chains of the large build together, several hours). It fails when a beam misses a
+# target after its six iterations or a run does not complete.
 CLOSED_LOOP = $(PYTHON) dv/model/closed_loop_tb.py --beams 2 --iterations 6 --seed 1 \
-	--count 2048 --out $(BUILD_DIR)/closed_loop_tb
+	--count 8064 --captures 4 --trial-captures 4 --out $(BUILD_DIR)/closed_loop_tb
 
 .PHONY: closed-loop
 closed-loop:
@@ -205,7 +205,7 @@ closed-loop:
 	$(MAKE) sim SIM_BUILD=large BUILD_DIR=$(BUILD_DIR)
 	@status=0; \
 	$(CLOSED_LOOP) --build small --sim $(BUILD_DIR)/sim_small/V$(TB_TOP) || status=1; \
-	$(CLOSED_LOOP) --build large --split --sim $(BUILD_DIR)/sim_large/V$(TB_TOP) || status=1; \
+	$(CLOSED_LOOP) --build large --sim $(BUILD_DIR)/sim_large/V$(TB_TOP) || status=1; \
 	exit $$status
 
 # Planted one-line RTL faults of dv/mutants/mutants.rst, each built and run against its test in

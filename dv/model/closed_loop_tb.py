@@ -25,11 +25,14 @@ from lbg_model import adapt, adapt_ctrl, chain, fixed, fp32, gmp, hb, plant  # n
 from lbg_model import regmap, stimulus  # noqa: E402
 from lbg_model.beam import Command  # noqa: E402
 from lbg_model.casefile import Case  # noqa: E402
-from lbg_model.params import BUILDS, CAPTURE_SAMPLES, REPO_ROOT  # noqa: E402
+from lbg_model.params import BUILDS, REPO_ROOT  # noqa: E402
 
-# Trial judgment: no NMSE margin, and the adjacent-channel power may rise by 43/256 of a log2
-# step (0.5 dB)
+# Trial judgment over TRIAL_CAPTURES captures, one per port: no NMSE margin, and the
+# adjacent-channel power may rise by 43/256 of a log2 step (0.5 dB) a capture on average
+TRIAL_CAPTURES = 4
+TRIAL_MARGIN_Q88 = 0
 TRIAL_ACP_TOLERANCE_Q88 = 43
+LOOP_TRIAL_CAPTURES = adapt.ADAPT_BASE + 0x074
 LOOP_IRQS = sum(1 << bit for bit in (adapt_ctrl.IRQ_LOOP_ROLLBACK, adapt_ctrl.IRQ_LOOP_TIMEOUT,
                                      adapt_ctrl.IRQ_LOOP_PIVOT, adapt_ctrl.IRQ_LOOP_SATURATION,
                                      adapt_ctrl.IRQ_LOOP_TRIAL))
@@ -37,11 +40,29 @@ LOOP_IRQS = sum(1 << bit for bit in (adapt_ctrl.IRQ_LOOP_ROLLBACK, adapt_ctrl.IR
 ADC_DELAY = 24
 # OFDM symbols of the transmit file, which the firmware feeds in a cycle
 SYMBOLS = {"large": 8, "small": 16}
-# Samples kept around a window for the decimation filter and the delay search
-MARGIN = 1024
+# Beam dwell of the schedule in samples, long enough for a capture's two windows
+DWELL = 12288
+# Samples the firmware keeps on either side of a measured dwell for the filters
+MEASURE_EDGE = 1024
+# Two measured dwells of one set must agree this closely in ACLR
+ACLR_AGREEMENT_DB = 0.1
+# Dwell lengths of the ACLR study
+STUDY_LENGTHS = (8192, 16384, 32768, 65536, 131072)
+# Shorter dwells for the CI smoke run
+SMOKE_DWELL = 10240
+# Clock period in the testbench's time unit
+CLOCK_PERIOD = 2034
 CAPTURE_LINE = re.compile(
     r"fw loop chain (\d+) beam (\d+) capture (\d+) set (\d+) port (\d+) window (\d+) (\d+) "
-    r"outcome (\S+) .* engine (\S+) (\S+) .* file (\S+)")
+    r"outcome (\S+) .* engine (\S+) (\S+) words")
+MEASURE_LINE = re.compile(
+    r"fw measure chain (\d+) beam (\d+) iteration (\d+) set (\d+) dwell (\d+) "
+    r"range (\d+) (\d+)")
+# Fixed-width line of a measurement file: plant sample index, re and im as IEEE 754 bits
+MEASURE_WIDTH = 51
+HEX_VALUE = np.full(256, 255, dtype=np.uint64)
+HEX_VALUE[np.frombuffer(b"0123456789", dtype=np.uint8)] = np.arange(10, dtype=np.uint64)
+HEX_VALUE[np.frombuffer(b"abcdef", dtype=np.uint8)] = np.arange(10, 16, dtype=np.uint64)
 
 
 def shift_word(shifts):
@@ -55,8 +76,37 @@ def split_word(word):
 
 
 def targets(build, beams):
-    """(chain, beam) pairs: one beam on each of two chains, or two beams on the one chain."""
-    return [(index % BUILDS[build].chains, index) for index in range(beams)]
+    """(chain, beam) pairs: beams 0 to beams-1 on every chain of the build."""
+    return [(c, b) for c in range(BUILDS[build].chains) for b in range(beams)]
+
+
+def period_spectrum(main_lobe, rate):
+    """Power spectrum of exactly one period of the cyclic feed. The main lobe repeats with the
+    feed while one set is on the air, so a rectangular window over one period leaks nothing and
+    gives the same spectrum from whatever sample the period starts."""
+    power = np.abs(np.fft.fft(main_lobe)) ** 2 / len(main_lobe)
+    return np.fft.fftfreq(len(main_lobe), 1 / rate), power
+
+
+def read_measurements(path):
+    """Plant sample indices and main lobe of a measurement file."""
+    raw = np.frombuffer(path.read_bytes(), dtype=np.uint8)
+
+    # A file still being written ends in part of a line, which no range can need
+    lines = raw[:raw.size - raw.size % MEASURE_WIDTH].reshape(-1, MEASURE_WIDTH)
+    if np.any(lines[:, [16, 33]] != ord(" ")) or np.any(lines[:, 50] != ord("\n")):
+        raise ValueError(f"{path} has a line of the wrong form")
+    fields = []
+    for first in (0, 17, 34):
+        digits = HEX_VALUE[lines[:, first:first + 16]]
+        if np.any(digits > 15):
+            raise ValueError(f"{path} holds a field that is not hex")
+        value = np.zeros(len(lines), dtype=np.uint64)
+        for k in range(16):
+            value = (value << np.uint64(4)) | digits[:, k]
+        fields.append(value)
+    lobe = fields[1].view(np.float64) + 1j * fields[2].view(np.float64)
+    return fields[0].astype(np.int64), lobe
 
 
 class Run:
@@ -65,7 +115,7 @@ class Run:
         self.build = BUILDS[args.build]
         self.carrier = stimulus.CARRIERS[args.build]
         self.root = Path(args.out) / args.build
-        self.targets = targets(args.build, args.beams)
+        self.targets = targets(args.build, args.beams)[:1 if args.smoke else None]
         self.pulse = stimulus.cfr_pulse(CFR_EDGE)
         self.thresholds = tuple(closed_loop.threshold_code(db) for db in
                                 closed_loop.CFR_THRESHOLD_DB)
@@ -95,14 +145,10 @@ class Run:
     # The case
 
     def cases(self):
-        """Case name and (chain, beam) pairs of each simulation: one for the whole build, or one
-        per beam, which calibrates from every beam of its chain and adapts only its own."""
+        """Case name, calibrated and adapted (chain, beam) pairs: one simulation for the build."""
         if self.args.smoke:
-            return [("closed_loop_smoke", self.targets[:1], self.targets[:1])]
-        if not self.args.split:
-            return [("closed_loop", self.targets, self.targets)]
-        return [(f"closed_loop_{c}_{b}", [t for t in self.targets if t[0] == c], [(c, b)])
-                for c, b in self.targets]
+            return [("closed_loop_smoke", self.targets, self.targets)]
+        return [("closed_loop", self.targets, self.targets)]
 
     def write_case(self, name, calibrated, adapted):
         args = self.args
@@ -112,8 +158,9 @@ class Run:
         x_rms = 32768 * 10 ** (RMS_DBFS / 20)
         diagonal = args.captures * args.count * (x_rms * 2 ** shifts[0]) ** 2
         chains = sorted({c for c, _ in calibrated})
+        schedule = {c: list(range(args.beams)) if not args.smoke else [0, 1] for c in chains}
         for c in chains:
-            for _, b in (t for t in calibrated if t[0] == c):
+            for b in schedule[c]:
                 case.load_lut(c, b, gmp.identity_lut())
             case.load_pulse(c, self.pulse)
             case.wr(regmap.chain_reg(c, regmap.CFR_THRESH0), self.thresholds[0])
@@ -127,106 +174,115 @@ class Run:
         case.wr(adapt.SOLVE_STEP, fp32.from_double(1.0))
         case.wr(adapt.ACCUM_SHIFT, shift_word(shifts))
         case.wr(adapt_ctrl.LOOP_CAPTURES, args.captures)
-        case.wr(adapt_ctrl.LOOP_MARGIN, 0)
+        case.wr(LOOP_TRIAL_CAPTURES, args.trial_captures)
+        case.wr(adapt_ctrl.LOOP_MARGIN, TRIAL_MARGIN_Q88)
         case.wr(adapt_ctrl.LOOP_ACP_TOL, TRIAL_ACP_TOLERANCE_Q88)
         case.wr(regmap.IRQ_ENABLE, CAPTURE_IRQS | LOOP_IRQS)
         enable_and_commit(case, chains)
         case.hexfile("tx_ofdm.hex", fixed.pack_iq(*self.tx), 8)
         case.op(f"fw count {args.count}")
+        case.op(f"fw measure {self.period}")
         for c in chains:
             case.op(f"plant {c} {args.seed} {ADC_DELAY}")
+            case.op(f"plantsched {c}")
             case.op(f"dacfree {c} 1")
             case.op(f"fw settle {c} {CAP_SETTLE}")
             case.op(f"fw delay {c} {ADC_DELAY}")
         for c in chains:
-            beams = [b for cc, b in calibrated if cc == c]
             case.op(f"fw feed {c} tx_ofdm.hex")
+            case.op(f"fw schedule {c} {args.dwell} {' '.join(map(str, schedule[c]))}")
+        for c in chains:
+            beams = [b for cc, b in calibrated if cc == c]
             case.op(f"fw calibrate {c} {' '.join(map(str, beams))}")
-            for b in beams:
-                if (c, b) in adapted:
-                    case.op(f"fw loop {c} {b} {args.iterations}{' dump' if args.smoke else ''}")
+        case.op(f"fw adapt {args.iterations}{' dump' if args.smoke else ''} "
+                + " ".join(f"{c}:{b}" for c, b in adapted))
+        for c in chains:
             case.op(f"fw stop {c}")
         return case.write(Path(args.out))
 
     # Figures of the main lobe
 
-    def window(self, entry):
-        """NMSE of one capture window against x, and its main lobe at the plant rate."""
-        path = entry["folder"] / entry["file"]
-        data = np.loadtxt(path, ndmin=2)
-        index = np.round(2 * data[:, 0]).astype(np.int64)
-        lobe = data[:, 1] + 1j * data[:, 2]
-        t = entry["first"]
-        first, last = t - MARGIN, t + CAPTURE_SAMPLES + MARGIN // 4
+    def dwell_figures(self, index, lobe, first, last):
+        """NMSE against x and ACLR of the main lobe over DPD samples [first, last), less the
+        edges kept for the decimation filter and the delay search."""
         wanted = np.arange(2 * first, 2 * last)
         position = np.searchsorted(index, wanted)
         if position[-1] >= len(index) or not np.array_equal(index[position], wanted):
-            raise ValueError(f"{path} does not cover samples {first} to {last}")
+            raise ValueError(f"the measurement file does not cover samples {first} to {last}")
         main_lobe = lobe[position]
         dpd = plant.decimate(main_lobe)
-        _, _, error = plant.best_delay(self.x_at(first, last), dpd)
-        inner = main_lobe[2 * MARGIN:2 * (MARGIN + CAPTURE_SAMPLES)]
-        return error, inner
+        _, _, error = plant.best_delay(self.x_at(first, last), dpd, margin=MEASURE_EDGE)
+        inner = main_lobe[2 * MEASURE_EDGE:2 * (last - first - MEASURE_EDGE)]
+        frequency, power = period_spectrum(inner, plant.OVERSAMPLE * self.build.dpd_rate)
+        return 10 * np.log10(error), aclr_db(frequency, power, self.carrier, self.args.build)
 
-    def figures(self, entries):
-        rate = plant.OVERSAMPLE * self.build.dpd_rate
-        errors = []
-        spectra = []
-        for entry in entries:
-            error, inner = self.window(entry)
-            errors.append(error)
-            frequency, power = spectrum(inner, rate)
-            spectra.append(power)
-        power = np.mean(spectra, axis=0)
-        return (10 * np.log10(np.mean(errors)),
-                aclr_db(frequency, power, self.carrier, self.args.build))
-
-    def measure(self, folders):
+    def measure(self, folder):
+        log = (folder / "sim.log").read_text(errors="replace").splitlines()
         captures = []
-        for folder, adapted in folders:
-            print(f"Calibration in {folder.name}")
-            for line in (folder / "sim.log").read_text(errors="replace").splitlines():
-                found = CAPTURE_LINE.search(line)
-                if found:
-                    c, b, n, s, p, first, last = (int(found.group(k)) for k in range(1, 8))
-                    if (c, b) in adapted:
-                        captures.append(dict(chain=c, beam=b, number=n, set=s, port=p,
-                                             first=first, outcome=found.group(8),
-                                             nmse=float(found.group(9)),
-                                             acp=float(found.group(10)), file=found.group(11),
-                                             folder=folder))
-                elif "fw calibrate" in line:
-                    print("  " + line.split("] ", 1)[-1])
+        measured = []
+        for line in log:
+            found = CAPTURE_LINE.search(line)
+            if found:
+                c, b, n, s, p, first, last = (int(found.group(k)) for k in range(1, 8))
+                captures.append(dict(chain=c, beam=b, number=n, set=s, port=p, first=first,
+                                     outcome=found.group(8), nmse=float(found.group(9)),
+                                     acp=float(found.group(10))))
+                continue
+            found = MEASURE_LINE.search(line)
+            if found:
+                c, b, i, s, d, first, last = (int(found.group(k)) for k in range(1, 8))
+                measured.append(dict(chain=c, beam=b, iteration=i, set=s, dwell=d, first=first,
+                                     last=last))
+            elif "fw calibrate" in line:
+                print("  " + line.split("] ", 1)[-1])
+        records = {}
+        for c in sorted({m["chain"] for m in measured}):
+            records[c] = read_measurements(folder / f"measure_{c}.txt")
         passed = True
+        incomplete = False
         summary = []
         for c, b in self.targets:
             mine = [e for e in captures if e["chain"] == c and e["beam"] == b]
             print(f"\nChain {c} beam {b}: {len(mine)} captures")
-            print("  capture  set  port  outcome              engine NMSE  engine ACP")
+            print("  capture  set  port  outcome                   engine NMSE  engine ACP")
             for e in mine:
-                print(f"  {e['number']:7d}  {e['set']:3d}  {e['port']:4d}  {e['outcome']:20s} "
+                print(f"  {e['number']:7d}  {e['set']:3d}  {e['port']:4d}  {e['outcome']:25s} "
                       f"{e['nmse']:11.2f}  {e['acp']:10.2f}")
-            print("  set  windows  ML NMSE    ACLR")
             rows = []
-            for s in sorted({e["set"] for e in mine}):
-                entries = [e for e in mine if e["set"] == s]
-                nmse, aclr = self.figures(entries)
-                rows.append((s, nmse, aclr))
-                print(f"  {s:3d}  {len(entries):7d}  {nmse:7.2f}  {aclr:7.2f}")
-            if not mine:
-                print("  ERROR: no capture of this beam")
-                return 2, summary
-            final = mine[-1]["set"]
-            nmse, aclr = next((n, a) for s, n, a in rows if s == final)
+            print("  iteration  set  dwell  first sample  ML NMSE    ACLR")
+            for m in (m for m in measured if m["chain"] == c and m["beam"] == b):
+                try:
+                    nmse, aclr = self.dwell_figures(*records[c], m["first"], m["last"])
+                except ValueError as failure:
+                    print(f"  {m['iteration']:9d}  {m['set']:3d}  {m['dwell']:5d}  "
+                          f"{m['first']:12d}  ERROR: {failure}")
+                    incomplete = True
+                    continue
+                rows.append((m["iteration"], m["set"], m["dwell"], nmse, aclr))
+                print(f"  {m['iteration']:9d}  {m['set']:3d}  {m['dwell']:5d}  {m['first']:12d}  "
+                      f"{nmse:7.2f}  {aclr:7.2f}")
+            final = [r for r in rows if r[0] == self.args.iterations]
+            if len(final) < 2:
+                print(f"  ERROR: {len(final)} measured dwells after iteration "
+                      f"{self.args.iterations}")
+                incomplete = True
+                continue
+            _, final_set, _, nmse, aclr = final[0]
+            agreement = abs(final[1][4] - final[0][4])
             met = nmse <= TARGET_NMSE_DB and aclr <= TARGET_ACLR_DB
-            best = min(rows, key=lambda r: max(r[1] - TARGET_NMSE_DB, r[2] - TARGET_ACLR_DB))
-            trials = max(e["set"] for e in mine)
-            print(f"  set on air after {trials} iterations: set {final}, NMSE {nmse:.2f} dB, "
-                  f"ACLR {aclr:.2f} dBc: {'met' if met else 'MISSED'} (best set {best[0]}: "
-                  f"{best[1]:.2f} dB, {best[2]:.2f} dBc)")
-            passed = passed and met and trials >= self.args.iterations
-            summary.append((c, b, final, nmse, aclr))
-        return (0 if passed else 1), summary
+            best = min(rows, key=lambda r: max(r[3] - TARGET_NMSE_DB, r[4] - TARGET_ACLR_DB))
+            print(f"  set on air after {self.args.iterations} iterations: set {final_set}, NMSE "
+                  f"{nmse:.2f} dB, ACLR {aclr:.2f} dBc: {'met' if met else 'MISSED'} (best "
+                  f"after iteration {best[0]}: {best[3]:.2f} dB, {best[4]:.2f} dBc); second "
+                  f"dwell {final[1][3]:.2f} dB, {final[1][4]:.2f} dBc, ACLR within "
+                  f"{agreement:.3f} dB")
+            if agreement > ACLR_AGREEMENT_DB:
+                print(f"  ERROR: the two measured dwells differ by more than "
+                      f"{ACLR_AGREEMENT_DB} dB")
+                passed = False
+            passed = passed and met
+            summary.append((c, b, final_set, nmse, aclr))
+        return (2 if incomplete else 0 if passed else 1), summary
 
     # CI smoke run: one iteration of one capture, and the trial decision against the model
 
@@ -263,7 +319,9 @@ class Run:
                 print(f"ERROR: capture {number} figures differ from the model")
                 return 1
             figures.append(tuple(adapt_ctrl.signed16(v) for v in quality))
-        accepted = adapt_ctrl.improves(figures[1], figures[0], 0, TRIAL_ACP_TOLERANCE_Q88)
+        trials = self.args.trial_captures
+        accepted = (figures[1][0] - figures[0][0] <= -trials * TRIAL_MARGIN_Q88
+                    and figures[1][1] - figures[0][1] <= trials * TRIAL_ACP_TOLERANCE_Q88)
         expected = "accepted" if accepted else "rolled-back"
         if "+trial" not in seen[0] or not seen[1].startswith(expected):
             print(f"ERROR: outcomes {seen}, expected opened+trial and then {expected}")
@@ -274,8 +332,9 @@ class Run:
     def run(self):
         args = self.args
         print(f"Build {args.build}: beams {self.targets}, N = {args.count}, {args.captures} "
-              f"captures an iteration, {args.iterations} iterations, x periodic over "
-              f"{self.period} samples: {self.periodic}")
+              f"captures an iteration, {args.trial_captures} a trial, {args.iterations} "
+              f"iterations, dwells of {args.dwell} samples, x periodic over {self.period} "
+              f"samples: {self.periodic}")
         folders = []
         for name, calibrated, adapted in self.cases():
             folder = (self.root / name if args.measure_only
@@ -287,15 +346,19 @@ class Run:
             running = []
             for folder, _ in folders:
                 command = [args.sim, f"+case={folder}", f"+seed={args.seed}",
-                           "+timeout=400000000", "+optimeout=2000000"]
+                           "+timeout=2000000000", "+optimeout=2000000"]
                 handle = open(folder / "sim.log", "w")
                 running.append((folder, handle, subprocess.Popen(
                     command, stdout=handle, stderr=subprocess.STDOUT)))
             for folder, handle, process in running:
                 code = process.wait()
                 handle.close()
-                print(f"{folder.name}: simulation ended after {time.time() - start:.0f} s, "
-                      f"exit {code}")
+                seconds = time.time() - start
+                stamps = re.findall(r"^\[(\d+)\]", (folder / "sim.log").read_text(
+                    errors="replace"), re.MULTILINE)
+                clocks = int(stamps[-1]) // CLOCK_PERIOD if stamps else 0
+                print(f"{folder.name}: simulation ended after {seconds:.0f} s, exit {code}, "
+                      f"{clocks} clocks ({clocks / max(seconds, 1):.0f} a second)")
                 if code != 0:
                     failed = True
                     print("ERROR: " + next((line for line in (folder / "sim.log").read_text(
@@ -303,31 +366,71 @@ class Run:
                         "simulation failed"))
         if args.smoke:
             return 2 if failed else self.smoke(folders[0][0])
-        status, _ = self.measure(folders)
+        status, _ = self.measure(folders[0][0])
         return 2 if failed else status
+
+
+def aclr_dwell_study(args):
+    """ACLR of consecutive dwells of one set on the model's plant, fed with OFDM that never
+    repeats, for the dwell length at which two dwells agree within ACLR_AGREEMENT_DB."""
+    carrier = stimulus.CARRIERS[args.build]
+    symbol = 2 * (carrier.fft_size + carrier.cp_length)
+    total = 16 * STUDY_LENGTHS[-1]
+    signal, _, _ = stimulus.ofdm(carrier, -(-total // symbol), seed=[args.seed, 0x51])
+    x_i, x_q = stimulus.quantize(signal, RMS_DBFS)
+    config = chain.ChainConfig(build=args.build, hb_coeffs=hb.coefficients_from_spec(),
+                               pulse=stimulus.cfr_pulse(CFR_EDGE),
+                               cfr_threshold=tuple(closed_loop.threshold_code(db) for db in
+                                                   closed_loop.CFR_THRESHOLD_DB),
+                               cfr_enable=(True, True), luts={0: gmp.identity_lut()},
+                               commands=[Command(1, 0)])
+    result = chain.run(x_i, x_q, config)
+    u = result.a[0] + 1j * result.a[1]
+    subarray = plant.Subarray(args.build, 0, args.seed, [0, 1], closed_loop.LOOP_DELAY[args.build])
+    rate = plant.OVERSAMPLE * BUILDS[args.build].dpd_rate
+    print(f"Build {args.build}: identity LUTs, {len(u)} samples of OFDM that never repeats")
+    print("  beam  dwell  dwells  mean ACLR  spread  worst pair  mean pair")
+    for beam in (0, 1):
+        lobe = subarray.transmit(u, beam).main_lobe
+        for length in STUDY_LENGTHS:
+            values = []
+            for first in range(MEASURE_EDGE, len(u) - length - MEASURE_EDGE, length):
+                frequency, power = spectrum(lobe[2 * first:2 * (first + length)], rate)
+                values.append(aclr_db(frequency, power, carrier, args.build))
+            pairs = np.abs(np.diff(values))
+            print(f"  {beam:4d}  {length:6d}  {len(values):6d}  {np.mean(values):9.2f}  "
+                  f"{np.std(values):6.3f}  {np.max(pairs):10.3f}  {np.mean(pairs):9.3f}")
+    return 0
 
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--build", choices=sorted(BUILDS), default="small")
-    parser.add_argument("--beams", type=int, default=2)
+    parser.add_argument("--beams", type=int, default=2, help="adapted beams on every chain")
     parser.add_argument("--iterations", type=int, default=ITERATION_LIMIT)
     parser.add_argument("--seed", type=int, default=1)
-    parser.add_argument("--captures", type=int, default=4, choices=range(1, 5))
-    parser.add_argument("--count", type=int, default=2048, help="processed samples N")
+    parser.add_argument("--captures", type=int, default=4, choices=range(1, 5),
+                        help="LOOP_CAPTURES")
+    parser.add_argument("--trial-captures", type=int, default=TRIAL_CAPTURES,
+                        choices=range(1, 5), help="LOOP_TRIAL_CAPTURES")
+    parser.add_argument("--count", type=int, default=adapt.PROC_MAX, help="processed samples N")
+    parser.add_argument("--dwell", type=int, default=DWELL, help="beam dwell in samples")
     parser.add_argument("--regularization", type=float, default=1e-6,
                         help="SOLVE_REGULARIZATION as a fraction of the order-1 diagonal")
     parser.add_argument("--sim", help="Vlbg_tb of the build")
     parser.add_argument("--out", default=str(REPO_ROOT / "build" / "closed_loop_tb"))
-    parser.add_argument("--split", action="store_true",
-                        help="one simulation per beam, run side by side")
+    parser.add_argument("--aclr-dwell", action="store_true",
+                        help="spread of ACLR over dwells of several lengths on the model's plant")
     parser.add_argument("--smoke", action="store_true",
                         help="one beam, one iteration of one capture, trial decision checked")
     parser.add_argument("--measure-only", action="store_true",
                         help="measure the records of an earlier run")
     args = parser.parse_args()
+    if args.aclr_dwell:
+        return aclr_dwell_study(args)
     if args.smoke:
-        args.beams, args.iterations, args.captures = 1, 1, 1
+        args.beams, args.iterations, args.captures, args.trial_captures = 1, 1, 1, 1
+        args.dwell = SMOKE_DWELL
     if not args.measure_only and not (args.sim and Path(args.sim).is_file()):
         print(f"ERROR: no simulator at {args.sim}")
         return 2

@@ -8,6 +8,10 @@ class lbg_tb_firmware;
   localparam logic [ApbAddrWidth-1:0] BeamRegBase = 20'h01400;
   localparam logic [ApbAddrWidth-1:0] ChainStride = 20'h01000;
   localparam logic [ApbAddrWidth-1:0] CapDelayOffset = 20'h01C;
+  localparam logic [ApbAddrWidth-1:0] SampleLoOffset = 20'h104;
+  localparam logic [ApbAddrWidth-1:0] SampleHiOffset = 20'h108;
+  localparam logic [ApbAddrWidth-1:0] LateCountOffset = 20'h114;
+  localparam logic [ApbAddrWidth-1:0] InvalidCountOffset = 20'h118;
   localparam logic [ApbAddrWidth-1:0] CapReleaseAddr = 20'h00404;
   localparam logic [ApbAddrWidth-1:0] CapQueueAddr = 20'h0040C;
   localparam logic [ApbAddrWidth-1:0] CapSlotStatusBase = 20'h00410;
@@ -17,6 +21,7 @@ class lbg_tb_firmware;
   localparam logic [ApbAddrWidth-1:0] AdaptStatusAddr = 20'h08004;
   localparam logic [ApbAddrWidth-1:0] ResultBase = 20'h08100;
   localparam logic [ApbAddrWidth-1:0] LoopCtrlAddr = 20'h08040;
+  localparam logic [ApbAddrWidth-1:0] LoopTrialCapturesAddr = 20'h08074;
   localparam logic [ApbAddrWidth-1:0] LoopStatusAddr = 20'h0805C;
   localparam logic [ApbAddrWidth-1:0] LoopBeamEnableBase = 20'h08060;
   localparam logic [ApbAddrWidth-1:0] LoopCounterBase = 20'h08080;
@@ -27,7 +32,7 @@ class lbg_tb_firmware;
   localparam int unsigned Ports = 4;
   localparam int unsigned EqTaps = 5;
   localparam int unsigned RejectCodes = 7;
-  localparam int unsigned LoopCounters = 10;
+  localparam int unsigned LoopCounters = 12;
   localparam int unsigned CapBufferU = 1;
   localparam int unsigned CapBufferObs = 2;
   localparam int unsigned ProcessedFirst = 8;
@@ -38,6 +43,8 @@ class lbg_tb_firmware;
 
   // Loop counters from ROLLBACK_COUNT on, in register order
   localparam int unsigned CountRollback = 0;
+  localparam int unsigned CountIterTimeout = 1;
+  localparam int unsigned CountTrialTimeout = 2;
   localparam int unsigned CountPivot = 3;
   localparam int unsigned CountSaturation = 4;
   localparam int unsigned CountLowPower = 5;
@@ -45,17 +52,26 @@ class lbg_tb_firmware;
   localparam int unsigned CountDecline = 7;
   localparam int unsigned CountTrial = 8;
   localparam int unsigned CountAccept = 9;
+  localparam int unsigned CountNoReference = 10;
+  localparam int unsigned CountNonfinite = 11;
 
   localparam int unsigned StateIdle = 0;
+  localparam int unsigned StateCollecting = 1;
   localparam int unsigned StateTrial = 3;
 
-  // Commands start this many samples beyond the samples already fed, which is well ahead
-  // of the actuator input, so no command is late and its preload is done in time.
-  localparam longint unsigned CommandLead = 4096;
+  // A command goes out when its start is this many samples beyond the chain's sample number,
+  // and at least the smaller lead, so its preload is done well before the start. A dwell is
+  // lengthened when a command could not go out in time.
+  localparam longint unsigned CommandLead = 2048;
+  localparam longint unsigned CommandLeadMin = 768;
+  // A measured dwell records the main lobe from this many samples after its start, and
+  // MeasureEdge samples on either side of the measured ones are kept for the filters
+  localparam int unsigned MeasureSettle = 64;
+  localparam int unsigned MeasureEdge = 1024;
   localparam int unsigned FeedLow = 2048;
   localparam int unsigned FeedChunk = 1024;
   localparam int unsigned PollClocks = 64;
-  localparam int unsigned CaptureLimit = 400_000;
+  localparam int unsigned CaptureLimit = 800_000;
   localparam int unsigned JobLimit = 1_500_000;
   // The recorded main lobe runs this many clocks past the completion of the observation window
   localparam int unsigned RecordTail = 512;
@@ -66,11 +82,12 @@ class lbg_tb_firmware;
   localparam int unsigned LoopLagSearch = 1024;
   localparam int unsigned GainTries = 6;
   localparam int unsigned GainSamples = 2048;
-  // Calibration reads the first half of each buffer, which holds the processed samples
+  // Calibration reads at least the first half of each buffer, and with more than 3,900
+  // processed samples enough of it for the processed samples, their lag and the filter spans
   localparam int unsigned CalSamples = 4096;
-  // Captures of the final set after the last trial is judged, for its figures. With the trial
-  // capture they stay under four, so no further set is solved.
-  localparam int unsigned FinalCaptures = 2;
+  localparam int unsigned CalSpan = ProcessedFirst + 64 + 72;
+  // Measured dwells of the final set of a beam, two so their agreement can be checked
+  localparam int unsigned FinalMeasurements = 2;
 
   lbg_apb_master apb;
   lbg_axis_source tx[NumChains];
@@ -93,6 +110,21 @@ class lbg_tb_firmware;
   logic [ApbDataWidth-1:0] cap_before[RejectCodes+2];
   logic [ApbDataWidth-1:0] loop_before[LoopCounters];
   logic [ApbDataWidth-1:0] loop_after[LoopCounters];
+
+  // Back-to-back beam schedule of each chain, and the capture and measurement requests that
+  // it serves on the next dwell of their beam
+  bit scheduling[NumChains];
+  int unsigned dwell[NumChains];
+  int unsigned schedule_beams[NumChains][$];
+  int unsigned schedule_next[NumChains];
+  longint unsigned next_start[NumChains];
+  int capture_beam[NumChains];
+  bit capture_sent[NumChains];
+  longint unsigned capture_start[NumChains];
+  int unsigned measure_samples;
+  int unsigned measure_left[NumChains][NumBeams];
+  string measure_tag[NumChains][NumBeams][$];
+  longint unsigned measure_end[NumChains];
 
   // One firmware-mode capture: its slot, trigger and what the engine measured
   int unsigned cap_slot;
@@ -119,9 +151,19 @@ class lbg_tb_firmware;
     case_dir = case_path;
     out_dir = out_path;
     count = 2048;
+    measure_samples = 0;
     for (int c = 0; c < NumChains; c++) begin
       feed_next[c] = 0;
       feeding[c] = 1'b0;
+      scheduling[c] = 1'b0;
+      dwell[c] = 0;
+      schedule_next[c] = 0;
+      next_start[c] = 0;
+      capture_beam[c] = -1;
+      capture_sent[c] = 1'b0;
+      capture_start[c] = 0;
+      measure_end[c] = 0;
+      for (int b = 0; b < NumBeams; b++) measure_left[c][b] = 0;
       settle[c] = 0;
       cap_delay[c] = 0;
       for (int b = 0; b < NumBeams; b++) begin
@@ -134,22 +176,46 @@ class lbg_tb_firmware;
   task run(string where, string args[11]);
     int c;
     int beams[$];
+    int pairs[$];
+    bit dump;
     c = args[1].atoi();
-    if (args[0] != "count" && (c < 0 || c >= NumChains || args[1] == "")) begin
+    if (args[0] != "count" && args[0] != "measure" && args[0] != "adapt"
+        && (c < 0 || c >= NumChains || args[1] == "")) begin
       lbg_tb_log::error($sformatf("%s: fw %s needs a chain of this build", where, args[0]));
       return;
     end
     case (args[0])
       "feed":   start_feed(where, c, args[2]);
-      "stop":   feeding[c] = 1'b0;
+      "stop": begin
+        feeding[c] = 1'b0;
+        scheduling[c] = 1'b0;
+      end
       "settle": settle[c] = args[2].atoi();
       "delay":  cap_delay[c] = args[2].atoi();
       "count":  count = args[1].atoi();
+      "measure": measure_samples = args[1].atoi();
+      "schedule": begin
+        for (int k = 3; k < 11 && args[k] != ""; k++) beams.push_back(args[k].atoi());
+        start_schedule(where, c, args[2].atoi(), beams);
+      end
       "calibrate": begin
         for (int k = 2; k < 11 && args[k] != ""; k++) beams.push_back(args[k].atoi());
         calibrate(where, c, beams);
       end
-      "loop":   adapt_beam(where, c, args[2].atoi(), args[3].atoi(), args[4] == "dump");
+      "adapt": begin
+        dump = 1'b0;
+        for (int k = 2; k < 11 && args[k] != ""; k++) begin
+          int colon;
+          colon = -1;
+          for (int i = 0; i < args[k].len(); i++) if (args[k][i] == ":") colon = i;
+          if (args[k] == "dump") dump = 1'b1;
+          else if (colon > 0)
+            pairs.push_back(16 * args[k].substr(0, colon - 1).atoi()
+                            + args[k].substr(colon + 1, args[k].len() - 1).atoi());
+          else lbg_tb_log::error($sformatf("%s: fw adapt takes C:B pairs, not %s", where, args[k]));
+        end
+        adapt(where, args[1].atoi(), pairs, dump);
+      end
       default:  lbg_tb_log::error($sformatf("%s: unknown fw operation %s", where, args[0]));
     endcase
   endtask
@@ -214,14 +280,106 @@ class lbg_tb_firmware;
     end
   endtask
 
-  // Capture request and its trigger sample
-  function longint unsigned command(int c, int b, bit capture);
-    longint unsigned start;
-    logic [63:0] word;
-    start = 2 * tx[c].sent + CommandLead;
-    word  = 64'(start) | (64'(b) << 48) | (64'(capture) << 53);
-    beam[c].push(word);
+  // Sample number at the actuator input, SAMPLE_LO first so SAMPLE_HI belongs to it
+  task read_sample(string where, int c, output longint unsigned sample);
+    logic [ApbDataWidth-1:0] low;
+    logic [ApbDataWidth-1:0] high;
+    read_reg(where, chain_reg(c, SampleLoOffset), low);
+    read_reg(where, chain_reg(c, SampleHiOffset), high);
+    sample = {high[15:0], low};
+  endtask
+
+  function longint unsigned trigger_of(int c, longint unsigned start);
     return Lanes * ((start + settle[c] + Lanes - 1) / Lanes);
+  endfunction
+
+  task start_schedule(string where, int c, int unsigned length, int beams[$]);
+    if (beams.size() == 0 || length < 2 * CommandLead) begin
+      lbg_tb_log::error($sformatf("%s: fw schedule needs beams and dwells of %0d samples or more",
+                                  where, 2 * CommandLead));
+      return;
+    end
+    dwell[c] = length;
+    schedule_beams[c].delete();
+    foreach (beams[n]) schedule_beams[c].push_back(beams[n]);
+    schedule_next[c] = 0;
+    scheduling[c] = 1'b1;
+    fork
+      run_schedule(where, c);
+    join_none
+  endtask
+
+  // The chain's beams in turn, each dwell starting where the previous one ends. A beam with a
+  // capture request gets the capture flag on its next dwell, and one with a measurement
+  // request gets a longer dwell whose main lobe the plant records.
+  task run_schedule(string where, int c);
+    longint unsigned now;
+    longint unsigned start;
+    longint unsigned length;
+    longint unsigned first;
+    longint unsigned last;
+    int unsigned b;
+    bit capture;
+    read_sample(where, c, now);
+    next_start[c] = now + CommandLead;
+    while (scheduling[c]) begin
+      read_sample(where, c, now);
+      if (now + CommandLead < next_start[c]) begin
+        wait_clocks(int'((next_start[c] - CommandLead - now) / Lanes) + 1);
+        continue;
+      end
+      start = next_start[c];
+      if (now + CommandLeadMin > start) start = now + CommandLead;
+      b = schedule_beams[c][schedule_next[c]];
+      schedule_next[c] = (schedule_next[c] + 1) % schedule_beams[c].size();
+      capture = capture_beam[c] == int'(b) && !capture_sent[c];
+      length = dwell[c];
+      if (measure_left[c][b] > 0) begin
+        first = start + MeasureSettle;
+        last = first + measure_samples + 2 * MeasureEdge;
+        length = last - start + MeasureSettle;
+        if (length < dwell[c]) length = dwell[c];
+        plant_of(c).measure_open($sformatf("%s/measure_%0d.txt", out_dir, c));
+        plant_of(c).measure_range(first, last);
+        measure_end[c] = last;
+        note($sformatf("fw measure chain %0d beam %0d %s range %0d %0d", c, b,
+                       measure_tag[c][b].pop_front(), first, last));
+        measure_left[c][b]--;
+      end
+      beam[c].push(64'(start) | (64'(b) << 48) | (64'(capture) << 53));
+      if (capture) begin
+        capture_start[c] = start;
+        capture_sent[c] = 1'b1;
+      end
+      next_start[c] = start + length;
+    end
+  endtask
+
+  // Capture of beam b on port p from the next dwell of b, its outcome from the counters
+  task scheduled_capture(string where, int c, int b, int p, output longint unsigned trigger,
+                         output int outcome);
+    obs.adc_select(c);
+    plant_of(c).select(p);
+    snapshot_capture(where);
+    capture_sent[c] = 1'b0;
+    capture_beam[c] = b;
+    while (!capture_sent[c] && scheduling[c]) wait_clocks(PollClocks);
+    capture_beam[c] = -1;
+    if (!capture_sent[c]) begin
+      lbg_tb_log::error($sformatf("%s: no schedule on chain %0d for a capture", where, c));
+      outcome = -1;
+      trigger = 0;
+      return;
+    end
+    trigger = trigger_of(c, capture_start[c]);
+    wait_capture(where, outcome);
+  endtask
+
+  function void request_measurement(int c, int b, string tag, int unsigned dwells);
+    for (int k = 0; k < dwells; k++) begin
+      measure_tag[c][b].push_back($sformatf("%s dwell %0d", tag, k));
+      measure_left[c][b]++;
+    end
   endfunction
 
   task snapshot_capture(string where);
@@ -271,6 +429,11 @@ class lbg_tb_firmware;
     end
   endtask
 
+  function int unsigned cal_samples();
+    if (count + CalSpan <= CalSamples) return CalSamples;
+    return count + CalSpan > CaptureSamples ? CaptureSamples : count + CalSpan;
+  endfunction
+
   function logic [ApbAddrWidth-1:0] chain_reg(int c, logic [ApbAddrWidth-1:0] offset);
     return ChainRegBase + ApbAddrWidth'(c) * ChainStride + offset;
   endfunction
@@ -315,11 +478,8 @@ class lbg_tb_firmware;
     int outcome;
     ok = 1'b0;
     plant = plant_of(c);
-    plant.select(p);
-    snapshot_capture(where);
     plant.history_start();
-    cap_trigger = command(c, b, 1'b1);
-    wait_capture(where, outcome);
+    scheduled_capture(where, c, b, p, cap_trigger, outcome);
     if (outcome != 0) begin
       plant.history_stop();
       note($sformatf(
@@ -603,7 +763,6 @@ class lbg_tb_firmware;
       gain[c][b][p] = FullScale * 0.1;
       gain_set[c][b][p] = 1'b1;
     end
-    plant.point(b);
     plant.set_gain(b, p, gain[c][b][p]);
     target = FullScale * 10.0 ** (PortLevelDbfs / 20.0);
     for (int attempt = 0; attempt < GainTries; attempt++) begin
@@ -641,7 +800,7 @@ class lbg_tb_firmware;
     int  lag;
     int  shift;
     for (int attempt = 0; attempt < 3; attempt++) begin
-      fw_capture(where, c, b, 0, CalSamples, 1'b1, ok);
+      fw_capture(where, c, b, 0, cal_samples(), 1'b1, ok);
       if (!ok) continue;
       best = -1.0;
       lag  = 0;
@@ -734,10 +893,9 @@ class lbg_tb_firmware;
 
     // Equalizer of every port from every beam of the chain
     foreach (beams[n]) begin
-      plant_of(c).point(beams[n]);
       for (int p = 0; p < Ports; p++) begin
-        fw_capture(where, c, beams[n], p, CalSamples, 1'b1, ok);
-        if (!ok) fw_capture(where, c, beams[n], p, CalSamples, 1'b1, ok);
+        fw_capture(where, c, beams[n], p, cal_samples(), 1'b1, ok);
+        if (!ok) fw_capture(where, c, beams[n], p, cal_samples(), 1'b1, ok);
         if (!ok) continue;
         best_delay(delay, g_re, g_im, error);
         lag = real'(cap_lag) + real'(cap_frac) / 64.0;
@@ -825,10 +983,9 @@ class lbg_tb_firmware;
 
     // Weights from new captures with the equalizers loaded
     foreach (beams[n]) begin
-      plant_of(c).point(beams[n]);
       for (int p = 0; p < Ports; p++) begin
-        fw_capture(where, c, beams[n], p, CalSamples, 1'b1, ok);
-        if (!ok) fw_capture(where, c, beams[n], p, CalSamples, 1'b1, ok);
+        fw_capture(where, c, beams[n], p, cal_samples(), 1'b1, ok);
+        if (!ok) fw_capture(where, c, beams[n], p, cal_samples(), 1'b1, ok);
         if (!ok) begin
           lbg_tb_log::error(
               $sformatf(
@@ -941,81 +1098,120 @@ class lbg_tb_firmware;
     $fclose(fd);
   endtask
 
-  // The design's own loop for one beam. The trial of a set is judged against the latest used
-  // capture of its predecessor, and the ports' adjacent-channel estimates differ, so a beam on
-  // TRIAL is captured on the port of that latest capture and the others rotate.
-  task adapt_beam(string where, int c, int b, int iterations, bit dump);
-    plant_t plant;
+  // The design's own loop on the listed beams (index 16c + b), K iterations each, all through
+  // the one observation receiver. The engine holds one iteration at a time and an accepted
+  // trial opens the beam's next one, so a beam keeps the engine until it rolls back or has
+  // its K sets judged, and the next beam in turn follows. An iteration takes its captures on
+  // the ports in order, and a trial takes its captures on ports with a valid reference.
+  task adapt(string where, int unsigned iterations, int pairs[$], bit dump);
     logic [ApbDataWidth-1:0] value;
-    logic [ApbDataWidth-1:0] enable;
+    logic [ApbDataWidth-1:0] enable[NumChains];
     int unsigned state;
     int unsigned generation;
     int unsigned slot;
+    int unsigned valid;
+    int unsigned counted;
     int unsigned state_after;
     int unsigned generation_after;
     int unsigned slot_after;
     int unsigned result_slot;
+    int trials[$];
+    int active_set[$];
+    int trial_set[$];
+    int sets[$];
+    int captures[$];
+    int current;
+    int c;
+    int b;
     int port;
-    int previous_port;
-    int reference_port;
     int outcome;
-    int trials;
-    int active_set;
-    int trial_set;
     int used_set;
-    int sets;
-    bit judged_last;
-    int unsigned final_left;
+    int left;
+    bit decided;
     longint unsigned t;
+    longint unsigned now;
     string result;
     string name;
     real nmse;
     real acp;
     logic [15:0] nmse_word;
     logic [15:0] acp_word;
-    plant = plant_of(c);
-    if (plant == null) begin
-      lbg_tb_log::error($sformatf("%s: chain %0d has no plant", where, c));
+    if (pairs.size() == 0) begin
+      lbg_tb_log::error($sformatf("%s: fw adapt names no beam", where));
       return;
     end
-    obs.adc_select(c);
-    plant.point(b);
-    read_reg(where, LoopBeamEnableBase + ApbAddrWidth'(4 * c), enable);
-    write_reg(where, LoopBeamEnableBase + ApbAddrWidth'(4 * c), enable | (32'(1) << b));
+    for (int k = 0; k < NumChains; k++) enable[k] = '0;
+    foreach (pairs[n]) begin
+      c = pairs[n] / 16;
+      b = pairs[n] % 16;
+      if (c >= NumChains || b >= NumBeams || plant_of(c) == null || !scheduling[c]) begin
+        lbg_tb_log::error($sformatf(
+                          "%s: beam %0d of chain %0d has no plant or schedule", where, b, c));
+        return;
+      end
+      enable[c] |= 32'(1) << b;
+      trials.push_back(0);
+      active_set.push_back(0);
+      trial_set.push_back(0);
+      sets.push_back(0);
+      captures.push_back(0);
+      if (!dump) request_measurement(c, b, "iteration 0 set 0", 1);
+    end
+    for (int k = 0; k < NumChains; k++)
+      if (enable[k] != 0) write_reg(where, LoopBeamEnableBase + ApbAddrWidth'(4 * k), enable[k]);
     write_reg(where, LoopCtrlAddr, 32'h1);
 
-    previous_port = Ports - 1;
-    reference_port = Ports - 1;
-    trials = 0;
-    active_set = 0;
-    trial_set = 0;
-    sets = 0;
-    judged_last = 1'b0;
-    final_left = dump ? 1 : FinalCaptures + 1;
-    for (int n = 0; n < 8 * iterations + 8 && final_left > 0; n++) begin
+    current = pairs.size() - 1;
+    forever begin
+      c = pairs[current] / 16;
+      b = pairs[current] % 16;
       read_reg(where, beam_state_addr(c, b), value);
       state = value[1:0];
+      valid = value[7:4];
       generation = value[23:16];
+      counted = value[26:24];
+
+      // A beam with nothing open, or with its iterations judged, gives the engine to the next
+      // beam with iterations left
+      if (state == StateIdle || trials[current] >= int'(iterations)) begin
+        left = -1;
+        for (int k = 1; k <= pairs.size() && left < 0; k++)
+          if (trials[(current+k)%pairs.size()] < int'(iterations))
+            left = (current + k) % pairs.size();
+        if (left < 0) break;
+        current = left;
+        c = pairs[current] / 16;
+        b = pairs[current] % 16;
+        read_reg(where, beam_state_addr(c, b), value);
+        state = value[1:0];
+        valid = value[7:4];
+        generation = value[23:16];
+        counted = value[26:24];
+      end
       read_reg(where, BeamRegBase + ApbAddrWidth'(c) * ChainStride + ApbAddrWidth'(4 * b), value);
       slot = value[4:0];
-      port = state == StateTrial ? reference_port : (previous_port + 1) % Ports;
-      used_set = state == StateTrial ? trial_set : active_set;
-      plant.select(port);
+      if (state == StateTrial) begin
+        port = -1;
+        for (int k = 0; k < Ports && port < 0; k++)
+          if (valid[(counted+k)%Ports]) port = (counted + k) % Ports;
+        if (port < 0) port = counted % Ports;
+      end else begin
+        port = 0;
+        while (port < Ports - 1 && state == StateCollecting && valid[port]) port++;
+      end
+      used_set = state == StateTrial ? trial_set[current] : active_set[current];
+
       for (int k = 0; k < LoopCounters; k++)
-      read_reg(where, LoopCounterBase + ApbAddrWidth'(4 * k), loop_before[k]);
-      snapshot_capture(where);
-      name = $sformatf("b%0d_n%0d", b, n);
-      plant.record_open($sformatf("%s/ml_%s_%0d.txt", out_dir, name, c));
-      t = command(c, b, 1'b1);
-      wait_capture(where, outcome);
-      wait_clocks(RecordTail);
-      plant.record_close();
+        read_reg(where, LoopCounterBase + ApbAddrWidth'(4 * k), loop_before[k]);
+      name = $sformatf("b%0d_n%0d", b, captures[current]);
+      scheduled_capture(where, c, b, port, t, outcome);
+      if (outcome < 0) return;
 
       // The job, and the solve and compile it may start, end before the next request
       poll_until(where, CapQueueAddr, 32'h13, 32'h0, JobLimit);
       poll_until(where, LoopStatusAddr, 32'h1, 32'h0, JobLimit);
       for (int k = 0; k < LoopCounters; k++)
-      read_reg(where, LoopCounterBase + ApbAddrWidth'(4 * k), loop_after[k]);
+        read_reg(where, LoopCounterBase + ApbAddrWidth'(4 * k), loop_after[k]);
       read_reg(where, beam_state_addr(c, b), value);
       state_after = value[1:0];
       generation_after = value[23:16];
@@ -1032,45 +1228,56 @@ class lbg_tb_firmware;
       if (dump && outcome == 0)
         dump_capture(where, result_slot, $sformatf("%s/cap_%s_%0d.hex", out_dir, name, c));
 
+      decided = 1'b0;
       if (outcome == 8) result = "declined";
       else if (outcome != 0) result = $sformatf("rejected-%0d", outcome);
       else if (loop_after[CountDiscard] != loop_before[CountDiscard]) result = "discarded";
+      else if (loop_after[CountNoReference] != loop_before[CountNoReference])
+        result = "no-reference";
       else if (loop_after[CountDecline] != loop_before[CountDecline]) result = "no-spare";
       else if (loop_after[CountLowPower] != loop_before[CountLowPower]) result = "low-power";
       else if (loop_after[CountRollback] != loop_before[CountRollback]) result = "rolled-back";
       else if (loop_after[CountAccept] != loop_before[CountAccept]) result = "accepted";
+      else if (state == StateTrial) result = "counted";
       else if (state == StateIdle) result = "opened";
       else result = "joined";
 
       if (result == "rolled-back") begin
-        if (trials >= iterations) judged_last = 1'b1;
+        decided = 1'b1;
       end else if (result == "accepted") begin
-        active_set = trial_set;
-        reference_port = port;
-        if (trials >= iterations) judged_last = 1'b1;
-      end else if (result == "opened" || result == "joined") begin
-        reference_port = port;
+        active_set[current] = trial_set[current];
+        decided = 1'b1;
       end
-      if (outcome == 0) previous_port = port;
+      if (loop_after[CountTrialTimeout] != loop_before[CountTrialTimeout]) begin
+        result = {result, "+trial-timeout"};
+        decided = 1'b1;
+      end
+      if (loop_after[CountIterTimeout] != loop_before[CountIterTimeout])
+        result = {result, "+iteration-timeout"};
       if (loop_after[CountTrial] != loop_before[CountTrial]) begin
-        trials++;
-        sets++;
-        trial_set = sets;
+        sets[current]++;
+        trial_set[current] = sets[current];
         result = {result, "+trial"};
       end
       if (loop_after[CountPivot] != loop_before[CountPivot]) begin
-        trials++;
+        trials[current]++;
+        decided = 1'b1;
         result = {result, "+pivot-failed"};
+      end
+      if (loop_after[CountNonfinite] != loop_before[CountNonfinite]) begin
+        trials[current]++;
+        decided = 1'b1;
+        result = {result, "+nonfinite"};
       end
       if (loop_after[CountSaturation] != loop_before[CountSaturation])
         result = {result, "+saturated"};
-      if (judged_last) final_left--;
+      if (decided && state == StateTrial) trials[current]++;
 
       note($sformatf(
-           "fw loop chain %0d beam %0d capture %0d set %0d port %0d window %0d %0d outcome %s state %0d gen %0d slot %0d after %0d gen %0d slot %0d engine %.2f %.2f words %h %h counters trial %0d accept %0d rollback %0d discard %0d decline %0d lowpower %0d pivot %0d sat %0d file ml_%s_%0d.txt",
+           "fw loop chain %0d beam %0d capture %0d set %0d port %0d window %0d %0d outcome %s state %0d gen %0d slot %0d after %0d gen %0d slot %0d engine %.2f %.2f words %h %h counters trial %0d accept %0d rollback %0d discard %0d decline %0d lowpower %0d pivot %0d sat %0d noref %0d nonfinite %0d",
            c,
            b,
-           n,
+           captures[current],
            used_set,
            port,
            t,
@@ -1094,26 +1301,59 @@ class lbg_tb_firmware;
            loop_after[CountLowPower],
            loop_after[CountPivot],
            loop_after[CountSaturation],
-           name,
-           c
+           loop_after[CountNoReference],
+           loop_after[CountNonfinite]
            ));
-    end
-    if (!judged_last)
-      lbg_tb_log::error($sformatf(
-                        "%s: chain %0d beam %0d ended with %0d of %0d trials judged",
-                        where,
-                        c,
-                        b,
-                        trials,
-                        iterations
-                        ));
+      captures[current]++;
 
-    // Close the open iteration, so the next beam starts clean
-    read_reg(where, LoopStatusAddr, value);
-    if (value[1]) begin
-      write_reg(where, LoopCtrlAddr, 32'h3);
-      poll_until(where, LoopStatusAddr, 32'h1003, 32'h0, JobLimit);
+      // The set on air after each iteration is measured on the beam's next dwells
+      if (decided) begin
+        if (!dump)
+          request_measurement(c, b, $sformatf(
+                              "iteration %0d set %0d", trials[current], active_set[current]),
+                              trials[current] >= int'(iterations) ? FinalMeasurements : 1);
+        note($sformatf("fw loop chain %0d beam %0d iteration %0d judged, set %0d on air", c, b,
+                       trials[current], active_set[current]));
+
+        // An accepted last set has opened an iteration that nobody will fill
+        if (trials[current] >= int'(iterations)) begin
+          read_reg(where, LoopStatusAddr, value);
+          if (value[1]) begin
+            write_reg(where, LoopCtrlAddr, 32'h3);
+            poll_until(where, LoopStatusAddr, 32'h1003, 32'h0, JobLimit);
+          end
+        end
+      end
+      if (captures[current] > 16 * int'(iterations) + 16) begin
+        lbg_tb_log::error($sformatf("%s: chain %0d beam %0d took %0d captures for %0d iterations",
+                                    where, c, b, captures[current], trials[current]));
+        break;
+      end
     end
-    write_reg(where, LoopBeamEnableBase + ApbAddrWidth'(4 * c), enable);
+
+    // Measurements still due, then the schedule's own checks
+    foreach (pairs[n]) begin
+      c = pairs[n] / 16;
+      b = pairs[n] % 16;
+      while (measure_left[c][b] > 0 && scheduling[c]) wait_clocks(PollClocks);
+      forever begin
+        read_sample(where, c, now);
+        if (now > measure_end[c] + CommandLead) break;
+        wait_clocks(int'((measure_end[c] + CommandLead - now) / Lanes) + 1);
+      end
+    end
+    for (int k = 0; k < NumChains; k++) begin
+      if (enable[k] == 0) continue;
+      write_reg(where, LoopBeamEnableBase + ApbAddrWidth'(4 * k), 32'h0);
+      read_reg(where, chain_reg(k, LateCountOffset), value);
+      if (value != 0)
+        lbg_tb_log::error($sformatf("%s: chain %0d switched %0d commands late", where, k, value));
+      read_reg(where, chain_reg(k, InvalidCountOffset), value);
+      if (value != 0)
+        lbg_tb_log::error($sformatf("%s: chain %0d dropped %0d commands", where, k, value));
+    end
+    foreach (pairs[n])
+      note($sformatf("fw adapt chain %0d beam %0d: %0d iterations in %0d captures, set %0d on air",
+                     pairs[n] / 16, pairs[n] % 16, trials[n], captures[n], active_set[n]));
   endtask
 endclass
