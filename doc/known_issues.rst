@@ -14,28 +14,27 @@ tests as known failures without failing the run.
      - Reason
    * - closed-loop ACLR
      - missed target
-     - In the design's closed loop on the testbench plant (``make closed-loop``, N = 2,048) the
-       untapered beam 0 ends at -39.90 dBc (large) and -38.96 dBc (small) after six iterations
-       against -40 dBc, while NMSE meets -35 dB on every beam (-39.14 dB and -38.73 dB) and the
-       tapered beams meet both targets. The best figure of an untapered beam is -40.48 dBc, on
-       the small build's sixth set, which its trial rolled back. The reference model's loop
-       (``make closed-loop-model``) misses the same way, at -39.5 dBc and -37.5 dBc. Two fixes
-       were tried on the model. A wider fit of the Farrow filter (to 0.30 or 0.35 of the DPD
-       rate) changes ACLR by 0.1 dB at most, because at a half sample the four symmetric taps
-       have no gain at half the DPD rate, and the error that costs ACLR lies above 0.30 of it.
-       With the plant's own main-lobe error as the observation the loop still ends near -41.0
-       dBc (large) and -40.2 dBc (small), and the adjacent-channel power beyond half the DPD rate,
-       which no predistorter at this rate reaches, rises to -44 to -45.5 dBc a side once the loop
-       has adapted. A single dwell's ACLR also varies by about 0.5 dB.
+     - In the design's closed loop on the testbench plant (``make closed-loop``, N = 8,064,
+       trials of four captures, small build) the untapered beam 0 ends at -39.12 dBc after six
+       iterations against -40 dBc, while its NMSE meets -35 dB (-39.29 dB) and the tapered beam
+       1 meets both targets (-43.49 dB, -42.72 dBc). Beam 0's ACLR stays within 0.1 dB of
+       -39.15 dBc over its last three iterations, and its sixth set rolled back. The large
+       build's four-chain run has not been made. The reference model's loop (``make closed-loop-model``) misses the same way, at
+       -39.5 dBc and -37.5 dBc. Two fixes were tried on the model. A wider fit of the Farrow
+       filter (to 0.30 or 0.35 of the DPD rate) changes ACLR by 0.1 dB at most, because at a
+       half sample the four symmetric taps have no gain at half the DPD rate, and the error that
+       costs ACLR lies above 0.30 of it. With the plant's own main-lobe error as the observation
+       the loop still ends near -41.0 dBc (large) and -40.2 dBc (small), and the
+       adjacent-channel power beyond half the DPD rate, which no predistorter at this rate
+       reaches, rises to -44 to -45.5 dBc a side once the loop has adapted.
    * - trial decision noise
      - weakness
-     - The control keeps one reference quality per beam. The testbench firmware therefore
-       captures a trial on the port of the predecessor's latest used capture, so a trial is
-       compared within one port. The engine's figures for one set still spread by up to 8 dB
-       (NMSE) and 14 dB (adjacent-channel power) from capture to capture, and with a margin of 0
-       sets that were better on the main lobe rolled back, so the untapered beams stall near
-       -39 dB after four iterations. One reference per beam and port, or a trial judged over
-       several captures, would help.
+     - A trial is judged over one capture per port, each against the same port's capture of its
+       own iteration, with a margin of 0 and a tolerance of 0.5 dB a capture. The engine's
+       figures for one set still spread by up to 4.8 dB (NMSE) and 6.9 dB (adjacent-channel
+       power) over the four ports in the small build's ``make closed-loop`` run, and 3 of its 12
+       trials rolled back. Whether those sets were worse on the main lobe is not known, because
+       a measured dwell carries only the set that an iteration leaves on the air.
    * - populated range of delayed magnitudes
      - weakness
      - The accumulator's ``k_max`` takes the LUT index of samples only. A branch with a magnitude
@@ -45,13 +44,14 @@ tests as known failures without failing the run.
        magnitudes of an iteration to fall only among its seven history beats per capture.
    * - closed-loop testbench
      - weakness
-     - ``make closed-loop`` runs N = 2,048 rather than 8,064 to keep each build near 15 minutes,
-       and the transmit input repeats every 70,144 DPD samples. The large build runs one chain
-       per simulation, so two chains never adapt together there. The firmware takes command
-       starts from the feeder's count rather than ``SAMPLE_LO``, steers the plant itself rather
-       than the plant following the beam schedule, and reads the main lobe from the plant's
-       history. The iteration and trial timeouts are never reached, and the CI smoke tests
-       (``closed_loop_smoke_large``, ``closed_loop_smoke_small``) see only an accepted trial.
+     - ``make closed-loop`` feeds a transmit input that repeats every 70,144 DPD samples, and a
+       measured dwell is one such period, so every ACLR figure comes from the same stretch of
+       signal. On the model's plant with a signal that never repeats, dwells of 131,072 samples
+       still scatter by up to 0.3 dB in ACLR (``closed_loop_tb.py --aclr-dwell``). The firmware
+       fits the equalizers and weights against the plant's own main lobe, which stands in for a
+       far-field calibration. The iteration and trial timeouts are never reached, and the CI
+       smoke tests (``closed_loop_smoke_large``, ``closed_loop_smoke_small``) judge a trial of
+       one capture.
    * - mutant equivalence
      - weakness
      - Two of the 30 rows of ``dv/mutants/mutants.rst`` are shown equivalent by a Yosys miter

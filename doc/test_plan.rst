@@ -388,21 +388,24 @@ Closed loop
 -----------
 
 ``make closed-loop`` (outside CI) closes the design's own loop on the SystemVerilog plant of the
-testbench for two beams per build: beams 0 (untapered) and 1 (tapered) of the small build's one
-chain, and beam 0 of chain 0 and beam 1 of chain 1 of the large build, with N = 2,048 and four
-captures an iteration on the team's 200 MHz and 400 MHz OFDM. The testbench firmware
-(``lbg_tb_firmware``) calibrates the receiver gains, CAP_DELAY, the equalizers and the weights
-from firmware-mode captures and loads them through APB. It then sets ``LOOP_CTRL.ENABLE`` and
-requests every capture with a beam command whose capture flag is set. The design measures,
-accumulates, solves, compiles, puts each set on trial and judges it, so both acceptance and
-rollback occur. A beam on trial is captured on the port of its predecessor's latest used
-capture. ``dv/model/closed_loop_tb.py`` measures the main-lobe NMSE against the reference
-model's actuator input after the best delay and gain, and the ACLR of the far-field combiner's
-output, over the capture windows of each set. It fails when the set on air after six iterations
-misses -35 dB or -40 dBc. The findings it bears on are DR-1, DR-11 and DR-13.
+testbench for beams 0 (untapered) and 1 (tapered) of every chain, the small build's one chain
+and all four chains of the large build in one simulation, with N = 8,064, four captures an
+iteration and four trial captures, on the team's 200 MHz and 400 MHz OFDM. Every chain runs a
+back-to-back schedule of its two beams, and the plant's phase shifters follow the commands on
+``s_axis_beam``. The testbench firmware (``lbg_tb_firmware``) takes command starts from
+``SAMPLE_LO`` and ``SAMPLE_HI``, calibrates the receiver gains, CAP_DELAY, the equalizers and
+the weights from firmware-mode captures and loads them through APB. It then sets
+``LOOP_CTRL.ENABLE`` and asks for every capture on its beam's next dwell. The design measures,
+accumulates, solves, compiles, puts each set on trial and judges it over one trial capture per
+port against the references of its own iteration, so both acceptance and rollback occur.
+``dv/model/closed_loop_tb.py`` measures the main-lobe NMSE against the reference model's
+actuator input after the best delay and gain, and the ACLR of the far-field combiner's output,
+over a measured dwell of one feed period after each iteration. It fails when the set on air
+after six iterations misses -35 dB or -40 dBc, or when two measured dwells of that set differ by
+more than 0.1 dB in ACLR. The findings it bears on are DR-1, DR-11, DR-13 and DR-20 to DR-23.
 
 The CI tests ``closed_loop_smoke_small`` and ``closed_loop_smoke_large`` calibrate one beam and
-run one iteration of one capture with N = 1,024. They check that the beam reaches TRIAL, that
+run one iteration of one capture and a trial of one capture with N = 1,024. They check that the beam reaches TRIAL, that
 the engine's NMSE and adjacent-channel words of both captures equal the reference model's on the
 same buffers, and that the trial is accepted or rolled back as the model decides. The plant
 itself is checked against the reference model's Python plant by ``plant_check_large`` and

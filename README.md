@@ -95,7 +95,7 @@ list.
 | cover points of the test plan, hit at least once | every point | 59 of 59 | the same run | `make coverage` |
 | solver coefficients against SciPy, worst over 10 matrices per regularized condition up to 1e6 | -70 dB or less | -116.3 dB at 1e6, -150.1 dB or better up to 1e5 | the same unit | `make solver-accuracy` (`make test` runs 3 matrices per condition as `solver_accuracy`) |
 | Farrow filter, worst band-averaged error over the 64 delays (half a sample) | -46.0 dB or less (alignment section) | -47.3 dB | -47.3 dB | `make test` (`farrow_coeffs`) |
-| closed-loop main-lobe NMSE and ACLR within 6 iterations, design's own loop on the testbench plant, N = 2,048, beam 0 (untapered) and beam 1 (tapered), set on air after the sixth iteration | -35 dB, -40 dBc | -39.1 dB, -39.9 dBc (missed); -45.2 dB, -43.5 dBc | -38.7 dB, -39.0 dBc (missed); -43.5 dB, -42.3 dBc | `make closed-loop` |
+| closed-loop main-lobe NMSE and ACLR within 6 iterations, design's own loop on the testbench plant, N = 8,064, trials of four captures, beams 0 (untapered) and 1 (tapered) of every chain on back-to-back schedules, set on air after the sixth iteration, over one feed period | -35 dB, -40 dBc | not run (four chains in one simulation of several hours) | -39.3 dB, -39.1 dBc (missed); -43.5 dB, -42.7 dBc | `make closed-loop` |
 | the same, reference model with the engine's formats bit for bit on the testbench plant, beam 0 (untapered) and beam 1 (tapered) | -35 dB, -40 dBc | -39.8 dB, -39.5 dBc (missed); -44.8 dB, -46.7 dBc | -38.8 dB, -37.5 dBc (missed); -44.5 dB, -42.6 dBc | `make closed-loop-model` |
 | worst setup slack at 491.52 MHz, slow corner, before placement | 0 or more | +334.9 ps (4.43 M cells) | +592.2 ps (0.43 M cells, before the capture and adaptation RTL) | `make synth`, `make synth BUILD=small` |
 | planted one-line RTL faults caught | 30, at most 2 waived | 26 killed, 2 proved equivalent, 2 waived | the same run | `make mutants` |
@@ -106,7 +106,8 @@ The CFR figures come from the design's DAC output in simulation, on 15 OFDM symb
 31 (small) of the team's own generated signals. The solver figure comes from the solver's unit
 testbench, whose coefficients match the softfloatpy model bit for bit, on random Hermitian
 matrices of regularized conditions 1 to 1e6. The closed-loop figures are measured on the
-testbench plant's far-field main lobe, not on the engine's own estimate. The large build's
+testbench plant's far-field main lobe, not on the engine's own estimate, and the large build's
+four-chain run has not been made. The large build's
 synthesis contains every unit, while the small build's figure predates the capture and
 adaptation RTL (see `doc/synthesis.rst`). Neither build has been laid out as a whole, because
 at 4.43 million cells (large) both are far past what the flow routes in reasonable time. `make pnr` therefore lays out the units listed in
@@ -136,8 +137,8 @@ simulation of their concurrent forms. `make mutants` plants the 30 faults of
 `dv/mutants/mutants.rst` in copies and runs each against its test. It all needs Verilator 5, slang, Yosys with `read_slang`,
 SymbiYosys, Python 3 with NumPy, SciPy and softfloatpy. `make solver-accuracy` runs the full
 solver accuracy sweep, `make closed-loop-model` the reference model's closed loop, and
-`make closed-loop` the design's closed loop on the testbench plant (both builds, about half an
-hour).
+`make closed-loop` the design's closed loop on the testbench plant (both builds, the large one
+with its four chains in one simulation of several hours).
 
 ## Layout
 
