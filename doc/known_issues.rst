@@ -195,73 +195,16 @@ tests as known failures without failing the run.
      - weakness
      - ``capture_adapt_rd_ready`` is low for every firmware buffer read, also of the other
        slot, so firmware reads slow the engine a little more than they need to.
-   * - solver special values
-     - weakness
-     - Only pivots are checked, so a NaN or infinite step size gives unusable coefficients
-       without a flag.
-   * - ``top_small_loop_switch_commit``
-     - failing test
-     - The control model (``adapt_ctrl.py``) does not follow the per-port references of the
-       adaptation control section yet. After the iteration it expects the reference valid bits
-       of ``BEAM_STATE`` clear (0x00010207 where the design gives 0x00010223 with port 1 valid)
-       and reads ``BEAM_REF`` at the old offset 0x804 + 8i, which now answers with an error.
-       These three reads are the only failures. The switch on the commit clock, the DAC latency
-       that placed it and the other state, counter, result and slot checks pass.
-   * - ``top_small_loop_switch_commit_m4``
-     - failing test
-     - The same three reads of the control model as ``top_small_loop_switch_commit``, the only
-       failures of the case.
-   * - ``top_small_loop_switch_commit_m3``
-     - failing test
-     - The same three reads of the control model as ``top_small_loop_switch_commit``, the only
-       failures of the case.
-   * - ``top_small_loop_switch_commit_m2``
-     - failing test
-     - The same three reads of the control model as ``top_small_loop_switch_commit``, the only
-       failures of the case.
-   * - ``top_small_loop_switch_commit_m1``
-     - failing test
-     - The same three reads of the control model as ``top_small_loop_switch_commit``, the only
-       failures of the case.
-   * - ``top_small_loop_switch_commit_p1``
-     - failing test
-     - The same three reads of the control model as ``top_small_loop_switch_commit``, the only
-       failures of the case.
-   * - ``top_small_loop_switch_commit_p2``
-     - failing test
-     - The same three reads of the control model as ``top_small_loop_switch_commit``, the only
-       failures of the case.
-   * - ``top_small_loop_switch_commit_p3``
-     - failing test
-     - The same three reads of the control model as ``top_small_loop_switch_commit``, the only
-       failures of the case.
-   * - ``top_small_loop_switch_commit_p4``
-     - failing test
-     - The same three reads of the control model as ``top_small_loop_switch_commit``, the only
-       failures of the case.
-   * - ``top_large_loop_switch_commit_m1``
-     - failing test
-     - The same three reads of the control model as ``top_small_loop_switch_commit``, the only
-       failures of the case.
-   * - ``top_large_loop_switch_commit``
-     - failing test
-     - The same three reads of the control model as ``top_small_loop_switch_commit``, the only
-       failures of the case.
-   * - ``top_large_loop_switch_commit_p1``
-     - failing test
-     - The same three reads of the control model as ``top_small_loop_switch_commit``, the only
-       failures of the case.
    * - adaptation control size
      - weakness
      - ``lbg_adapt_ctrl`` keeps one table op in flight for all chains, and the engine stays busy
        through the solve and the compile, so no other capture is measured then. A MapTrial that
-       the store refuses is handled by a Free, but no test makes the store refuse it.
-   * - trial cover points
-     - not covered
-     - ``cov_loop_trial_decide_k4``, ``cov_loop_trial_counted``, ``cov_loop_trial_noref`` and
-       ``cov_loop_nonfinite`` name no test in the test plan, because no loop case sets
-       ``LOOP_TRIAL_CAPTURES`` above 1, captures a trial on an unmeasured port or drives a
-       non-finite solve yet, so ``make coverage`` reports them until those cases exist.
+       the store refuses is handled by a Free, but no test makes the store refuse it. By
+       reasoning it cannot happen: the TARGET slot is moved back only by the control's own Free,
+       the store sets a beam on trial only on the control's MapTrial, and REMAP and FORCE are
+       refused while the job runs. A FORCE executed in the take clock of a trial capture is the
+       one race, and that capture is discarded at the decision. This is not proven, so the
+       path stays.
    * - test-only model repair
      - weakness
      - The reference model has no operation for an abort during a measurement. Its interrupted

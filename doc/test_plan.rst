@@ -288,16 +288,16 @@ one to four clocks either side, do not hit ``cov_switch_on_commit``.
      - ``top_small_loop_iteration``
    * - ``cov_loop_trial_decide_k4``
      - a trial is decided on its fourth capture with ``LOOP_TRIAL_CAPTURES`` = 4
-     -
+     - ``top_small_loop_margin_four``
    * - ``cov_loop_trial_counted``
      - a trial capture is counted into its record and is not the last
-     -
+     - ``top_small_loop_trial_counted_timeout``
    * - ``cov_loop_trial_noref``
      - a trial capture is discarded because its port has no valid reference
-     -
+     - ``top_small_loop_reload_noref``
    * - ``cov_loop_nonfinite``
      - a solve of the loop ends on a coefficient that is not finite
-     -
+     - ``top_small_loop_nonfinite``
    * - ``cov_loop_low_power``
      - a capture is rejected as low power
      - ``top_small_loop_low_power_pivot``

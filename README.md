@@ -11,7 +11,7 @@ accumulates the normal equations, solves them on a binary32 FMA, compiles a new 
 into a spare slot and puts it on trial against its predecessor. Every iteration is checked
 against the reference model bit for bit. The testbench closes the loop on its own model of the
 64-element subarray, the far-field combiner and the coupler network, calibrated through APB as
-firmware would, and there the untapered beams still miss the ACLR target by about 1 dB (see
+firmware would, and there the untapered beam still misses the ACLR target by about 0.9 dB (see
 [known issues](doc/known_issues.rst)).
 
 ```
@@ -70,12 +70,14 @@ list.
   products a sample on 32 MACs at 27 clocks a sample, 48-bit saturating sums), a pipelined
   binary32 FMA (13 clocks, bit exact to SoftFloat), an LDL^H solver with two double-binary32
   refinement steps on that FMA (175,013 clocks, 96% FMA use) and the LUT compiler (about 5,100
-  clocks a slot).
+  clocks a slot), which holds the update constant above the highest LUT index the captures
+  reached. A solve with a coefficient that is not finite ends like a pivot failure.
 - Adaptation control, off after reset: 1 to 4 captures per iteration of one beam, a spare
-  reserved as TARGET when an iteration opens, the trial judged against the predecessor's latest
-  quality with a programmable NMSE margin and adjacent-channel tolerance, rollback, iteration and
-  trial timeouts that stop while a job holds their beam, abort, chain disable, firmware force
-  and remap rules, counters and sticky interrupts.
+  reserved as TARGET when an iteration opens, references per beam and coupler port from the
+  iteration's own captures, a trial judged over 1 to 4 captures, each against the reference of
+  its port, with summed differences against a programmable NMSE margin and adjacent-channel
+  tolerance, rollback, iteration and trial timeouts that stop while a job holds their beam,
+  abort, chain disable, firmware force and remap rules, counters and sticky interrupts.
 - APB4 register bank with shadow registers and a per-chain atomic commit, sticky interrupts, and
   memory windows for the slots, the CFR pulse and the capture buffers. The C header is
   `sw/include/lbg_regs.h`.
