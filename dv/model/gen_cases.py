@@ -1755,7 +1755,7 @@ class Generator:
         for k, coefficient in enumerate(quality.SUGGESTED_FILTER):
             case.rd(adapt.filter_address(k), coefficient & 0x3FFFF, comment=f"filter {k}")
         case.op(f"rderr {adapt.filter_address(32):05X}", "no coefficient 32")
-        for offset in (0x002, 0x00C, 0x024, 0x0FC, 0x140):
+        for offset in (0x002, 0x00C, 0x028, 0x0BC, 0x140):
             case.op(f"rderr {adapt.ADAPT_BASE + offset:05X}", "unlisted or unaligned")
         case.op(f"wrerr {adapt.ADAPT_STATUS:05X} 00000000", "read-only")
         case.op(f"wrerr {adapt.result_reg(1, adapt.RES_NMSE):05X} 00000000")
