@@ -438,6 +438,23 @@ def fresh_copy(copy):
     return copy
 
 
+def drawn_occurrence(mutant):
+    """Which occurrence of the old text the stated line holds at the drawn commit, and how many
+    there are, or None. Edits after the draw can move a line whose text occurs more than once."""
+    seed = re.search(r"^\s*seed=([0-9a-f]{40})$", TABLE.read_text(), re.MULTILINE)
+    if not seed:
+        return None
+    result = subprocess.run(["git", "-C", str(ROOT), "show", f"{seed.group(1)}:{mutant.file}"],
+                            capture_output=True, text=True)
+    if result.returncode != 0:
+        return None
+    lines = result.stdout.split("\n")
+    hits = [i for i, text in enumerate(lines) if mutant.old in text]
+    if mutant.line - 1 not in hits or any(lines[i].count(mutant.old) != 1 for i in hits):
+        return None
+    return hits.index(mutant.line - 1), len(hits)
+
+
 def plant(mutant, copy):
     """Applies the fault to the copy. The old text must occur once in the file, or once on the
     stated line when the file holds it more than once."""
@@ -447,8 +464,11 @@ def plant(mutant, copy):
     lines = path.read_text().split("\n")
     hits = [i for i, text in enumerate(lines) if mutant.old in text]
     total = sum(text.count(mutant.old) for text in lines)
+    drawn = drawn_occurrence(mutant)
     if total == 1:
         index = hits[0]
+    elif drawn is not None and drawn[1] == len(hits) == total:
+        index = hits[drawn[0]]
     elif 0 < mutant.line <= len(lines) and lines[mutant.line - 1].count(mutant.old) == 1:
         index = mutant.line - 1
     else:

@@ -92,9 +92,9 @@ list.
 | CFR PAPR at 1e-4 CCDF, from unclipped OFDM (about 9.4 dB) | 8.0 dB | 7.73 dB | 7.73 dB | `make test` (`metrics_large`, `metrics_small`) |
 | CFR EVM, demodulated against the unclipped signal | 3% or less | 1.99% | 2.08% | `make test` (`metrics_large`, `metrics_small`) |
 | fixed-point actuator error against float64 GMP, -32 to -12 dBFS rms | -60 dB or less | -67.2 dB | -67.2 dB | `make test` (`metrics_model`); the top-level cases check the design against the fixed-point model bit for bit |
-| line and branch coverage of `rtl/`, unit tests of both builds and top-level cases of the small build | 90% or more | in the unit tests only | 96.6% lines, 98.2% branches | `make coverage` |
+| line and branch coverage of `rtl/`, unit tests of both builds and top-level cases of the small build | 90% or more | in the unit tests only | 96.6% lines, 98.3% branches | `make coverage` |
 | line and branch coverage of `rtl/`, top-level cases of the large build alone | 90% or more | 92.7% lines, 94.2% branches | not applicable | `dv/coverage.py --large -k 'top_large_*' -k metrics_large`, run once |
-| cover points of the test plan, hit at least once | every point | 59 of 59 | the same run | `make coverage` |
+| cover points of the test plan, hit at least once | every point | 66 of 66 | the same run | `make coverage` |
 | solver coefficients against SciPy, worst over 10 matrices per regularized condition up to 1e6 | -70 dB or less | -116.3 dB at 1e6, -150.1 dB or better up to 1e5 | the same unit | `make solver-accuracy` (`make test` runs 3 matrices per condition as `solver_accuracy`) |
 | Farrow filter, worst band-averaged error over the 64 delays (half a sample) | -46.0 dB or less (alignment section) | -47.3 dB | -47.3 dB | `make test` (`farrow_coeffs`) |
 | closed-loop main-lobe NMSE and ACLR within 6 iterations, design's own loop on the testbench plant, N = 8,064, trials of four captures, beams 0 (untapered) and 1 (tapered) of every chain on back-to-back schedules, set on air after the sixth iteration, over one feed period | -35 dB, -40 dBc | not run (four chains in one simulation of several hours) | -39.3 dB, -39.1 dBc (missed); -43.5 dB, -42.7 dBc | `make closed-loop` |
