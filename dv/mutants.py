@@ -384,11 +384,14 @@ def seeded_draw(seed, candidates):
     return result.stdout.splitlines()
 
 
+SEED_LINE = re.compile(r"^\s*seed=([0-9a-f]{40})$", re.MULTILINE)
+
+
 def check_draw(mutants, path):
     """Repeats the draw that the table states (its seed commit and skipped positions) and
     compares the taken lines with the rows. Returns the differences."""
     text = path.read_text()
-    seed = re.search(r"^\s*seed=([0-9a-f]{40})$", text, re.MULTILINE)
+    seed = SEED_LINE.search(text)
     if not seed:
         return [f"{path} states no seed=<commit> line"]
     command = re.search(r"--pick \S+ --commit \$seed(.*)$", text, re.MULTILINE)
@@ -441,7 +444,7 @@ def fresh_copy(copy):
 def drawn_occurrence(mutant):
     """Which occurrence of the old text the stated line holds at the drawn commit, and how many
     there are, or None. Edits after the draw can move a line whose text occurs more than once."""
-    seed = re.search(r"^\s*seed=([0-9a-f]{40})$", TABLE.read_text(), re.MULTILINE)
+    seed = SEED_LINE.search(TABLE.read_text())
     if not seed:
         return None
     result = subprocess.run(["git", "-C", str(ROOT), "show", f"{seed.group(1)}:{mutant.file}"],
