@@ -1,12 +1,14 @@
 #!/usr/bin/env python3
 """Designs the cubic Farrow fractional delay and writes lbg_farrow_coeffs_pkg.sv.
 
-The four tap weights are cubic polynomials in the delay mu. The 16 polynomial coefficients are
-a least-squares fit to the ideal delay exp(j*2*pi*f*mu) over the occupied band and over the 64
-delays of the grid, constrained so that mu = 0 is the identity and mu = 1 the one-sample shift.
-Each phase filter is then scaled so that its in-phase gain over the band is one, because the
-delay search compares correlation powers of neighbouring phases, and a gain step of 50 ppm
-between phases outweighs the power lost to a 1/64-sample error.
+The 16 tap weights are cubic polynomials in the delay mu. The 64 polynomial coefficients are a
+weighted least-squares fit to the ideal delay exp(j*2*pi*F*mu) over the 64 delays of the grid,
+with the occupied band weighted 10 and the adjacent channel up to 0.40 of the DPD rate weighted
+1, constrained so that mu = 0 is the identity and mu = 1 the one-sample shift. A coefficient
+that leaves the Q2.16 range is held at its limit and the rest are fitted again. Each phase
+filter is then scaled so that its in-phase gain over the band is one, because the delay search
+compares correlation powers of neighbouring phases, and a gain step of 50 ppm between phases
+outweighs the power lost to a 1/64-sample error.
 """
 import argparse
 import sys
@@ -14,56 +16,98 @@ from pathlib import Path
 
 import numpy as np
 
-TAPS = 4
+TAPS = 16
+CENTRE = 7                      # tap t weighs o(m - CENTRE + t)
 ORDERS = 4
 PHASES = 64
 COEFF_WIDTH = 18
 COEFF_FRAC = 16
 GAIN_WIDTH = 18
 GAIN_FRAC = 17
-BAND_EDGE = 0.1934      # of the DPD rate
-FIT_GRID = 2001
+BAND_EDGE = 0.1934              # of the DPD rate
+FIT_EDGE = 0.40
+BAND_WEIGHT = 10.0
+FIT_GRID = 1601                 # points over the occupied band, the same density beyond it
+GAIN_GRID = 2001
 MEASURE_GRID = 8001
-OFFSETS = np.arange(TAPS) - 1   # tap t weighs o(m - 1 + t)
-# Band-averaged error limit at every delay, and the figure it guards
+PEAK_EDGE = 0.30
+PEAK_GRID = 6001                # points over 0 to PEAK_EDGE; |E(-F)| = |E(F)| for real taps
+OFFSETS = np.arange(TAPS) - CENTRE
+# Limits at every delay: band-averaged error over the occupied band, error up to PEAK_EDGE
 MSE_LIMIT_DB = -46.0
+PEAK_LIMIT_DB = -40.0
 
+COEFF_MAX = (1 << (COEFF_WIDTH - 1)) - 1
+COEFF_MIN = -(1 << (COEFF_WIDTH - 1))
 PACKAGE = Path(__file__).with_name("lbg_farrow_coeffs_pkg.sv")
 
 
+def fit_grid():
+    inner = np.linspace(-BAND_EDGE, BAND_EDGE, FIT_GRID)
+    step = inner[1] - inner[0]
+    outer = np.arange(BAND_EDGE + step, FIT_EDGE + step / 2, step)
+    freq = np.concatenate([inner, outer, -outer])
+    weight = np.concatenate([np.full(inner.size, BAND_WEIGHT), np.ones(2 * outer.size)])
+    return freq, weight
+
+
 def fit():
-    """Constrained least-squares polynomial coefficients, float, indexed [p][t]."""
-    freq = np.linspace(-BAND_EDGE, BAND_EDGE, FIT_GRID)
-    basis = np.exp(2j * np.pi * np.outer(freq, OFFSETS))
+    """Constrained weighted least-squares coefficients, float, indexed [p][t]."""
+    freq, weight = fit_grid()
+    root = np.sqrt(weight)
+    basis = np.exp(2j * np.pi * np.outer(freq, OFFSETS)) * root[:, None]
     rows = []
     targets = []
     for phase in range(PHASES):
         mu = phase / PHASES
         rows.append(np.hstack([basis * mu ** p for p in range(ORDERS)]))
-        targets.append(np.exp(2j * np.pi * freq * mu))
+        targets.append(root * np.exp(2j * np.pi * freq * mu))
     design = np.vstack(rows)
     target = np.concatenate(targets)
     design = np.vstack([design.real, design.imag])
     target = np.concatenate([target.real, target.imag])
+    normal = design.T @ design
+    moment = design.T @ target
 
-    # h(0) = [0, 1, 0, 0] and h(1) = [0, 0, 1, 0]
+    # h(0) is the identity and h(1) the one-sample shift
     unknowns = ORDERS * TAPS
-    constraint = np.zeros((2 * TAPS, unknowns))
-    bound = np.zeros(2 * TAPS)
+    constraints = []
+    bounds = []
     for t in range(TAPS):
-        constraint[t, t] = 1.0
-        bound[t] = 1.0 if t == 1 else 0.0
-        for p in range(ORDERS):
-            constraint[TAPS + t, p * TAPS + t] = 1.0
-        bound[TAPS + t] = 1.0 if t == 2 else 0.0
-    kkt = np.block([[design.T @ design, constraint.T],
-                    [constraint, np.zeros((2 * TAPS, 2 * TAPS))]])
-    solution = np.linalg.solve(kkt, np.concatenate([design.T @ target, bound]))
-    return solution[:unknowns].reshape(ORDERS, TAPS)
+        row = np.zeros(unknowns)
+        row[t] = 1.0
+        constraints.append(row)
+        bounds.append(1.0 if t == CENTRE else 0.0)
+        row = np.zeros(unknowns)
+        row[t::TAPS] = 1.0
+        constraints.append(row)
+        bounds.append(1.0 if t == CENTRE + 1 else 0.0)
+
+    # Coefficients beyond the Q2.16 range are held at the limit they cross
+    scale = float(1 << COEFF_FRAC)
+    held = {}
+    while True:
+        rows = constraints + [np.eye(unknowns)[index] for index in held]
+        values = bounds + list(held.values())
+        matrix = np.array(rows)
+        count = len(values)
+        kkt = np.block([[normal, matrix.T], [matrix, np.zeros((count, count))]])
+        solution = np.linalg.solve(kkt, np.concatenate([moment, values]))[:unknowns]
+        outside = {index: (COEFF_MIN if value < 0 else COEFF_MAX) / scale
+                   for index, value in enumerate(solution)
+                   if index not in held and not COEFF_MIN <= value * scale <= COEFF_MAX}
+        if not outside:
+            return solution.reshape(ORDERS, TAPS)
+        held.update(outside)
 
 
 def quantize(poly):
-    return np.round(poly * (1 << COEFF_FRAC)).astype(np.int64)
+    """Q2.16 coefficients; the cubic term absorbs the rounding so that h(1) stays exact."""
+    coeffs = np.clip(np.round(poly * (1 << COEFF_FRAC)), COEFF_MIN, COEFF_MAX).astype(np.int64)
+    shift = np.zeros(TAPS, dtype=np.int64)
+    shift[CENTRE + 1] = 1 << COEFF_FRAC
+    coeffs[ORDERS - 1] = shift - coeffs[:ORDERS - 1].sum(axis=0)
+    return coeffs
 
 
 def polynomial_taps(coeffs):
@@ -75,7 +119,7 @@ def polynomial_taps(coeffs):
 def phase_gains(coeffs):
     """K[f] = round(2^17 / g(f)), g the band-averaged in-phase gain of the polynomial filter."""
     scale = float(1 << (COEFF_FRAC + 3 * 6))
-    freq = np.linspace(-BAND_EDGE, BAND_EDGE, FIT_GRID)
+    freq = np.linspace(-BAND_EDGE, BAND_EDGE, GAIN_GRID)
     basis = np.exp(2j * np.pi * np.outer(freq, OFFSETS))
     gains = []
     for phase, row in enumerate(polynomial_taps(coeffs)):
@@ -94,33 +138,25 @@ def phase_taps(coeffs, gains):
     return np.array(taps, dtype=np.int64)
 
 
-def lagrange_taps():
-    taps = []
-    for phase in range(PHASES):
-        mu = phase / PHASES
-        row = []
-        for t in range(TAPS):
-            weight = 1.0
-            for k in range(TAPS):
-                if k != t:
-                    weight *= (mu - OFFSETS[k]) / (OFFSETS[t] - OFFSETS[k])
-            row.append(weight)
-        taps.append(row)
-    return np.array(taps)
+def error_db(taps, freq, phase):
+    error = np.exp(2j * np.pi * np.outer(freq, OFFSETS)) @ taps - \
+        np.exp(2j * np.pi * freq * phase / PHASES)
+    return 10.0 * np.log10(np.maximum(np.abs(error) ** 2, 1e-30))
 
 
 def errors(taps):
-    """Band-averaged and peak error in dB of each phase against the ideal delay."""
-    freq = np.linspace(-BAND_EDGE, BAND_EDGE, MEASURE_GRID)
-    basis = np.exp(2j * np.pi * np.outer(freq, OFFSETS))
+    """Per phase: band-averaged error, peak error up to PEAK_EDGE and error at FIT_EDGE, in dB."""
+    band = np.linspace(-BAND_EDGE, BAND_EDGE, MEASURE_GRID)
+    low = np.linspace(0.0, PEAK_EDGE, PEAK_GRID)
     mean_db = []
     peak_db = []
+    edge_db = []
     for phase in range(PHASES):
-        error = basis @ taps[phase] - np.exp(2j * np.pi * freq * phase / PHASES)
-        power = np.abs(error) ** 2
+        power = 10.0 ** (error_db(taps[phase], band, phase) / 10.0)
         mean_db.append(10.0 * np.log10(max(power.mean(), 1e-30)))
-        peak_db.append(10.0 * np.log10(max(power.max(), 1e-30)))
-    return np.array(mean_db), np.array(peak_db)
+        peak_db.append(error_db(taps[phase], low, phase).max())
+        edge_db.append(error_db(taps[phase], np.array([FIT_EDGE]), phase)[0])
+    return np.array(mean_db), np.array(peak_db), np.array(edge_db)
 
 
 def literal(value):
@@ -133,6 +169,7 @@ def package_text(coeffs, gains, taps):
         "package lbg_farrow_coeffs_pkg;",
         "",
         f"  localparam int unsigned FarrowTaps = {TAPS};",
+        f"  localparam int unsigned FarrowCentre = {CENTRE};",
         f"  localparam int unsigned FarrowOrders = {ORDERS};",
         f"  localparam int unsigned FarrowPhases = {PHASES};",
         f"  localparam int unsigned FarrowCoeffWidth = {COEFF_WIDTH};",
@@ -140,7 +177,7 @@ def package_text(coeffs, gains, taps):
         f"  localparam int unsigned FarrowGainWidth = {GAIN_WIDTH};",
         f"  localparam int unsigned FarrowGainFrac = {GAIN_FRAC};",
         "",
-        "  // Polynomial coefficients C[p][t] in Q2.16, tap t weighs o(m - 1 + t)",
+        f"  // Polynomial coefficients C[p][t] in Q2.16, tap t weighs o(m - {CENTRE} + t)",
         "  localparam logic [FarrowOrders-1:0][FarrowTaps-1:0][FarrowCoeffWidth-1:0] FarrowPoly = {",
     ]
     rows = []
@@ -178,7 +215,7 @@ def main():
     args = parser.parse_args()
 
     coeffs = quantize(fit())
-    if np.any(np.abs(coeffs) >= 1 << (COEFF_WIDTH - 1)):
+    if np.any(coeffs > COEFF_MAX) or np.any(coeffs < COEFF_MIN):
         print("ERROR: a polynomial coefficient does not fit 18 bits")
         return 1
     gains = phase_gains(coeffs)
@@ -186,7 +223,7 @@ def main():
         print("ERROR: a phase gain does not fit 18 bits or phase 0 is not exact")
         return 1
     taps = phase_taps(coeffs, gains)
-    if np.any(np.abs(taps) >= 1 << (COEFF_WIDTH - 1)):
+    if np.any(taps > COEFF_MAX) or np.any(taps < COEFF_MIN):
         print("ERROR: a phase tap does not fit 18 bits")
         return 1
     text = package_text(coeffs, gains, taps)
@@ -200,23 +237,32 @@ def main():
     if not PACKAGE.exists() or PACKAGE.read_text() != text:
         print(f"ERROR: {PACKAGE.name} differs from the design, rerun the generator")
         failed = True
-    if list(taps[0]) != [0, 1 << COEFF_FRAC, 0, 0]:
+    identity = np.zeros(TAPS, dtype=np.int64)
+    identity[CENTRE] = 1 << COEFF_FRAC
+    if list(taps[0]) != list(identity):
         print("ERROR: phase 0 is not the identity")
         failed = True
 
-    mean_db, peak_db = errors(taps / float(1 << COEFF_FRAC))
-    lagrange_mean, lagrange_peak = errors(lagrange_taps())
-    print("phase  band-averaged error (dB)  peak error (dB)")
+    mean_db, peak_db, edge_db = errors(taps / float(1 << COEFF_FRAC))
+    print(f"phase  band-averaged error (dB)  peak error to {PEAK_EDGE:.2f} (dB)  "
+          f"error at {FIT_EDGE:.2f} (dB)")
     for phase in range(PHASES):
-        print(f"{phase:5d}  {mean_db[phase]:24.2f}  {peak_db[phase]:15.2f}")
+        print(f"{phase:5d}  {mean_db[phase]:24.2f}  {peak_db[phase]:24.2f}  "
+              f"{edge_db[phase]:17.2f}")
     worst = int(np.argmax(mean_db[1:])) + 1
     print(f"worst band-averaged error {mean_db[worst]:.2f} dB at delay {worst}/64, "
           f"limit {MSE_LIMIT_DB:.1f} dB")
-    print(f"worst peak error {peak_db.max():.2f} dB at delay {int(np.argmax(peak_db))}/64")
-    print(f"cubic Lagrange for comparison: band-averaged {lagrange_mean.max():.2f} dB, "
-          f"peak {lagrange_peak.max():.2f} dB at delay {int(np.argmax(lagrange_peak))}/64")
+    worst = int(np.argmax(peak_db))
+    print(f"worst error up to {PEAK_EDGE:.2f} {peak_db[worst]:.2f} dB at delay {worst}/64, "
+          f"limit {PEAK_LIMIT_DB:.1f} dB")
+    worst = int(np.argmax(edge_db))
+    print(f"worst error at {FIT_EDGE:.2f} {edge_db[worst]:.2f} dB at delay {worst}/64, "
+          "no limit")
     if mean_db.max() > MSE_LIMIT_DB:
         print(f"ERROR: band-averaged error above {MSE_LIMIT_DB:.1f} dB")
+        failed = True
+    if peak_db.max() > PEAK_LIMIT_DB:
+        print(f"ERROR: error up to {PEAK_EDGE:.2f} of the rate above {PEAK_LIMIT_DB:.1f} dB")
         failed = True
     if failed:
         return 1
