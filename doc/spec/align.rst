@@ -30,8 +30,11 @@ request with ``ref_first`` F_r, ``obs_first`` F_o and ``count`` K gives beats j 
 x(F_r + j), u(F_r + j) and o(F_o + j). The unit counts beats itself, and a beat's ``first`` and
 ``last`` must mark beats 0 and K-1.
 
-The search uses the first ``M = 1024`` processed samples whatever the count N, and the gain and
-apply passes use all N. One capture takes these passes, in this order:
+Processed sample i at integer lag k pairs x and u of reference sample 32 + i with observation
+sample 32 + i + k. The search uses processed samples 0 to M-1, with ``M = 1024`` whatever the
+count N, and the gain pass uses 0 to N-1. The apply pass also delivers the 18 processed samples
+on either side of that range (i = -18 to N + 17), because the error stage filters the main-lobe
+estimate over 37 samples. One capture takes these passes, in this order:
 
 .. list-table::
    :header-rows: 1
@@ -42,53 +45,78 @@ apply passes use all N. One capture takes these passes, in this order:
      - ``count``
      - Used for
    * - correlation p = 0 to 3
-     - 8
-     - 8 + 16p
+     - 32
+     - 32 + 16p
      - M + 15
      - c(k) for k = 16p to 16p + 15
    * - refinement step 0 to 5
-     - 5 - d
-     - 7 + a
-     - M + 3 + d
+     - 18 - d
+     - 25 + a
+     - M + 15 + d
      - two candidate positions (a and d below)
    * - gain
-     - 5
-     - 7 + lag
-     - N + 3
-     - G and E
+     - 18
+     - 25 + lag
+     - N + 15
+     - G and E over i = 0 to N-1
    * - apply
-     - 5
+     - 0
      - 7 + lag
-     - N + 3
-     - the beats toward the observation model
+     - N + 51
+     - the beats toward the observation model, i = -18 to N + 17
 
-The gain and apply passes read reference samples 5 to N + 7 and observation samples 7 + lag to
-N + 9 + lag, which with the equalizer's two samples either side lies within the processing
-windows of the capture engine section for every N and lag. The search reads reference samples 4
-to 1046 and observation samples 8 to 1097 whatever N. That is inside the windows for N of 1,039
-or more, and for smaller N it reaches up to 15 reference samples past the window, still well
-inside the buffers. No pass reads outside the buffers.
+The Farrow filter of a processed sample reaches 7 observation samples before it and 8 after
+it, so the first 15 beats of a refinement, gain or apply pass only fill the filter. In these
+three passes the filter output that the newest sample of beat j completes is paired with x and u
+of beat j - 1. In the
+gain pass, for example, beat 15 + i brings o(40 + i + lag) and completes processed sample i,
+whose reference 32 + i came in beat 14 + i. This offset of one beat lets the apply pass start at
+reference sample 0 and still place its 15 fill beats before processed sample -18. The reference
+of a pass's last beat is read but not used.
+
+With the equalizer's two samples either side, the passes read these samples of the buffers:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Passes
+     - Reference samples read
+     - Observation samples read
+   * - correlation and refinement
+     - 17 to 1,070
+     - 23 to 1,128
+   * - gain
+     - 18 to N + 32
+     - 23 + lag to N + 41 + lag
+   * - apply
+     - 0 to N + 50
+     - 5 + lag to N + 59 + lag
+
+For N = 8,064 and lag 63 the apply pass ends at reference sample 8,114 and observation sample
+8,186, so no pass reads outside the buffers, and the capture reader never supplies the zeros it
+gives for samples outside them. The samples that the passes use lie within the processing
+windows of the capture engine section.
 
 Farrow fractional delay
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-The delayed observation at position m + f/64 (m an integer, f = 0 to 63) is a four-tap filter
+The delayed observation at position m + f/64 (m an integer, f = 0 to 63) is a 16-tap filter
 around m whose taps are cubic polynomials in the delay. Per component (I and Q alike),
 
 .. code-block:: text
 
-   y(m, f) = sat16( floor( (sum over t = 0..3 of h[f][t] * o(m - 1 + t) + 2^15) / 2^16 ) )
+   y(m, f) = sat16( floor( (sum over t = 0..15 of h[f][t] * o(m - 7 + t) + 2^15) / 2^16 ) )
 
 where ``sat16`` clamps to [-32768, 32767]. The refinement uses the same filter with two more
 fraction bits,
 
 .. code-block:: text
 
-   y4(m, f) = clamp( floor( (sum over t = 0..3 of h[f][t] * o(m - 1 + t) + 2^13) / 2^14 ),
+   y4(m, f) = clamp( floor( (sum over t = 0..15 of h[f][t] * o(m - 7 + t) + 2^13) / 2^14 ),
                      -2^17, 2^17 - 1 )
 
 which is about four times y(m, f). The taps h[f][t] are 18-bit Q2.16 values. They come from the
-16 polynomial coefficients C[p][t] (Q2.16) and a gain correction K[f] per phase (Q1.17) by one
+64 polynomial coefficients C[p][t] (Q2.16) and a gain correction K[f] per phase (Q1.17) by one
 exact rounding:
 
 .. code-block:: text
@@ -99,49 +127,115 @@ exact rounding:
 .. list-table::
    :header-rows: 1
 
-   * - p
-     - C[p][0]
-     - C[p][1]
-     - C[p][2]
-     - C[p][3]
+   * - t
+     - C[0][t]
+     - C[1][t]
+     - C[2][t]
+     - C[3][t]
    * - 0
      - 0
-     - 65536
-     - 0
-     - 0
+     - -471
+     - 418
+     - 53
    * - 1
-     - -27227
-     - -26165
-     - 66374
-     - -14165
+     - 0
+     - 1714
+     - -1644
+     - -70
    * - 2
-     - 40289
-     - -77903
-     - 37695
-     - 1103
+     - 0
+     - -4083
+     - 4194
+     - -111
    * - 3
-     - -13062
-     - 38533
-     - -38533
-     - 13062
+     - 0
+     - 8252
+     - -9052
+     - 800
+   * - 4
+     - 0
+     - -15638
+     - 18378
+     - -2740
+   * - 5
+     - 0
+     - 29755
+     - -38148
+     - 8393
+   * - 6
+     - 0
+     - -65791
+     - 96892
+     - -31101
+   * - 7
+     - 65536
+     - 695
+     - -131072
+     - 64841
+   * - 8
+     - 0
+     - 66995
+     - 63388
+     - -64847
+   * - 9
+     - 0
+     - -34752
+     - 3640
+     - 31112
+   * - 10
+     - 0
+     - 21414
+     - -13009
+     - -8405
+   * - 11
+     - 0
+     - -12939
+     - 10187
+     - 2752
+   * - 12
+     - 0
+     - 7479
+     - -6665
+     - -814
+   * - 13
+     - 0
+     - -3988
+     - 3863
+     - 125
+   * - 14
+     - 0
+     - 1791
+     - -1852
+     - 61
+   * - 15
+     - 0
+     - -526
+     - 575
+     - -49
 
 ``rtl/adapt/gen_farrow_coeffs.py`` designs the coefficients and writes them, with the gain
-corrections and the 64 phase filters, into ``lbg_farrow_coeffs_pkg``. The coefficients are a
-least-squares fit of the ideal delay ``exp(j 2 pi F f/64)`` over the occupied band
-``|F| <= 0.1934`` of the DPD rate and over all 64 delays, constrained so that f = 0 is the
-identity (h[0] = 0, 65536, 0, 0) and the polynomials reach the one-sample shift at f = 64. The
-identity makes y(m, 0) = o(m), and the constraint at 64 keeps the delay continuous across an
-integer lag, which the refinement relies on. The textbook cubic Lagrange interpolator has the
-same structure but is fitted at the tap positions only, and it loses about 11 dB against this
-design.
+corrections and the 64 phase filters, into ``lbg_farrow_coeffs_pkg`` (``FarrowPoly``,
+``FarrowPhaseGain`` and ``FarrowPhaseTaps``), which is the reference for every value in this
+section. The coefficients are a weighted least-squares fit of the ideal delay
+``exp(j 2 pi F f/64)`` over all 64 delays, with the occupied band ``|F| <= 0.1934`` of the DPD
+rate weighted 10 and ``0.1934 < |F| <= 0.40`` weighted 1. The fit is constrained so that f = 0
+is the identity (h[0][7] = 65536, every other tap zero) and the polynomials reach the
+one-sample shift at f = 64 (tap 8), exactly also after rounding, since C[3][t] is rounded so
+that the four coefficients of each tap sum to that shift. The identity makes y(m, 0) = o(m),
+and the constraint at 64 keeps the delay continuous across an integer lag, which the
+refinement relies on. The unconstrained fit puts C[2][7] slightly below -2, so it is held at
+-131072 and the others are fitted again, which costs under 0.1 dB. The adjacent channel of
+both builds lies between 0.20 and 0.50 of the DPD rate, and the fit up to 0.40 keeps the
+distortion there at its true size for the engine, which the four-tap filter that was fitted to
+the occupied band alone did not.
 
 K[f] is ``round(2^17 / G(f))``, where G(f) is the band average of the real part of
 ``H_f(F) exp(-j 2 pi F f/64)`` for the polynomial filter H[f] / 2^34, taken on 2,001 points
-over the band. It makes the in-phase gain of every phase one. Without it the gain rises by
-about 50 ppm from phase 0 to phase 1, while the correlation power one 1/64 step away from the
-true delay falls by only about 115 ppm, so the refinement of a delay near an integer lag was
-pulled one step aside on about a third of the captures. K[0] = 2^17, so phase 0 is the identity
-and y4(m, 0) = 4 o(m) exactly.
+over the occupied band. It makes the in-phase gain of every phase one. Without it the gain
+changes by about 50 ppm from phase 0 to phase 1, while the correlation power one 1/64 step
+away from the true delay falls by only about 115 ppm, so the refinement of a delay near an
+integer lag could be pulled one step aside. K[0] = 2^17, so phase 0 is the identity and
+y4(m, 0) = 4 o(m) exactly.
 
 .. list-table::
    :header-rows: 1
@@ -159,108 +253,120 @@ and y4(m, 0) = 4 o(m) exactly.
      - 131072
      - 131065
      - 131060
-     - 131056
+     - 131055
      - 131052
-     - 131050
-     - 131048
+     - 131049
      - 131047
+     - 131046
    * - 8 to 15
-     - 131047
+     - 131046
+     - 131046
      - 131047
      - 131048
      - 131050
-     - 131051
+     - 131052
      - 131054
-     - 131056
-     - 131059
+     - 131057
    * - 16 to 23
+     - 131059
      - 131062
      - 131065
      - 131068
      - 131071
      - 131074
      - 131077
-     - 131080
-     - 131082
+     - 131079
    * - 24 to 31
-     - 131085
-     - 131087
-     - 131089
-     - 131091
-     - 131092
-     - 131093
-     - 131094
-     - 131095
-   * - 32 to 39
-     - 131095
-     - 131095
-     - 131094
-     - 131093
-     - 131092
-     - 131091
-     - 131089
-     - 131087
-   * - 40 to 47
+     - 131081
      - 131084
-     - 131082
+     - 131086
+     - 131087
+     - 131089
+     - 131090
+     - 131091
+     - 131091
+   * - 32 to 39
+     - 131091
+     - 131091
+     - 131091
+     - 131090
+     - 131089
+     - 131087
+     - 131086
+     - 131084
+   * - 40 to 47
+     - 131081
      - 131079
      - 131076
-     - 131073
-     - 131070
-     - 131067
-     - 131064
+     - 131074
+     - 131071
+     - 131068
+     - 131065
+     - 131062
    * - 48 to 55
-     - 131061
-     - 131058
-     - 131055
-     - 131053
+     - 131059
+     - 131057
+     - 131054
+     - 131052
      - 131050
-     - 131049
+     - 131048
      - 131047
      - 131046
    * - 56 to 63
      - 131046
      - 131046
      - 131047
-     - 131048
-     - 131051
-     - 131054
-     - 131059
-     - 131064
+     - 131049
+     - 131052
+     - 131055
+     - 131060
+     - 131065
 
-The error of phase f is ``E(F) = sum over t of h[f][t] exp(j 2 pi F (t-1)) - exp(j 2 pi F f/64)``.
-Its mean of ``|E|^2`` over the band is what a flat-spectrum signal loses as NMSE, and the peak is
-reached at the band edge. ``python3 rtl/adapt/gen_farrow_coeffs.py --check`` measures both on
-the quantized taps, compares the committed package with a fresh design, and fails when the
-band-averaged error of any delay is above -46.0 dB.
+The error of phase f is ``E(F) = sum over t of h[f][t] exp(j 2 pi F (t-7)) - exp(j 2 pi F f/64)``.
+Its mean of ``|E|^2`` over the occupied band is what a flat-spectrum signal loses as NMSE, and
+the error up to 0.30 of the rate bounds what the adjacent channel loses.
+``python3 rtl/adapt/gen_farrow_coeffs.py --check`` measures, on the quantized taps and at each
+of the 64 delays, the band-averaged error (8,001 points over the band), the largest error at
+0 to 0.30 of the rate (6,001 points, the same as at -0.30 to 0 because the taps are real) and
+the error at 0.40. It fails when a band-averaged error is above -46.0 dB or an error up to 0.30
+is above -40.0 dB, and when the committed package differs from a fresh design. The figures
+below are from that check.
 
 .. list-table::
    :header-rows: 1
 
    * - Delay f/64
      - Band-averaged error (dB)
-     - Peak error (dB)
+     - Peak error up to 0.30 (dB)
+     - Error at 0.40 (dB)
    * - 0
      - exact
      - exact
+     - exact
    * - 1 (and 63)
-     - -72.2 (-72.2)
-     - -65.0 (-64.9)
+     - -81.7 (-81.9)
+     - -56.3 (-56.3)
+     - -47.9 (-47.8)
    * - 8 (and 56)
-     - -55.0 (-55.0)
-     - -46.4 (-46.4)
+     - -70.1 (-70.1)
+     - -44.6 (-44.5)
+     - -37.5 (-37.5)
    * - 16 (and 48)
-     - -50.1 (-50.1)
-     - -40.6 (-40.6)
+     - -72.2 (-72.1)
+     - -49.6 (-49.7)
+     - -55.3 (-55.7)
    * - 24 (and 40)
-     - -48.0 (-48.0)
-     - -38.1 (-38.1)
+     - -71.3 (-71.3)
+     - -54.3 (-54.3)
+     - -36.0 (-36.0)
    * - 32
-     - -47.3 (worst)
-     - -37.4 (worst)
-   * - cubic Lagrange at 32, for comparison
-     - -36.2
-     - -26.9
+     - -69.5
+     - -48.8
+     - -32.8
+   * - worst of the 64 delays
+     - -69.4 (at 33)
+     - -44.5 (at 56)
+     - -32.8 (at 32)
 
 Candidate selection
 ~~~~~~~~~~~~~~~~~~~
@@ -285,13 +391,15 @@ The correlation at integer lag k is
 
 .. code-block:: text
 
-   c(k) = sum over n = 0..M-1 of o(8 + n + k) * conj(u(8 + n))        k = 0..63
+   c(k) = sum over n = 0..M-1 of o(32 + n + k) * conj(u(32 + n))        k = 0..63
 
 computed exactly (no component exceeds 2^41 in magnitude). Correlation pass p gives
 c(16p) to c(16p + 15). Pass 0 selects among its own 16 values in lag order. Each later pass
 selects among the list formed by the best value so far followed by its 16 values in lag order,
 so an earlier lag keeps its place on a tie. The lag L of the value that survives pass 3 is the
-integer lag, and its c(L) goes on to the refinement.
+integer lag, and its c(L) goes on to the refinement. When L is 0 or 63 the true delay may lie
+outside the search, where the refinement cannot reach it, so the unit flags the capture (Low
+signal and edge lags below).
 
 Fractional refinement
 ~~~~~~~~~~~~~~~~~~~~~
@@ -301,7 +409,7 @@ correlation at position q is
 
 .. code-block:: text
 
-   r(q) = sum over n = 0..M-1 of y4(8 + n + floor(q/64), q mod 64) * conj(u(8 + n))
+   r(q) = sum over n = 0..M-1 of y4(32 + n + floor(q/64), q mod 64) * conj(u(32 + n))
 
 and r(64k) = 4 c(k), because phase 0 is the identity. We start at q = 64L with the value
 4 c(L) and run six steps with s = 32, 16, 8, 4, 2 and 1. Each step builds the list
@@ -329,20 +437,21 @@ the apply pass uses.
 
 A refinement step evaluates both candidates in one pass. Let a = floor(max(q - s, 0) / 64) and
 b = floor((q + s) / 64). Because 2s <= 64, d = b - a is 0 or 1. The pass reads from observation
-sample 7 + a, so beat j = i + 3 + d gives processed sample i of both candidates, and u(8 + i)
-arrives in the same beat because the reference starts at 5 - d. When q - s < 0 the lower filter
-still runs at position 0, and its result is discarded.
+sample 25 + a. The upper filter takes the observation of the current beat and the lower one the
+observation of the beat before when d = 1, so beat j = 15 + d + n completes processed sample n
+of both candidates, and u(32 + n) came in beat 14 + d + n because the reference starts at
+18 - d. When q - s < 0 the lower filter still runs at position 0, and its result is discarded.
 
 Gain fit
 ~~~~~~~~
 
-With the delayed observation ``o_d(i) = y(8 + i + lag, frac)`` for processed sample i = 0 to
-N-1, the gain pass accumulates
+With the delayed observation ``o_d(i) = y(32 + i + lag, frac)`` of processed sample i, the gain
+pass accumulates
 
 .. code-block:: text
 
-   G = sum over i = 0..N-1 of o_d(i) * conj(u(8 + i))        each component below 2^44
-   E = sum over i = 0..N-1 of |u(8 + i)|^2                   0 <= E < 2^44
+   G = sum over i = 0..N-1 of o_d(i) * conj(u(32 + i))       each component below 2^44
+   E = sum over i = 0..N-1 of |u(32 + i)|^2                  0 <= E < 2^44
 
 exactly. The gain is g = G / E and its inverse g_inv = E / G, both as ``lbg_cgain_t``, whose
 value is ``(re + j im) * 2^exp`` with ``max(|re|, |im|)`` in [2^16, 2^17). The reciprocals come
@@ -383,25 +492,33 @@ Because ``|g|`` lies between 2^-44 and 2^22, both exponents stay within -62 to 4
 field never saturates. Each truncation above costs at most about 2^-16 of relative error, so g
 and g_inv are within 2^-13 of the exact G/E and E/G.
 
-Low signal
-~~~~~~~~~~
+Low signal and edge lags
+~~~~~~~~~~~~~~~~~~~~~~~~
 
 Every pass has a fixed length, so no input can hang the unit. When all 64 correlations are zero
 the rules above give lag 0 and frac 0 by themselves, and ``align_adapt_no_peak`` is set. When E
 is zero or G is zero, the gain is zero (re = im = 0, exp = 0), the inverse is the largest value
-the format holds (re = 131071, im = 0, exp = 127), and ``align_adapt_no_gain`` is set. Both flags
-are valid with the result. A noisy capture simply gives the lag, fraction and gain of its
-largest correlation.
+the format holds (re = 131071, im = 0, exp = 127), and ``align_adapt_no_gain`` is set. A noisy
+capture simply gives the lag, fraction and gain of its largest correlation.
+
+``align_adapt_edge`` is set when the integer lag L of the correlation search, before the
+refinement, is 0 or 63. A delay just below zero or just beyond 63 samples puts the peak on such
+a lag, the refinement stops at the end of the grid, and the capture would be processed up to
+half a sample off. The final position may still leave that lag (L = 63 can refine to lag 62, and
+L = 0 to lag 1), and the flag follows L all the same. A capture whose correlations are all zero
+has L = 0, so it carries both ``align_adapt_no_peak`` and ``align_adapt_edge``. The unit runs
+every pass of a flagged capture as usual and leaves the decision to the engine. The three flags
+are valid with the result.
 
 Apply pass
 ~~~~~~~~~~
 
-After ``adapt_align_apply`` the unit streams one ``lbg_pass_beat_t`` per processed sample
-i = 0 to N-1 on ``align_model_beat``, with x(8 + i), u(8 + i), ``o = o_d(i)``, ``first`` on
-i = 0 and ``last`` on i = N-1. The first three reader beats of the pass only fill the filter.
-The output leaves through a 16-entry FIFO, and a reader beat is taken only while a credit
-guarantees room for its result, so a stalled observation model stalls the reader and loses
-nothing.
+After ``adapt_align_apply`` the unit streams N + 36 beats (``lbg_pass_beat_t``) on
+``align_model_beat``, one per processed sample i = -18 to N + 17, with x(32 + i), u(32 + i) and
+``o = o_d(i)``, ``first`` on i = -18 and ``last`` on i = N + 17. The first 15 reader beats of the
+pass only fill the filter. The output leaves through a 16-entry FIFO, and a reader beat is
+taken only while a credit guarantees room for its result, so a stalled observation model stalls
+the reader and loses nothing.
 
 Ports
 ~~~~~
@@ -449,6 +566,10 @@ Ports
      - logic
      - out
      - low-signal flags, valid with the result
+   * - ``align_adapt_edge``
+     - logic
+     - out
+     - integer lag of the search at 0 or 63, valid with the result
    * - ``align_adapt_busy``
      - logic
      - out
@@ -495,12 +616,14 @@ pulse,
 
 .. code-block:: text
 
-   T = 4 * (M + 15 + R + 36) + sum over the six steps of (M + 3 + d + R + 22) + N + 3 + R + 50
+   T = 4 * (M + 15 + R + 36) + sum over the six steps of (M + 15 + d + R + 25)
+       + N + 15 + R + 53
+     = 10 M + 11 R + N + 512 + sum of d
 
 clocks, where d is the step's 0 or 1. The first request is taken 2 clocks after the start. With
-M = 1024, R = 4 and N = 8,064 this is 18,755 to 18,761 clocks, about 2.3 clocks a processed
-sample, and 11,715 to 11,721 clocks (11.4 a sample) for N = 1,024. When the observation model
-takes every beat at once, the last apply beat is sent N + 3 + R + 12 clocks after the apply
+M = 1024, R = 4 and N = 8,064 this is 18,860 to 18,866 clocks, about 2.3 clocks a processed
+sample, and 11,820 to 11,826 clocks (11.5 a sample) for N = 1,024. When the observation model
+takes every beat at once, the last apply beat is sent N + 51 + R + 15 clocks after the apply
 pulse and ``align_adapt_busy`` is low from the next clock. The unit test
 (``dv/unit/align/run_align.py``) checks both counts on two gapless captures.
 
@@ -516,12 +639,17 @@ carry. In the refinement and gain passes MACs 0 and 1 take the outputs of two ``
 filters (MAC 1 also accumulates ``u * conj(u)`` for E in the gain pass), and the other fourteen
 stay idle.
 
-``lbg_farrow`` is a four-tap FIR per component whose taps are the phase filter h[f] of the pass,
-since the delay is fixed for a whole pass. Its window shifts on valid beats, and its products
-are split at bit 14 into halves that are summed in separate trees, with the rounding half of y4
-as one more leaf of the low tree. The 16-bit y is then floor((sum + 2) / 4) of the high sum with
-the low tree's carry, which equals rounding at bit 16, so one tree gives both and no add is
-wider than 22 bits. The selection scans its list one value a clock after the common shift is
+``lbg_farrow`` is a 16-tap FIR per component whose taps are the phase filter h[f] of the pass,
+since the delay is fixed for a whole pass. Its window shifts on valid beats. The 34-bit
+products are split at bit 14 into a signed high part and a 14-bit low part, and the two sets of
+halves are summed in separate four-level trees, to H (24 bits) and L (18 bits), so that the
+exact sum is ``H * 2^14 + L``. The next stage forms ``V = H + floor(L / 2^14)``, with bit 13 of L
+as carry-in when y4 is wanted, which gives y4 before its clamp. The 16-bit y is
+``floor((V + 2) / 4)``, which equals rounding the exact sum at bit 16, and the last stage forms it
+as ``floor(V / 4)`` plus bit 1 of V while it compares V with the clamp limits. One tree thus
+gives both results, and no add is wider than 25 bits. From a valid input to its result the
+filter takes 8 clocks: the tap and window registers, the product registers, the four tree levels,
+the final add and the rounding. The selection scans its list one value a clock after the common shift is
 known, with 36-bit powers compared as two 18-bit halves. The gain fit runs on two 18 x 18
 multipliers and one ``lbg_recip``. The MAC bank with its operand selection is
 ``lbg_align_corr``, the selection ``lbg_align_select`` and the gain fit ``lbg_align_gain``, all

@@ -193,21 +193,41 @@ Processing windows
 ~~~~~~~~~~~~~~~~~~
 
 The alignment searches integer lags k = 0 to 63 beyond the coarse delay. At most N = 8,064
-samples of a capture are processed, starting 8 samples into the transmit buffer. Processed
-sample i (0 to N-1) at lag k pairs x and u of reference sample 8+i with observation sample
-8+i+k. The actuator branch delays reach x back to reference sample 8+i-7, and the Farrow filter
-and equalizer may reach at most 7 observation samples either side of 8+i+k. The windows of a
-capture are therefore
+samples of a capture are processed, starting 32 samples into the transmit buffer. Processed
+sample i (0 to N-1) at lag k pairs x and u of reference sample 32+i with observation sample
+32+i+k. Four spans reach beyond that pair:
+
+* the actuator branch delays reach x back to reference sample 32+i-7 (the history pass reads
+  reference samples 25 to 31 for processed samples 0 to 6),
+* the error low-pass of the observation model filters the main-lobe estimate of processed
+  samples i-18 to i+18, so the alignment's apply pass delivers x, u and the delayed observation
+  of processed samples -18 to N+17,
+* the Farrow filter of a processed sample reaches 7 observation samples before it and 8 after
+  it,
+* the equalizer reaches 2 observation samples either side of each sample it equalizes.
+
+The windows of a capture are therefore
 
 .. code-block:: text
 
-   x            [8 + i - 7,  8 + i]             within [1, N + 7]   = [1, 8071]
-   u            [8 + i,      8 + i]             within [8, N + 7]   = [8, 8071]
-   observation  [8 + i + k - 7,  8 + i + k + 7]  within [1, N + 77]  = [1, 8141]
+   x            [32 + i - 7,  32 + i]                     within [25, N + 31]  = [25, 8095]
+   u            [32 + i - 18,  32 + i + 18]               within [14, N + 49]  = [14, 8113]
+   observation  [32 + i + k - 27,  32 + i + k + 28]       within [5, N + 122]  = [5, 8186]
 
-which leaves 50 observation samples unused at the end of the buffer. CAP_DELAY should place the
-true loop delay within the 64 lags, so the observation of reference sample n lies between
-observation samples n and n+63.
+for i = 0 to N-1 and k = 0 to 63, with the figures on the right for N = 8,064. The apply pass
+carries x beside u from reference sample 14 on, but only x of the samples in its window is used.
+The bounds come from 32 - 18 - 7 - 2 = 5 at the start and 32 + (N - 1) + 63 + 18 + 8 + 2 =
+N + 122 at the end. N = 8,064 is the largest count that the buffers allow with room to spare:
+5 samples are unused at the start of the observation buffer and 5 at its end, so N could reach
+8,069 before the observation window left the buffer. The correlation search works on the first
+1,024 processed samples whatever N, and its windows lie inside these for every N. The
+alignment section lists every sample that each pass reads, including those that only fill the
+Farrow filter, and all of them lie inside the buffers.
+
+CAP_DELAY should place the true loop delay within the 64 lags, so the observation of reference
+sample n lies between observation samples n and n+63, and away from lags 0 and 63, because the
+alignment flags a capture whose correlation peak lies on either of them and the engine does not
+use it.
 
 Completion queue and release
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
