@@ -1,10 +1,10 @@
 // Cubic Farrow fractional delay with a delay that is fixed for a whole pass
 //
-// Because the delay does not change within a pass, we look up the four tap weights of the
-// requested phase from the generated table instead of evaluating the polynomials per sample.
-// The window shifts on valid samples only. Products are split two bits above the 16-bit
-// rounding point and the halves are summed in separate trees, which gives the 16-bit sample or,
-// in fine mode, the same delay with two more fraction bits from one tree.
+// Because the delay does not change within a pass, we look up the tap weights of the requested
+// phase from the generated table instead of evaluating the polynomials per sample. The window
+// shifts on valid samples only. Products are split two bits above the 16-bit rounding point and
+// the halves are summed in separate trees, so the final add gives the sample with two more
+// fraction bits (fine mode), and the 16-bit sample is that sum rounded at bit 1.
 module lbg_farrow
   import lbg_pkg::*;
   import lbg_farrow_coeffs_pkg::*;
@@ -30,17 +30,27 @@ module lbg_farrow
   localparam int unsigned FineWidth = SampleWidth + FineBits;
   localparam int unsigned ProductWidth = SampleWidth + FarrowCoeffWidth;
   localparam int unsigned HighWidth = ProductWidth - SplitShift;
-  localparam int unsigned PairHighWidth = HighWidth + 1;
-  localparam int unsigned SumHighWidth = HighWidth + 2;
-  localparam int unsigned PairLowWidth = SplitShift + 2;
-  localparam int unsigned SumLowWidth = SplitShift + 3;
-  localparam int unsigned CarryWidth = SumLowWidth - SplitShift;
-  localparam logic [PairLowWidth-1:0] FineHalf = PairLowWidth'(1) << (SplitShift - 1);
-  localparam logic [SumHighWidth-1:0] CoarseHalf = SumHighWidth'(1) << (FineBits - 1);
-  localparam logic signed [SumHighWidth-1:0] FineMax = SumHighWidth'((1 << (FineWidth - 1)) - 1);
-  localparam logic signed [SumHighWidth-1:0] FineMin = -SumHighWidth'(1 << (FineWidth - 1));
-  localparam logic signed [SumHighWidth-1:0] SampleMax = SumHighWidth'((1 << (SampleWidth - 1)) - 1);
-  localparam logic signed [SumHighWidth-1:0] SampleMin = -SumHighWidth'(1 << (SampleWidth - 1));
+  localparam int unsigned TreeLevels = $clog2(FarrowTaps);
+  localparam int unsigned TreeLeaves = 1 << TreeLevels;
+  localparam int unsigned TreeNodes = TreeLeaves / 2;
+  localparam int unsigned TreeHighWidth = HighWidth + TreeLevels;
+  localparam int unsigned TreeLowWidth = SplitShift + TreeLevels;
+  localparam int unsigned CarryWidth = TreeLowWidth - SplitShift;
+  localparam int unsigned SumWidth = TreeHighWidth + 1;
+
+  // Stages: taps and window, products, the tree levels, the final add, rounding
+  localparam int unsigned Latency = TreeLevels + 4;
+  localparam int unsigned ProductStage = 2;
+  localparam int unsigned AddStage = ProductStage + TreeLevels;
+
+  // Clamp limits on the final sum V. The 16-bit result is floor((V + 2) / 4), so it leaves its
+  // range from V = 131070 up and from V = -131075 down.
+  localparam logic signed [SumWidth-1:0] FineMax = SumWidth'((1 << (FineWidth - 1)) - 1);
+  localparam logic signed [SumWidth-1:0] FineMin = -SumWidth'(1 << (FineWidth - 1));
+  localparam logic signed [SumWidth-1:0] CoarseOver = SumWidth'((1 << (FineWidth - 1)) - 2);
+  localparam logic signed [SumWidth-1:0] CoarseUnder = -SumWidth'((1 << (FineWidth - 1)) + 2);
+  localparam logic signed [FineWidth-1:0] SampleMax = FineWidth'((1 << (SampleWidth - 1)) - 1);
+  localparam logic signed [FineWidth-1:0] SampleMin = -FineWidth'(1 << (SampleWidth - 1));
 
   typedef logic signed [FarrowCoeffWidth-1:0] tap_t;
 
@@ -50,18 +60,11 @@ module lbg_farrow
     logic [SplitShift-1:0]       low;
   } split_t;
 
-  // Partial sums of one component
+  // Partial sums of both halves at one tree node
   typedef struct packed {
-    logic signed [PairHighWidth-1:0] high_01;
-    logic signed [PairHighWidth-1:0] high_23;
-    logic [PairLowWidth-1:0]         low_01;
-    logic [PairLowWidth-1:0]         low_23;
-  } pair_t;
-
-  typedef struct packed {
-    logic signed [SumHighWidth-1:0] high;
-    logic [CarryWidth-1:0]          carry;
-  } total_t;
+    logic signed [TreeHighWidth-1:0] high;
+    logic [TreeLowWidth-1:0]         low;
+  } part_t;
 
   // The phase table must follow from the polynomials and the phase gains by one rounding
   localparam int unsigned PhaseShift = (FarrowOrders - 1) * FracWidth;
@@ -92,42 +95,28 @@ module lbg_farrow
     $error("lbg_farrow: phase taps do not follow from the polynomials and phase gains");
   end
 
-  tap_t        [FarrowTaps-1:0] taps_q;
-  lbg_iq_t     [FarrowTaps-1:0] window_s1;
-  split_t      [FarrowTaps-1:0] product_i_s2;
-  split_t      [FarrowTaps-1:0] product_q_s2;
-  pair_t                        pair_i_s3;
-  pair_t                        pair_q_s3;
-  total_t                       total_i_s4;
-  total_t                       total_q_s4;
-  logic signed [ FineWidth-1:0] sample_i_s5;
-  logic signed [ FineWidth-1:0] sample_q_s5;
-  logic                         valid_s1;
-  logic                         valid_s2;
-  logic                         valid_s3;
-  logic                         valid_s4;
-  logic                         valid_s5;
+  tap_t                 [FarrowTaps-1:0]                taps_q;
+  lbg_iq_t              [FarrowTaps-1:0]                window_s1;
+  split_t               [FarrowTaps-1:0]                product_i_s2;
+  split_t               [FarrowTaps-1:0]                product_q_s2;
+  part_t                [TreeLeaves-1:0]                leaf_i;
+  part_t                [TreeLeaves-1:0]                leaf_q;
+  part_t                [TreeLevels-1:0][TreeNodes-1:0] tree_i_q;
+  part_t                [TreeLevels-1:0][TreeNodes-1:0] tree_q_q;
+  logic signed          [  SumWidth-1:0]                sum_i_q;
+  logic signed          [  SumWidth-1:0]                sum_q_q;
+  logic signed          [ FineWidth-1:0]                sample_i_q;
+  logic signed          [ FineWidth-1:0]                sample_q_q;
+  logic                 [   Latency:1]                  valid_q;
 
-  // Valid pipeline
+  // Valid pipeline, entry k for stage k
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      valid_s1 <= 1'b0;
-      valid_s2 <= 1'b0;
-      valid_s3 <= 1'b0;
-      valid_s4 <= 1'b0;
-      valid_s5 <= 1'b0;
+      valid_q <= '0;
     end else if (align_farrow_clear) begin
-      valid_s1 <= 1'b0;
-      valid_s2 <= 1'b0;
-      valid_s3 <= 1'b0;
-      valid_s4 <= 1'b0;
-      valid_s5 <= 1'b0;
+      valid_q <= '0;
     end else begin
-      valid_s1 <= align_farrow_valid;
-      valid_s2 <= valid_s1;
-      valid_s3 <= valid_s2;
-      valid_s4 <= valid_s3;
-      valid_s5 <= valid_s4;
+      valid_q <= {valid_q[Latency-1:1], align_farrow_valid};
     end
   end
 
@@ -153,7 +142,7 @@ module lbg_farrow
   endfunction
 
   always_ff @(posedge clk) begin
-    if (valid_s1) begin
+    if (valid_q[1]) begin
       for (int t = 0; t < FarrowTaps; t++) begin
         product_i_s2[t] <= split_product(taps_q[t], window_s1[FarrowTaps-1-t].i);
         product_q_s2[t] <= split_product(taps_q[t], window_s1[FarrowTaps-1-t].q);
@@ -161,48 +150,70 @@ module lbg_farrow
     end
   end
 
-  // Adder tree, first level; the fine rounding half is one more leaf of the low tree
-  function automatic pair_t pair_sums(input split_t [FarrowTaps-1:0] product, input logic fine);
-    pair_t sums;
-    sums.high_01 = PairHighWidth'(product[0].high) + PairHighWidth'(product[1].high);
-    sums.high_23 = PairHighWidth'(product[2].high) + PairHighWidth'(product[3].high);
-    sums.low_01 = PairLowWidth'(product[0].low) + PairLowWidth'(product[1].low);
-    sums.low_23  = PairLowWidth'(product[2].low) + PairLowWidth'(product[3].low) +
-        (fine ? FineHalf : '0);
-    return sums;
+  // Tree leaves, padded with zeros to a power of two
+  function automatic part_t leaf(input split_t product);
+    return '{high: TreeHighWidth'(product.high), low: TreeLowWidth'(product.low)};
   endfunction
 
-  always_ff @(posedge clk) begin
-    if (valid_s2) begin
-      pair_i_s3 <= pair_sums(product_i_s2, align_farrow_fine);
-      pair_q_s3 <= pair_sums(product_q_s2, align_farrow_fine);
+  always_comb begin
+    leaf_i = '0;
+    leaf_q = '0;
+    for (int t = 0; t < FarrowTaps; t++) begin
+      leaf_i[t] = leaf(product_i_s2[t]);
+      leaf_q[t] = leaf(product_q_s2[t]);
     end
   end
 
-  // Adder tree, second level, with the coarse rounding half as one more leaf
-  function automatic total_t total_sums(input pair_t pair, input logic fine);
-    total_t total;
-    total.high = SumHighWidth'(pair.high_01) + SumHighWidth'(pair.high_23) +
-        (fine ? '0 : CoarseHalf);
-    total.carry = CarryWidth'((SumLowWidth'(pair.low_01) + SumLowWidth'(pair.low_23)) >> SplitShift);
-    return total;
+  // Adder tree, one level a stage
+  function automatic part_t add_parts(input part_t first, input part_t second);
+    return '{high: first.high + second.high, low: first.low + second.low};
   endfunction
 
   always_ff @(posedge clk) begin
-    if (valid_s3) begin
-      total_i_s4 <= total_sums(pair_i_s3, align_farrow_fine);
-      total_q_s4 <= total_sums(pair_q_s3, align_farrow_fine);
+    if (valid_q[ProductStage]) begin
+      for (int node = 0; node < TreeNodes; node++) begin
+        tree_i_q[0][node] <= add_parts(leaf_i[2*node], leaf_i[2*node+1]);
+        tree_q_q[0][node] <= add_parts(leaf_q[2*node], leaf_q[2*node+1]);
+      end
+    end
+    for (int level = 1; level < TreeLevels; level++) begin
+      if (valid_q[ProductStage+level]) begin
+        for (int node = 0; node < TreeNodes; node++) begin
+          if (node < (TreeLeaves >> (level + 1))) begin
+            tree_i_q[level][node] <= add_parts(tree_i_q[level-1][2*node],
+                                               tree_i_q[level-1][2*node+1]);
+            tree_q_q[level][node] <= add_parts(tree_q_q[level-1][2*node],
+                                               tree_q_q[level-1][2*node+1]);
+          end else begin
+            tree_i_q[level][node] <= '0;
+            tree_q_q[level][node] <= '0;
+          end
+        end
+      end
     end
   end
 
-  // Rounding carry and saturation. The 16-bit result is floor(sum / 4) of the sum with the
-  // coarse half, which equals rounding the exact sum at bit 16 because the low tree carries no
-  // half in that mode.
-  function automatic logic signed [FineWidth-1:0] round_saturate(input total_t total,
-                                                                 input logic fine);
-    logic signed [SumHighWidth-1:0] sum;
-    logic signed [SumHighWidth-1:0] coarse;
-    sum = total.high + SumHighWidth'(total.carry);
+  // Final add V = H + floor(L / 2^14), with bit 13 of L as carry-in in fine mode. The carry
+  // enters through a bit below the operands, so the stage stays one two-operand adder.
+  function automatic logic signed [SumWidth-1:0] final_sum(input part_t total, input logic fine);
+    logic [CarryWidth-1:0] carry;
+    carry = total.low[TreeLowWidth-1:SplitShift];
+    return SumWidth'(({SumWidth'(total.high), 1'b1} +
+                      {SumWidth'(carry), fine & total.low[SplitShift-1]}) >> 1);
+  endfunction
+
+  always_ff @(posedge clk) begin
+    if (valid_q[AddStage]) begin
+      sum_i_q <= final_sum(tree_i_q[TreeLevels-1][0], align_farrow_fine);
+      sum_q_q <= final_sum(tree_q_q[TreeLevels-1][0], align_farrow_fine);
+    end
+  end
+
+  // Rounding and clamp. The 16-bit result floor((V + 2) / 4) is floor(V / 4) plus bit 1 of V,
+  // and its clamp is decided on V itself, beside the increment.
+  function automatic logic signed [FineWidth-1:0] round_clamp(input logic signed [SumWidth-1:0] sum,
+                                                              input logic fine);
+    logic signed [FineWidth-1:0] rounded;
     if (fine) begin
       if (sum > FineMax) begin
         return FineMax[FineWidth-1:0];
@@ -211,24 +222,24 @@ module lbg_farrow
       end
       return sum[FineWidth-1:0];
     end
-    coarse = sum >>> FineBits;
-    if (coarse > SampleMax) begin
-      return SampleMax[FineWidth-1:0];
-    end else if (coarse < SampleMin) begin
-      return SampleMin[FineWidth-1:0];
+    rounded = sum[FineWidth+FineBits-1:FineBits] + FineWidth'(sum[FineBits-1]);
+    if (sum >= CoarseOver) begin
+      return SampleMax;
+    end else if (sum < CoarseUnder) begin
+      return SampleMin;
     end
-    return coarse[FineWidth-1:0];
+    return rounded;
   endfunction
 
   always_ff @(posedge clk) begin
-    if (valid_s4) begin
-      sample_i_s5 <= round_saturate(total_i_s4, align_farrow_fine);
-      sample_q_s5 <= round_saturate(total_q_s4, align_farrow_fine);
+    if (valid_q[AddStage+1]) begin
+      sample_i_q <= round_clamp(sum_i_q, align_farrow_fine);
+      sample_q_q <= round_clamp(sum_q_q, align_farrow_fine);
     end
   end
 
-  assign farrow_align_valid = valid_s5;
-  assign farrow_align_i = sample_i_s5;
-  assign farrow_align_q = sample_q_s5;
+  assign farrow_align_valid = valid_q[Latency];
+  assign farrow_align_i = sample_i_q;
+  assign farrow_align_q = sample_q_q;
 
 endmodule
