@@ -14,6 +14,7 @@ bind lbg_align lbg_align_chk #(
     .align_adapt_result     (align_adapt_result),
     .align_adapt_no_peak    (align_adapt_no_peak),
     .align_adapt_no_gain    (align_adapt_no_gain),
+    .align_adapt_edge       (align_adapt_edge),
     .align_adapt_busy       (align_adapt_busy),
     .align_reader_req       (align_reader_req),
     .reader_align_req_ready (reader_align_req_ready),

@@ -19,6 +19,7 @@ module lbg_align_chk
     input lbg_align_result_t                      align_adapt_result,
     input logic                                   align_adapt_no_peak,
     input logic                                   align_adapt_no_gain,
+    input logic                                   align_adapt_edge,
     input logic                                   align_adapt_busy,
 
     input lbg_pass_req_t  align_reader_req,
@@ -99,7 +100,7 @@ module lbg_align_chk
 
   result_known :
   assert property (@(posedge clk) disable iff (!rst_n) align_adapt_done |-> !$isunknown(
-      {align_adapt_result, align_adapt_no_peak, align_adapt_no_gain}
+      {align_adapt_result, align_adapt_no_peak, align_adapt_no_gain, align_adapt_edge}
   ))
   else $error("lbg_align: unknown result at done");
 
@@ -108,6 +109,21 @@ module lbg_align_chk
       {align_adapt_result, align_adapt_no_gain}
   ) |-> align_adapt_done)
   else $error("lbg_align: result changed without a done");
+
+  // The search flags are set before the refinement and held until the next search
+  flags_held_in_wait :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (state_q == StateWait) && !align_adapt_done && !adapt_align_abort |-> $stable(
+      {align_adapt_no_peak, align_adapt_edge}
+  ))
+  else $error("lbg_align: a search flag changed while the result was valid");
+
+  // A search whose correlations are all zero ends on lag 0, which is an edge lag
+  no_peak_on_edge :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      align_adapt_done && align_adapt_no_peak |-> align_adapt_edge &&
+      (align_adapt_result.lag == '0) && (align_adapt_result.frac == '0))
+  else $error("lbg_align: no peak without lag 0 and the edge flag");
 
   gain_normalized :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -140,12 +156,14 @@ module lbg_align_chk
   ))
   else $error("lbg_align: request dropped or changed before ready");
 
+  // With the equalizer's neighbours, so the reader never supplies a zero from outside
   request_in_buffer :
   assert property (@(posedge clk) disable iff (!rst_n)
       align_reader_req.valid |->
       (int'(align_reader_req.ref_first) + int'(align_reader_req.count) - 1 <= LastSample) &&
-      (int'(align_reader_req.obs_first) + int'(align_reader_req.count) - 1 <= LastSample) &&
-      (align_reader_req.count != '0))
+      (int'(align_reader_req.obs_first) >= EqCentre) &&
+      (int'(align_reader_req.obs_first) + int'(align_reader_req.count) - 1 + EqCentre <=
+       LastSample) && (align_reader_req.count != '0))
   else $error("lbg_align: request reaches outside the buffers");
 
   request_ready_known :
@@ -225,7 +243,7 @@ module lbg_align_chk
       applying_q <= 1'b0;
     end else begin
       if (adapt_align_start && ((state_q == StateIdle) || (state_q == StateWait))) begin
-        apply_count_q <= adapt_align_count;
+        apply_count_q <= adapt_align_count + ProcCountWidth'(2 * ApplyMargin);
         applying_q <= 1'b0;
       end else if (adapt_align_apply && (state_q == StateWait)) begin
         applying_q   <= 1'b1;

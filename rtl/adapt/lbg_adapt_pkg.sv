@@ -8,10 +8,13 @@ package lbg_adapt_pkg;
   /* verilator lint_off UNUSEDPARAM */
 
   // Processing window of a capture: processed sample i pairs reference sample
-  // ProcRefStart + i with observation sample ProcRefStart + i + lag
+  // ProcRefStart + i with observation sample ProcRefStart + i + lag. The apply pass also
+  // delivers the ApplyMargin processed samples on either side of 0 to N-1, which the error
+  // low-pass needs.
   localparam int unsigned ProcMinSamples = 1024;
   localparam int unsigned ProcMaxSamples = 8064;
-  localparam int unsigned ProcRefStart = 8;
+  localparam int unsigned ProcRefStart = 32;
+  localparam int unsigned ApplyMargin = 18;
   localparam int unsigned SampleIndexWidth = $clog2(CaptureSamples);
   localparam int unsigned ProcCountWidth = SampleIndexWidth + 1;
 

@@ -4,11 +4,13 @@
 // compare the correlation of two Farrow-delayed copies of the observation with the best so
 // far, halving the step from 32/64 to 1/64 sample. A gain pass then accumulates G and E for
 // the gain fit, and after the apply pulse a last pass streams the delayed observation beside
-// x and u to the observation model through a credited FIFO.
+// x and u to the observation model through a credited FIFO, with ApplyMargin samples either
+// side of the processed ones for the error low-pass.
 module lbg_align
   import lbg_pkg::*;
   import lbg_capture_pkg::*;
   import lbg_adapt_pkg::*;
+  import lbg_farrow_coeffs_pkg::*;
 (
     input logic clk,
     input logic rst_n,
@@ -23,6 +25,7 @@ module lbg_align
     output lbg_align_result_t align_adapt_result,
     output logic              align_adapt_no_peak,
     output logic              align_adapt_no_gain,
+    output logic              align_adapt_edge,
     output logic              align_adapt_busy,
 
     output lbg_pass_req_t  align_reader_req,
@@ -47,18 +50,29 @@ module lbg_align
   localparam int unsigned FineBits = 2;
   localparam int unsigned MacAWidth = SampleWidth + FineBits;
   localparam int unsigned PositionWidth = LagWidth + FracWidth;
-  localparam int unsigned FillBeats = 3;
-  localparam int unsigned FarrowLatency = 5;
-  localparam int unsigned DrainClocks = 11;
-  localparam int unsigned DrainWidth = $clog2(DrainClocks + 1);
+  localparam int unsigned FillBeats = FarrowTaps - 1;
+  localparam int unsigned FarrowLatency = $clog2(FarrowTaps) + 4;
   localparam int unsigned ApplyFifoDepth = 16;
   localparam int unsigned CreditWidth = $clog2(ApplyFifoDepth + 1);
 
+  // Clocks from the last beat of a pass to settled MAC sums. The correlation passes keep the
+  // drain that the timing of the specification states for them, five clocks more than needed.
+  localparam int unsigned FarrowDrainClocks = FarrowLatency + 6;
+  localparam int unsigned CorrDrainClocks = 11;
+  localparam int unsigned DrainWidth = $clog2(FarrowDrainClocks + 1);
+
+  // A Farrow output is paired with the reference of the beat before the one that completes it,
+  // so the apply pass can start at reference sample 0
+  localparam int unsigned FarrowRefStart = ProcRefStart - FillBeats + 1;
   localparam logic [SampleIndexWidth-1:0] CorrRefFirst = SampleIndexWidth'(ProcRefStart);
-  localparam logic [SampleIndexWidth-1:0] FarrowRefFirst = SampleIndexWidth'(ProcRefStart - FillBeats);
-  localparam logic [SampleIndexWidth-1:0] FarrowObsFirst = SampleIndexWidth'(ProcRefStart - 1);
+  localparam logic [SampleIndexWidth-1:0] FarrowRefFirst = SampleIndexWidth'(FarrowRefStart);
+  localparam logic [SampleIndexWidth-1:0] FarrowObsFirst = SampleIndexWidth'(ProcRefStart - FarrowCentre);
+  localparam logic [SampleIndexWidth-1:0] ApplyRefFirst = SampleIndexWidth'(FarrowRefStart - ApplyMargin);
+  localparam logic [SampleIndexWidth-1:0] ApplyObsFirst = SampleIndexWidth'(ProcRefStart - FarrowCentre - ApplyMargin);
   localparam logic [ProcCountWidth-1:0] CorrBeats = ProcCountWidth'(SearchSamples + CorrMacs - 1);
   localparam logic [ProcCountWidth-1:0] RefineBeats = ProcCountWidth'(SearchSamples + FillBeats);
+  localparam logic [ProcCountWidth-1:0] ApplyExtraBeats = ProcCountWidth'(2 * ApplyMargin + FillBeats);
+  localparam logic [LagWidth-1:0] LastLag = LagWidth'(AlignLags - 1);
   localparam logic [ProcCountWidth-1:0] SearchLimit = ProcCountWidth'(SearchSamples);
   localparam logic [ProcCountWidth-1:0] FillLimit = ProcCountWidth'(FillBeats);
   localparam logic [PositionWidth-1:0] FirstStep = PositionWidth'(1 << (FracWidth - 1));
@@ -124,6 +138,7 @@ module lbg_align
   lbg_align_result_t                        result_q;
   logic                                     no_peak_q;
   logic                                     no_gain_q;
+  logic                                     edge_q;
 
   logic                                     beat_accept;
   logic                                     beat_final;
@@ -209,7 +224,8 @@ module lbg_align
         AlignStream: begin
           if (beat_final) begin
             state_q <= (kind_q == PassApply) ? AlignFlush : AlignDrain;
-            drain_q <= DrainWidth'(DrainClocks);
+            drain_q <= (kind_q == PassCorr) ? DrainWidth'(CorrDrainClocks) :
+                DrainWidth'(FarrowDrainClocks);
           end
         end
         AlignDrain: begin
@@ -280,11 +296,17 @@ module lbg_align
           req_q.count <= RefineBeats + ProcCountWidth'(next_straddle);
           beats_q <= RefineBeats + ProcCountWidth'(next_straddle);
         end
-        default: begin
+        PassGain: begin
           req_q.ref_first <= FarrowRefFirst;
           req_q.obs_first <= FarrowObsFirst + SampleIndexWidth'(position_q[PositionWidth-1-:LagWidth]);
           req_q.count <= count_q + ProcCountWidth'(FillBeats);
           beats_q <= count_q + ProcCountWidth'(FillBeats);
+        end
+        default: begin
+          req_q.ref_first <= ApplyRefFirst;
+          req_q.obs_first <= ApplyObsFirst + SampleIndexWidth'(position_q[PositionWidth-1-:LagWidth]);
+          req_q.count <= count_q + ApplyExtraBeats;
+          beats_q <= count_q + ApplyExtraBeats;
         end
       endcase
     end else if (state_q == AlignRequest) begin
@@ -350,7 +372,7 @@ module lbg_align
     end
   end
 
-  // Beat register
+  // Beat register, with the beat before for the lower candidate and the reference
   logic    beat_valid_s1;
   logic    use_s1;
   logic    first_s1;
@@ -358,6 +380,8 @@ module lbg_align
   lbg_iq_t x_s1;
   lbg_iq_t u_s1;
   lbg_iq_t o_s1;
+  lbg_iq_t x_previous_s1;
+  lbg_iq_t u_previous_s1;
   lbg_iq_t o_previous_s1;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -378,6 +402,8 @@ module lbg_align
       x_s1 <= beat_s0.x;
       u_s1 <= beat_s0.u;
       o_s1 <= beat_s0.o;
+      x_previous_s1 <= x_s1;
+      u_previous_s1 <= u_s1;
       o_previous_s1 <= o_s1;
     end
   end
@@ -428,7 +454,7 @@ module lbg_align
       .farrow_align_q     (farrow_high_q)
   );
 
-  // Reference beside the filters
+  // Reference of the beat before beside the filters
   logic    [FarrowLatency-1:0] side_valid_q;
   logic    [FarrowLatency-1:0] side_use_q;
   logic    [FarrowLatency-1:0] side_first_q;
@@ -452,8 +478,8 @@ module lbg_align
     side_use_q   <= {side_use_q[FarrowLatency-2:0], use_s1};
     side_first_q <= {side_first_q[FarrowLatency-2:0], first_s1};
     side_last_q  <= {side_last_q[FarrowLatency-2:0], last_s1};
-    side_x_q     <= {side_x_q[FarrowLatency-2:0], x_s1};
-    side_u_q     <= {side_u_q[FarrowLatency-2:0], u_s1};
+    side_x_q     <= {side_x_q[FarrowLatency-2:0], x_previous_s1};
+    side_u_q     <= {side_u_q[FarrowLatency-2:0], u_previous_s1};
   end
 
   assign use_s6 = side_valid_q[FarrowLatency-1] && side_use_q[FarrowLatency-1];
@@ -534,6 +560,7 @@ module lbg_align
       best_re_q  <= '0;
       best_im_q  <= '0;
       no_peak_q  <= 1'b0;
+      edge_q     <= 1'b0;
     end else if ((state_q == AlignSelect) && select_done && (select_winner != '0)) begin
       best_re_q <= mac_re[select_winner-1'b1];
       best_im_q <= mac_im[select_winner-1'b1];
@@ -547,6 +574,8 @@ module lbg_align
       best_re_q <= best_re_q <<< FineBits;
       best_im_q <= best_im_q <<< FineBits;
       no_peak_q <= (best_re_q == '0) && (best_im_q == '0);
+      edge_q <= (position_q[PositionWidth-1-:LagWidth] == '0) ||
+          (position_q[PositionWidth-1-:LagWidth] == LastLag);
     end
   end
 
@@ -589,6 +618,7 @@ module lbg_align
   assign align_adapt_result = result_q;
   assign align_adapt_no_peak = no_peak_q;
   assign align_adapt_no_gain = no_gain_q;
+  assign align_adapt_edge = edge_q;
   assign align_adapt_busy = (state_q != AlignIdle);
 
   // Apply output, credited so that every taken beat has room in the FIFO

@@ -16,7 +16,11 @@ SEARCH = 1024
 PERIOD = 16384
 BAND_EDGE = 0.1934
 STIMULUS_EDGE = 0.98 * BAND_EDGE
-FARROW_FLOOR_DB = -45.0
+FARROW_FLOOR_DB = -46.0
+PROC_START = 32
+APPLY_MARGIN = 18
+EDGE_LAGS = (0, 63)
+EDGE_MARGIN = 1.01             # the edge flag is checked where the largest |c(k)|^2 leads by 1%
 ROUNDING_POWER = 1.0 / 3.0     # two roundings of 1/12 per component, two components
 FULL_SCALE = 32767
 MANT_LOW = 1 << 16
@@ -24,10 +28,12 @@ MANT_HIGH = 1 << 17
 
 # Clocks of the search and gain phase, as the specification states them, with R the clocks
 # from the clock that takes a request to beat 0
+FILL_BEATS = 15
 CORR_OVERHEAD = 36
-REFINE_OVERHEAD = 22
-GAIN_OVERHEAD = 50
-APPLY_OVERHEAD = 13
+REFINE_OVERHEAD = 25
+GAIN_OVERHEAD = 53
+APPLY_BEATS = 2 * APPLY_MARGIN + FILL_BEATS
+APPLY_OVERHEAD = 15
 
 
 @dataclass
@@ -182,16 +188,36 @@ def normalized(re, im):
 def spec_clocks(case, straddles):
     reader = case.latency + 1
     corr = 4 * (SEARCH + 15 + reader + CORR_OVERHEAD)
-    refine = 6 * (SEARCH + 3 + reader + REFINE_OVERHEAD) + straddles
-    return corr + refine + case.count + 3 + reader + GAIN_OVERHEAD
+    refine = 6 * (SEARCH + FILL_BEATS + reader + REFINE_OVERHEAD) + straddles
+    return corr + refine + case.count + FILL_BEATS + reader + GAIN_OVERHEAD
 
 
-def check_case(case, fields, ideal, apply_path, log):
+def search_lag(u, o):
+    """Lag of the largest |c(k)|^2 and whether it leads the next largest by EDGE_MARGIN."""
+    ref = u[0][PROC_START:PROC_START + SEARCH] + 1j * u[1][PROC_START:PROC_START + SEARCH]
+    obs = o[0] + 1j * o[1]
+    power = np.array([abs(np.sum(obs[PROC_START + k:PROC_START + k + SEARCH] * np.conj(ref))) ** 2
+                      for k in range(64)])
+    order = np.argsort(power)
+    clear = power[order[-1]] > EDGE_MARGIN * power[order[-2]]
+    return int(order[-1]), bool(clear)
+
+
+def check_case(case, fields, ideal, search, apply_path, log):
     """Error messages of one case."""
     errors = []
     (lag, frac, g_re, g_im, g_exp, i_re, i_im, i_exp, no_peak, no_gain, clocks, apply_clocks,
-     straddles) = fields
+     straddles, edge) = fields
     position = 64 * lag + frac
+
+    # Edge flag from the integer lag of the search, where that lag is clear
+    peak, clear = search
+    if case.kind in ("zero_obs", "zero_ref"):
+        if not edge:
+            errors.append("no edge flag with all correlations zero")
+    elif clear and edge != (peak in EDGE_LAGS):
+        errors.append(f"edge flag {edge} with the correlation peak at lag {peak}")
+    log.append(f"search peak {peak}{'' if clear else ' (close)'} edge {edge}")
 
     if case.kind in ("zero_obs", "zero_ref"):
         if (lag, frac, no_peak, no_gain) != (0, 0, 1, 1):
@@ -229,7 +255,7 @@ def check_case(case, fields, ideal, apply_path, log):
         if abs(position - 64.0 * case.tau) <= 0.5:
             data = np.loadtxt(apply_path, dtype=np.int64, ndmin=2)
             delayed = data[:, 0] + 1j * data[:, 1]
-            target = ideal[8:8 + case.count]
+            target = ideal[PROC_START - APPLY_MARGIN:PROC_START + case.count + APPLY_MARGIN]
             power = np.mean(np.abs(target) ** 2)
             noise = 10.0 ** (-case.snr_db / 10.0) if math.isfinite(case.snr_db) else 0.0
             # a delay error of e samples costs (2 pi e)^2 times the mean of f^2 over the band
@@ -246,7 +272,7 @@ def check_case(case, fields, ideal, apply_path, log):
         want = spec_clocks(case, straddles)
         if clocks != want:
             errors.append(f"{clocks} clocks from start to done, the specification gives {want}")
-        want_apply = case.count + 3 + case.latency + 1 + APPLY_OVERHEAD
+        want_apply = case.count + APPLY_BEATS + case.latency + 1 + APPLY_OVERHEAD + 1
         if apply_clocks != want_apply:
             errors.append(f"apply took {apply_clocks} clocks, the specification gives "
                           f"{want_apply}")
@@ -274,10 +300,12 @@ def main():
     rng = np.random.default_rng(args.seed)
     cases = build_cases(rng)
     ideals = []
+    searches = []
     for index, case in enumerate(cases):
         x, u, o, ideal = capture(rng, case)
         write_case(directory, index, case, x, u, o)
         ideals.append(ideal)
+        searches.append(search_lag(u, o))
 
     run = subprocess.run([binary, f"+cases={directory}", f"+count={len(cases)}",
                           f"+verilator+seed+{args.seed}", "+verilator+rand+reset+2"],
@@ -301,7 +329,7 @@ def main():
             failures += 1
             continue
         log = []
-        errors = check_case(case, results[index], ideals[index],
+        errors = check_case(case, results[index], ideals[index], searches[index],
                             os.path.join(directory, f"case{index}_apply.txt"), log)
         fields = results[index]
         if args.verbose or errors:

@@ -31,6 +31,7 @@ module tb_align;
   lbg_align_result_t                        align_adapt_result;
   logic                                     align_adapt_no_peak;
   logic                                     align_adapt_no_gain;
+  logic                                     align_adapt_edge;
   logic                                     align_adapt_busy;
   lbg_pass_req_t                            align_reader_req;
   logic                                     reader_align_req_ready;
@@ -51,6 +52,7 @@ module tb_align;
       .align_adapt_result     (align_adapt_result),
       .align_adapt_no_peak    (align_adapt_no_peak),
       .align_adapt_no_gain    (align_adapt_no_gain),
+      .align_adapt_edge       (align_adapt_edge),
       .align_adapt_busy       (align_adapt_busy),
       .align_reader_req       (align_reader_req),
       .reader_align_req_ready (reader_align_req_ready),
@@ -107,22 +109,25 @@ module tb_align;
     reader_clear = 1'b0;
   end
 
-  // Reads of each pass against the windows of the specification
+  // Requests of each pass against the pass table of the specification
   function automatic bit window_ok(lbg_pass_req_t req, int unsigned pass);
-    int unsigned ref_last;
     int unsigned obs_last;
-    ref_last = int'(req.ref_first) + int'(req.count) - 1;
     obs_last = int'(req.obs_first) + int'(req.count) - 1;
-    if (apply_phase || pass >= 10) begin
-      return (req.ref_first == 5) && (ref_last == count + 7) && (req.obs_first >= 7) &&
-          (req.obs_first <= 70) && (!apply_phase || req.obs_first == 7 + lag_seen);
+    if (apply_phase) begin
+      return (req.ref_first == 0) && (req.count == ProcCountWidth'(count + 51)) &&
+          (req.obs_first == 7 + lag_seen);
+    end
+    if (pass >= 10) begin
+      return (req.ref_first == 18) && (req.count == ProcCountWidth'(count + 15)) &&
+          (req.obs_first >= 25) && (req.obs_first <= 88);
     end
     if (pass < 4) begin
-      return (req.ref_first == 8) && (req.obs_first == 8 + 16 * pass) &&
+      return (req.ref_first == 32) && (req.obs_first == 32 + 16 * pass) &&
           (req.count == ProcCountWidth'(SearchSamples + 15));
     end
-    return (ref_last == SearchSamples + 7) && (req.ref_first >= 4) && (req.ref_first <= 5) &&
-        (req.obs_first >= 7) && (req.obs_first <= 70) && (obs_last <= 1097);
+    return (req.ref_first >= 17) && (req.ref_first <= 18) &&
+        (req.count == ProcCountWidth'(SearchSamples + 15 + 18 - req.ref_first)) &&
+        (req.obs_first >= 25) && (req.obs_first <= 88) && (obs_last <= 1126);
   endfunction
 
   logic reader_ready_random_q;
@@ -171,7 +176,7 @@ module tb_align;
                ));
         end
         if (requests >= 4 && requests < 10 &&
-            align_reader_req.count == ProcCountWidth'(SearchSamples + 4)) begin
+            align_reader_req.count == ProcCountWidth'(SearchSamples + 16)) begin
           straddles++;
         end
         if (trace) begin
@@ -208,7 +213,8 @@ module tb_align;
     reader_align_beat <= beat;
   end
 
-  // Observation model side: random stalls, checks x, u and the marks, logs o
+  // Observation model side: random stalls, checks x, u and the marks, logs o. Beat b carries
+  // processed sample b - 18.
   int unsigned apply_index;
 
   always @(posedge clk) begin
@@ -216,18 +222,18 @@ module tb_align;
     if (rst_n && align_model_beat.valid && model_align_beat_ready) begin
       int unsigned n;
       checks++;
-      n = ProcRefStart + apply_index;
+      n = ProcRefStart + apply_index - ApplyMargin;
       if (!apply_phase) begin
         fail("apply beat before the apply pulse");
       end
-      if (apply_index >= count) begin
+      if (apply_index >= count + 2 * ApplyMargin) begin
         fail($sformatf("apply beat %0d beyond count %0d", apply_index, count));
       end else begin
         if (align_model_beat.x !== ref_x(n) || align_model_beat.u !== ref_u(n)) begin
           fail($sformatf("apply beat %0d carries x or u of another sample", apply_index));
         end
         if (align_model_beat.first !== (apply_index == 0) ||
-            align_model_beat.last !== (apply_index == count - 1)) begin
+            align_model_beat.last !== (apply_index == count + 2 * ApplyMargin - 1)) begin
           fail($sformatf("apply beat %0d with wrong first or last", apply_index));
         end
       end
@@ -345,17 +351,18 @@ module tb_align;
       fail($sformatf("case %0d: apply pass did not finish", index));
     end
     @(posedge clk);
-    if (apply_index != count) begin
-      fail($sformatf("case %0d: %0d apply beats, expected %0d", index, apply_index, count));
+    if (apply_index != count + 2 * ApplyMargin) begin
+      fail($sformatf("case %0d: %0d apply beats, expected %0d", index, apply_index,
+                     count + 2 * ApplyMargin));
     end
     apply_phase = 1'b0;
     $fclose(apply_fd);
 
-    $fwrite(results_fd, "%0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d\n", index,
+    $fwrite(results_fd, "%0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d\n", index,
             result.lag, result.frac, int'($signed(result.gain.re)), int'($signed(result.gain.im)),
             int'($signed(result.gain.exp)), int'($signed(result.gain_inv.re)), int'($signed
             (result.gain_inv.im)), int'($signed(result.gain_inv.exp)), align_adapt_no_peak,
-            align_adapt_no_gain, clocks, apply_clocks, straddles);
+            align_adapt_no_gain, clocks, apply_clocks, straddles, align_adapt_edge);
   endtask
 
   initial begin
