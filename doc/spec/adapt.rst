@@ -106,6 +106,10 @@ answers with ``count`` beats (``lbg_pass_beat_t``), valid and ready, where beat 
 of reference sample ``ref_first + i`` and the equalized observation ``q(obs_first + i)``, with
 ``first`` on beat 0 and ``last`` on beat ``count - 1``. Every sample index outside 0 to 8191 reads
 as zero, for x, u and the observation alike, including the neighbours that the equalizer needs.
+The engine's own passes never use that rule: the history pass and every pass of the alignment
+section lie inside the buffers with the equalizer's neighbours, and a checker bound to the
+reader asserts it on every request, as it asserts that a pass reads each word of its span once,
+in order, and no other.
 
 The reader fetches whole words through the capture engine's read port, four samples of x and u a
 transmit word and eight observation samples a word. It keeps at most four words of each buffer

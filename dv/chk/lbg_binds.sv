@@ -64,6 +64,16 @@ bind lbg_ram_1r1w lbg_ram_chk #(
     .addr(read_addr)
 );
 
+// Capture reader of the adaptation engine, whose passes must stay inside the buffers
+bind lbg_adapt_reader lbg_adapt_reader_chk u_reader_chk (
+    .clk                    (clk),
+    .rst_n                  (rst_n),
+    .adapt_reader_req       (adapt_reader_req),
+    .reader_adapt_req_ready (reader_adapt_req_ready),
+    .reader_capture_rd_req  (reader_capture_rd_req),
+    .capture_reader_rd_ready(capture_reader_rd_ready)
+);
+
 bind lbg_gmp_actuator lbg_gmp_chk u_gmp_chk (
     .clk                (clk),
     .rst_n              (rst_n),

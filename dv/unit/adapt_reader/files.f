@@ -9,4 +9,5 @@ rtl/adapt/lbg_adapt_reader.sv
 rtl/adapt/lbg_obs_model.sv
 dv/chk/lbg_fifo_chk.sv
 dv/chk/lbg_axis_chk.sv
+dv/chk/lbg_adapt_reader_chk.sv
 dv/unit/adapt_reader/tb_adapt_reader.sv

@@ -92,6 +92,19 @@ module tb_adapt_reader;
       .level   (level)
   );
 
+  // The edge passes below reach outside the buffers on purpose, to check the zeros there, so
+  // only the reads themselves are held to the passes
+  bind lbg_adapt_reader lbg_adapt_reader_chk #(
+      .RequestsInside(1'b0)
+  ) u_unit_reader_chk (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .adapt_reader_req       (adapt_reader_req),
+      .reader_adapt_req_ready (reader_adapt_req_ready),
+      .reader_capture_rd_req  (reader_capture_rd_req),
+      .capture_reader_rd_ready(capture_reader_rd_ready)
+  );
+
   bind lbg_skid lbg_axis_chk #(
       .Width(Width)
   ) u_unit_skid_chk (
@@ -538,6 +551,22 @@ module tb_adapt_reader;
     run_pass(Samples - 1, Samples - 1, 1);
     drain();
     run_pass(Samples - 3, Samples - 9, 40);
+    drain();
+
+    // The engine's passes at their extremes: the history pass, the last correlation pass, a
+    // straddling refinement at lag 63, and the gain and apply passes of N = 8,064 at lags 0
+    // and 63
+    run_pass(ProcRefStart - HistSamples, ProcRefStart - HistSamples, HistSamples);
+    drain();
+    run_pass(32, 80, 1024 + 15);
+    drain();
+    run_pass(17, 87, 1024 + 16);
+    drain();
+    run_pass(18, 25 + 63, ProcMaxSamples + 15);
+    drain();
+    run_pass(0, 7, ProcMaxSamples + 51);
+    drain();
+    run_pass(0, 7 + 63, ProcMaxSamples + 51);
     drain();
     timing_check = 1'b0;
     $display("timing: done");
