@@ -305,6 +305,11 @@ TESTS += [
     Test("farrow_coeffs", "python3 rtl/adapt/gen_farrow_coeffs.py --check"),
 ]
 
+# Error low-pass of the observation model: the committed table and its measured response
+TESTS += [
+    Test("error_lowpass_coeffs", "python3 rtl/adapt/gen_error_lowpass.py --check"),
+]
+
 # Capture reader, equalizer and error stage of the adaptation engine against the testbench's own
 # model of the engine section
 TESTS += [

@@ -7,6 +7,7 @@ rtl/capture/lbg_capture_pkg.sv
 rtl/adapt/lbg_adapt_pkg.sv
 rtl/adapt/lbg_adapt_ctrl_pkg.sv
 rtl/adapt/lbg_farrow_coeffs_pkg.sv
+rtl/adapt/lbg_error_lowpass_pkg.sv
 rtl/adapt/lbg_neq_pkg.sv
 rtl/adapt/lbg_solver_pkg.sv
 rtl/adapt/lbg_solver_seed_pkg.sv
