@@ -139,21 +139,23 @@ the identity (``h_2 = 0x4000``, the others zero), for which ``q(n) = o(n)`` exac
 Error stage
 ~~~~~~~~~~~
 
-The apply pass of ``lbg_align`` gives, for processed sample i = 0 to N-1, x and u of reference
-sample 8+i and the equalized observation delayed onto that sample, ``o_d``. The error stage
-removes the gain of the coupler path with ``g_inv = 1/g``, keeps only the distortion against u,
-weights it onto the main lobe with the weight w of the capture's chain, beam and port, and
-compares the main lobe with x:
+The apply pass of ``lbg_align`` gives N + 36 beats, for processed samples i = -18 to N+17 in
+this order, with ``first`` on i = -18 and ``last`` on i = N+17. Beat i carries x and u of
+reference sample 32+i and the equalized observation delayed onto that sample, ``o_d``. For every
+beat the error stage removes the gain of the coupler path with ``g_inv = 1/g``, keeps only the
+distortion against u and weights it onto the main lobe with the weight w of the capture's chain,
+beam and port. The main-lobe estimate then passes a fixed low-pass before it is compared with x:
 
 .. code-block:: text
 
-   d_p = o_d * g_inv - u
-   ml  = u + w * d_p
-   e   = ml - x
+   d_p  = o_d * g_inv - u
+   ml   = u + w * d_p
+   ml_f = lowpass(ml)
+   e    = ml_f - x
 
 No second gain fit is made on ml. The distortion ``d_p`` is orthogonal to u, so e keeps the
 actuator's own linear gain at one. Exactly in integers and per component, with ``m`` the
-mantissas and ``E`` the exponent of ``g_inv`` (``lbg_cgain_t``) and w in Q2.14:
+mantissas and ``E`` the exponent of ``g_inv`` (``lbg_cgain_t``) and w in Q2.14, every beat gives
 
 .. code-block:: text
 
@@ -167,26 +169,76 @@ mantissas and ``E`` the exponent of ``g_inv`` (``lbg_cgain_t``) and w in Q2.14:
    t.i = d.i * w.i - d.q * w.q
    t.q = d.i * w.q + d.q * w.i
    ml  = clamp(u + floor((t + 8192) / 16384), -32768, 32767)
-   e   = clamp(ml - x, -32768, 32767)
 
 The distortion saturates symmetrically at 32767, so every sum of two weight products fits 32
 bits. For example a gain of exactly one gives ``g_inv`` mantissas (65536, 0) with E = -16, so
 s = 14, y = o_d and d = o_d - u.
 
-The stage sends every sample to ``lbg_quality`` as an ``lbg_ml_beat_t`` (x, ml and e, first and
-last marked), never stalled, 11 clocks after it takes the beat from ``lbg_align``. It also sends
-an ``lbg_xe_beat_t`` stream, valid and ready, toward the normal-equation accumulator: the seven
-history beats (``hist`` set, x of reference samples 1 to 7, e zero) and then one beat per
-processed sample with x and e, ``last`` on sample N-1. For a capture that the control
+The low-pass is a zero-phase symmetric FIR of 37 taps at the DPD rate with the coefficients
+c_k (k = -18 to 18, ``c_-k = c_k``) in Q1.17. For processed samples i = 0 to N-1 and per
+component,
+
+.. code-block:: text
+
+   S(i)    = sum over k = -18..18 of c_|k| * ml(i+k)
+   ml_f(i) = clamp(floor((S(i) + 65536) / 131072), -32768, 32767)
+   e(i)    = clamp(ml_f(i) - x(i), -32768, 32767)
+
+so ml_f is the filtered ml rounded to whole units (halves upward) and saturated. Every ml(i+k)
+comes from a beat of the same pass, which is why the pass runs 18 samples beyond the processed
+ones at either end. The reference x is delayed to the centre of the filter and never filtered.
+The filter sees ml only after u has been added, so u needs no delay of its own. The basis
+functions of the accumulator are not filtered either. The coefficients c_0 to c_18 are
+
+.. code-block:: text
+
+   113543, 16946, -15277, 12747, -9689, 6478, -3478, 979, 842, -1929,
+   2342, -2228, 1779, -1186, 612, -163, -114, 224, -421
+
+They are the equiripple design of ``rtl/adapt/gen_error_lowpass.py`` (passband to 0.40 of the
+DPD rate weighted 5, stopband from 0.46), kept in ``lbg_error_lowpass_pkg``. Quantized, the
+gain lies within -0.040 to +0.040 dB of one up to 0.40 of the DPD rate and at -32.8 dB or
+below from 0.46 to 0.50, against the required +-0.05 dB and -30 dB, as ``python3
+rtl/adapt/gen_error_lowpass.py --check`` measures. The absolute values of the coefficients add
+up to 2.048, so S needs 35 bits and a sum near full scale can saturate ml_f.
+
+The stage numbers the beats it takes from each ``first`` beat on, so beat b of a pass (b = 0 to
+N+35) carries processed sample b-18, and the beat that completes the filter span of processed
+sample i is beat i+36. Beats 0 to 35 give no output, and every later beat gives the output of
+processed sample b-36, so a pass gives exactly N outputs. A ``first`` beat restarts the count,
+also in the middle of a pass. The outputs go to ``lbg_quality`` as ``lbg_ml_beat_t`` beats (x(i),
+ml_f(i) and e(i), ``first`` on i = 0 and ``last`` on i = N-1), never stalled. The stage also
+sends an ``lbg_xe_beat_t`` stream, valid and ready, toward the normal-equation accumulator: the
+seven history beats (``hist`` set, x of reference samples 25 to 31, e zero) and then one beat per
+processed sample with x(i) and e(i), ``last`` on i = N-1. For a capture that the control
 accumulates the stream goes to ``lbg_neq_accum`` with the active ``GMP_X_DELAY`` and
 ``GMP_MAG_DELAY`` of the capture's chain, and otherwise its ready is held high and the beats are
-dropped. The stage takes a beat from ``lbg_align`` only when its 16-entry accumulator queue has
-room for it, so the accumulator (27 clocks a sample) slows the apply pass and loses nothing.
-A processed sample that the stage takes from ``lbg_align`` in clock a is offered to the
-accumulator from clock a+13, or from the clock after the sample before it was taken if that is
-later. So with an accumulator that is ready, the first processed sample of a pass whose beat 0
-leaves ``lbg_align`` at once is taken 13 clocks after it, and every later one 27 clocks after
-the one before.
+dropped.
+
+The stage takes a beat from ``lbg_align`` only when its 32-entry accumulator queue has room for
+the output that the beat will produce. The credit count includes every output beat in the
+pipeline and in the queue, and beats 0 to 35 of a pass take no credit, so the accumulator
+(27 clocks a sample) slows the apply pass and nothing is lost. With the accumulator stream's
+ready held high the queue never fills and every beat is taken in the clock it is offered.
+
+The timing of the stage is fixed from the clock in which it takes a beat. Processed sample i is
+sent to ``lbg_quality`` 19 clocks after the stage takes beat i+36 (the beat of processed sample
+i+18), and it is offered to the accumulator from 21 clocks after that take, or from the clock
+after the accumulator took the beat before it (sample i-1, or the last history beat for i = 0)
+if that is later. So with an accumulator that is ready and a pass whose beats leave
+``lbg_align`` at once, one a clock from beat 0, processed sample 0 is taken by the accumulator
+57 clocks after beat 0, and every later sample 27 clocks after the one before. The main-lobe
+beat of the last processed sample comes 19 clocks after the stage takes the last beat of the
+pass.
+
+The low-pass is its own unit, ``lbg_obs_lowpass``. Its window of 37 samples and a delay line of
+x move only on beats that the stage takes, so a stalled accumulator changes the timing of the
+outputs but never their values. It adds each symmetric pair of ml, multiplies the 19 sums per
+component by the constant coefficients in 17x18-bit products, and adds the products in a tree
+of one level a clock. Each product is split into its low 17 bits and the rest, and the two parts
+are summed in separate trees of at most 23 bits, because ``floor((S + 2^16) / 2^17)`` is the sum
+of the high parts plus ``floor((sum of the low parts + 2^16) / 2^17)``. The whole filter takes
+eight clocks and e one more.
 
 Clock count
 ~~~~~~~~~~~
