@@ -185,8 +185,9 @@ package lbg_adapt_pkg;
 
   localparam int unsigned EqLatency = 7;
 
-  // Clocks from a beat taken from the alignment to its main-lobe beat
-  localparam int unsigned ErrorLatency = 11;
+  // Clocks from taking the beat that completes a filter span (processed sample i + 18) to the
+  // main-lobe beat of processed sample i
+  localparam int unsigned ErrorLatency = 19;
 
   // Pass of the seven x history samples that precede processed sample 0
   localparam int unsigned HistSamples = 7;

@@ -3,12 +3,15 @@
 // The equalizer filters the observation of every reader beat with the five complex taps of the
 // capture's chain and port, in a fixed seven-clock pipeline that the reader credits. The error
 // stage takes the aligned beats of the apply pass, removes the coupler gain with 1/g, keeps the
-// port distortion against u, weights it onto the main lobe and sends ml and e = ml - x to the
-// quality monitor. The same samples, behind seven history beats of x, go to the accumulator
-// stream, whose queue is credited so that a slow accumulator only slows the apply pass.
+// port distortion against u and weights it onto the main lobe. The main-lobe estimate passes
+// the error low-pass, so the pass carries LowpassHalf extra samples at either end, and only the
+// processed samples go on to the quality monitor as ml and e = ml - x. The same samples, behind
+// seven history beats of x, go to the accumulator stream, whose queue is credited so that a slow
+// accumulator only slows the apply pass.
 module lbg_obs_model
   import lbg_pkg::*;
   import lbg_adapt_pkg::*;
+  import lbg_error_lowpass_pkg::*;
 (
     input logic clk,
     input logic rst_n,
@@ -55,7 +58,7 @@ module lbg_obs_model
   // Adds after the products are kept to the width of their operands
   localparam int unsigned RoundWidth = ScaledWidth + 1;
   localparam int unsigned MainWidth = WeightRoundWidth + 1;
-  localparam int unsigned XeDepth = 16;
+  localparam int unsigned XeDepth = 32;
   localparam int unsigned HistDepth = 8;
   localparam int unsigned XeCountWidth = $clog2(XeDepth + 1);
   localparam int unsigned HistCountWidth = $clog2(HistSamples + 1);
@@ -67,6 +70,14 @@ module lbg_obs_model
   localparam logic signed [SumWidth-1:0] WeightRound = SumWidth'(1) <<< (WeightDrop - 1);
   localparam logic [XeCountWidth-1:0] XeCredits = XeCountWidth'(XeDepth);
   localparam logic [HistCountWidth-1:0] HistLast = HistCountWidth'(HistSamples);
+
+  // Beats of a pass before the first one that completes a filter span
+  localparam int unsigned LeadBeats = LowpassTaps - 1;
+  localparam int unsigned BeatCountWidth = $clog2(LowpassTaps + 1);
+  localparam logic [BeatCountWidth-1:0] LeadCount = BeatCountWidth'(LeadBeats);
+  localparam logic [BeatCountWidth-1:0] BeatCountFull = BeatCountWidth'(LowpassTaps);
+  // Stages from the take to ml, the last of them feeding the low-pass
+  localparam int unsigned ModelStages = 10;
 
   typedef logic signed [SampleWidth-1:0] sample_t;
   typedef logic signed [WideWidth-1:0] wide_t;
@@ -83,6 +94,22 @@ module lbg_obs_model
     lbg_iq_t x;
     lbg_iq_t e;
   } xe_body_t;
+
+  // Beat of the error stage: whether it completes a filter span, and whether that span is the
+  // pass's first
+  typedef struct packed {
+    logic    output_beat;
+    logic    output_first;
+    logic    last;
+    lbg_iq_t x;
+    lbg_iq_t u;
+  } err_side_t;
+
+  typedef struct packed {
+    logic output_beat;
+    logic output_first;
+    logic last;
+  } err_tag_t;
 
   function automatic logic signed [SampleWidth-1:0] sat_sample(input wide_t value);
     if (value > wide_t'(32767)) return 16'sh7FFF;
@@ -237,18 +264,17 @@ module lbg_obs_model
   logic signed [WeightRoundWidth-1:0] err_r_i_s8_q;
   logic signed [WeightRoundWidth-1:0] err_r_q_s8_q;
   lbg_iq_t err_ml_s9_q;
-  lbg_iq_t err_ml_s10_q;
-  lbg_iq_t err_e_s10_q;
-  logic [ErrorLatency-1:0] err_valid_q;
-  side_t [ErrorLatency-1:0] err_side_q;
+  logic [ModelStages-1:0] err_valid_q;
+  err_side_t [ModelStages-1:0] err_side_q;
+  logic [BeatCountWidth-1:0] err_beats_q;
+  logic err_output_beat;
+  logic err_output_first;
   logic signed [RoundWidth-1:0] err_half_i;
   logic signed [RoundWidth-1:0] err_half_q;
   logic signed [RoundWidth-1:0] err_dist_i;
   logic signed [RoundWidth-1:0] err_dist_q;
   logic signed [MainWidth-1:0] err_main_i;
   logic signed [MainWidth-1:0] err_main_q;
-  logic signed [RoundWidth-1:0] err_error_i;
-  logic signed [RoundWidth-1:0] err_error_q;
 
   // The scale 2^(E+2) of g_inv becomes a right shift by s-1 with a final halving for the
   // rounding, or a left shift by -s. Shifts past the clamps give the same result.
@@ -271,28 +297,46 @@ module lbg_obs_model
     end
   end
 
-  // A beat is taken only when the accumulator queue has a place for it
+  // A beat is taken only when the accumulator queue has a place for the output it will give.
+  // The first LeadBeats beats of a pass give none.
   assign model_align_beat_ready = xe_count_q != XeCredits;
   assign err_take = align_model_beat.valid && model_align_beat_ready;
+  assign err_output_beat = !align_model_beat.first && err_beats_q >= LeadCount;
+  assign err_output_first = !align_model_beat.first && err_beats_q == LeadCount;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      err_beats_q <= '0;
+    end else if (err_take) begin
+      if (align_model_beat.first) begin
+        err_beats_q <= BeatCountWidth'(1);
+      end else if (err_beats_q != BeatCountFull) begin
+        err_beats_q <= err_beats_q + 1'b1;
+      end
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       err_valid_q <= '0;
     end else begin
-      err_valid_q <= {err_valid_q[ErrorLatency-2:0], err_take};
+      err_valid_q <= {err_valid_q[ModelStages-2:0], err_take};
     end
   end
 
   always_ff @(posedge clk) begin
     if (err_take) begin
-      err_side_q[0].first <= align_model_beat.first;
+      err_side_q[0].output_beat <= err_output_beat;
+      err_side_q[0].output_first <= err_output_first;
       err_side_q[0].last <= align_model_beat.last;
       err_side_q[0].x <= align_model_beat.x;
       err_side_q[0].u <= align_model_beat.u;
       err_o_s0_q <= align_model_beat.o;
     end
-    for (int s = 1; s < ErrorLatency; s++) begin
-      err_side_q[s] <= err_side_q[s-1];
+    for (int s = 1; s < ModelStages; s++) begin
+      if (err_valid_q[s-1]) begin
+        err_side_q[s] <= err_side_q[s-1];
+      end
     end
   end
 
@@ -321,14 +365,12 @@ module lbg_obs_model
   end
 
   // Narrow adds after the products, each into its own width
-  assign err_half_i  = RoundWidth'(err_scaled_i_s3_q) + RoundWidth'(1);
-  assign err_half_q  = RoundWidth'(err_scaled_q_s3_q) + RoundWidth'(1);
-  assign err_dist_i  = RoundWidth'(err_y_i_s4_q) - RoundWidth'(err_side_q[4].u.i);
-  assign err_dist_q  = RoundWidth'(err_y_q_s4_q) - RoundWidth'(err_side_q[4].u.q);
-  assign err_main_i  = MainWidth'(err_side_q[8].u.i) + MainWidth'(err_r_i_s8_q);
-  assign err_main_q  = MainWidth'(err_side_q[8].u.q) + MainWidth'(err_r_q_s8_q);
-  assign err_error_i = RoundWidth'(err_ml_s9_q.i) - RoundWidth'(err_side_q[9].x.i);
-  assign err_error_q = RoundWidth'(err_ml_s9_q.q) - RoundWidth'(err_side_q[9].x.q);
+  assign err_half_i = RoundWidth'(err_scaled_i_s3_q) + RoundWidth'(1);
+  assign err_half_q = RoundWidth'(err_scaled_q_s3_q) + RoundWidth'(1);
+  assign err_dist_i = RoundWidth'(err_y_i_s4_q) - RoundWidth'(err_side_q[4].u.i);
+  assign err_dist_q = RoundWidth'(err_y_q_s4_q) - RoundWidth'(err_side_q[4].u.q);
+  assign err_main_i = MainWidth'(err_side_q[8].u.i) + MainWidth'(err_r_i_s8_q);
+  assign err_main_q = MainWidth'(err_side_q[8].u.q) + MainWidth'(err_r_q_s8_q);
 
   always_ff @(posedge clk) begin
     if (gain_right_q) begin
@@ -361,22 +403,77 @@ module lbg_obs_model
     err_r_q_s8_q <= WeightRoundWidth'((err_t_q_s7_q + WeightRound) >>> WeightDrop);
   end
 
-  // Main lobe and error
+  // Main lobe
   always_ff @(posedge clk) begin
     err_ml_s9_q.i <= sat_sample(wide_t'(err_main_i));
     err_ml_s9_q.q <= sat_sample(wide_t'(err_main_q));
-    err_ml_s10_q  <= err_ml_s9_q;
-    err_e_s10_q.i <= sat_sample(wide_t'(err_error_i));
-    err_e_s10_q.q <= sat_sample(wide_t'(err_error_q));
+  end
+
+  // Low-pass, with x taken to the filter centre beside it
+  err_tag_t lowpass_in_tag;
+  err_tag_t lowpass_out_tag;
+  logic lowpass_out_valid;
+  lbg_iq_t lowpass_out_ml;
+  lbg_iq_t lowpass_out_x;
+
+  assign lowpass_in_tag.output_beat = err_side_q[ModelStages-1].output_beat;
+  assign lowpass_in_tag.output_first = err_side_q[ModelStages-1].output_first;
+  assign lowpass_in_tag.last = err_side_q[ModelStages-1].last;
+
+  lbg_obs_lowpass #(
+      .TagWidth($bits(err_tag_t))
+  ) u_lowpass (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .model_lowpass_valid(err_valid_q[ModelStages-1]),
+      .model_lowpass_ml   (err_ml_s9_q),
+      .model_lowpass_x    (err_side_q[ModelStages-1].x),
+      .model_lowpass_tag  (lowpass_in_tag),
+      .lowpass_model_valid(lowpass_out_valid),
+      .lowpass_model_ml   (lowpass_out_ml),
+      .lowpass_model_x    (lowpass_out_x),
+      .lowpass_model_tag  (lowpass_out_tag)
+  );
+
+  // Error of the processed samples
+  logic signed [RoundWidth-1:0] err_error_i;
+  logic signed [RoundWidth-1:0] err_error_q;
+  logic err_out_valid_q;
+  logic err_out_first_q;
+  logic err_out_last_q;
+  lbg_iq_t err_out_x_q;
+  lbg_iq_t err_out_ml_q;
+  lbg_iq_t err_out_e_q;
+
+  assign err_error_i = RoundWidth'(lowpass_out_ml.i) - RoundWidth'(lowpass_out_x.i);
+  assign err_error_q = RoundWidth'(lowpass_out_ml.q) - RoundWidth'(lowpass_out_x.q);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      err_out_valid_q <= 1'b0;
+    end else begin
+      err_out_valid_q <= lowpass_out_valid && lowpass_out_tag.output_beat;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (lowpass_out_valid) begin
+      err_out_first_q <= lowpass_out_tag.output_first;
+      err_out_last_q <= lowpass_out_tag.last;
+      err_out_x_q <= lowpass_out_x;
+      err_out_ml_q <= lowpass_out_ml;
+      err_out_e_q.i <= sat_sample(wide_t'(err_error_i));
+      err_out_e_q.q <= sat_sample(wide_t'(err_error_q));
+    end
   end
 
   always_comb begin
-    model_quality_beat.valid = err_valid_q[ErrorLatency-1];
-    model_quality_beat.first = err_side_q[ErrorLatency-1].first;
-    model_quality_beat.last = err_side_q[ErrorLatency-1].last;
-    model_quality_beat.x = err_side_q[ErrorLatency-1].x;
-    model_quality_beat.ml = err_ml_s10_q;
-    model_quality_beat.e = err_e_s10_q;
+    model_quality_beat.valid = err_out_valid_q;
+    model_quality_beat.first = err_out_first_q;
+    model_quality_beat.last = err_out_last_q;
+    model_quality_beat.x = err_out_x_q;
+    model_quality_beat.ml = err_out_ml_q;
+    model_quality_beat.e = err_out_e_q;
   end
 
   // ---------------------------------------------------------------------------------------
@@ -397,10 +494,10 @@ module lbg_obs_model
   logic [HistCountWidth-1:0] hist_sent_q;
   logic hist_phase;
 
-  assign xe_push = err_valid_q[ErrorLatency-1];
-  assign xe_push_body.last = err_side_q[ErrorLatency-1].last;
-  assign xe_push_body.x = err_side_q[ErrorLatency-1].x;
-  assign xe_push_body.e = err_e_s10_q;
+  assign xe_push = err_out_valid_q;
+  assign xe_push_body.last = err_out_last_q;
+  assign xe_push_body.x = err_out_x_q;
+  assign xe_push_body.e = err_out_e_q;
 
   lbg_fifo #(
       .Depth(XeDepth),
@@ -452,8 +549,8 @@ module lbg_obs_model
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       xe_count_q <= '0;
-    end else if (err_take != xe_pop) begin
-      xe_count_q <= err_take ? xe_count_q + 1'b1 : xe_count_q - 1'b1;
+    end else if ((err_take && err_output_beat) != xe_pop) begin
+      xe_count_q <= xe_pop ? xe_count_q - 1'b1 : xe_count_q + 1'b1;
     end
   end
 
