@@ -223,11 +223,11 @@ ready held high the queue never fills and every beat is taken in the clock it is
 
 The timing of the stage is fixed from the clock in which it takes a beat. Processed sample i is
 sent to ``lbg_quality`` 19 clocks after the stage takes beat i+36 (the beat of processed sample
-i+18), and it is offered to the accumulator from 21 clocks after that take, or from the clock
+i+18), and it is offered to the accumulator from 22 clocks after that take, or from the clock
 after the accumulator took the beat before it (sample i-1, or the last history beat for i = 0)
 if that is later. So with an accumulator that is ready and a pass whose beats leave
 ``lbg_align`` at once, one a clock from beat 0, processed sample 0 is taken by the accumulator
-57 clocks after beat 0, and every later sample 27 clocks after the one before. The main-lobe
+58 clocks after beat 0, and every later sample 27 clocks after the one before. The main-lobe
 beat of the last processed sample comes 19 clocks after the stage takes the last beat of the
 pass.
 
