@@ -324,6 +324,15 @@ TESTS += [
          build="make -s unit-adapt_reader-small"),
 ]
 
+# Error stage of the observation model against the formulas of its specification, with
+# backpressure, resets and the low-pass response on tones
+TESTS += [
+    Test("unit_obs_model", "python3 dv/unit/obs_model/run_obs_model.py --seed 1",
+         build="make -s unit-obs_model"),
+    Test("unit_obs_model_seed2", "python3 dv/unit/obs_model/run_obs_model.py --seed 2",
+         build="make -s unit-obs_model"),
+]
+
 # Closed loop on the testbench plant in miniature: firmware calibration of one beam, then one
 # iteration of one capture run by the design, its trial decision against the reference model
 TESTS += [

@@ -240,6 +240,43 @@ are summed in separate trees of at most 23 bits, because ``floor((S + 2^16) / 2^
 of the high parts plus ``floor((sum of the low parts + 2^16) / 2^17)``. The whole filter takes
 eight clocks and e one more.
 
+The unit testbench (``dv/unit/obs_model``, run by ``dv/unit/obs_model/run_obs_model.py``) plays
+37 apply passes through ``lbg_obs_model`` and checks every main-lobe and accumulator beat, and
+the clock it comes in, against a model of this section. The passes cover every exponent range
+of ``g_inv``, random gaps in the apply pass, an accumulator side that stalls at random or takes
+a beat every 27 clocks, full-scale samples that saturate ml_f, passes of 1, 2 and 8,064
+samples, a pass cut short and restarted by the next first beat, and resets in mid-pass and
+within the first 36 beats. Complex tones of amplitude 20,000 through a unit gain and weight
+(so ml is the tone) give the gains of ml_f below, with seed 1 (``unit_obs_model``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Tone (of the DPD rate)
+     - Gain of the coefficients (dB)
+     - Measured on ml_f (dB)
+   * - 0.10
+     - -0.017
+     - -0.017
+   * - -0.25
+     - +0.036
+     - +0.036
+   * - 0.30
+     - +0.040
+     - +0.040
+   * - 0.39
+     - +0.034
+     - +0.034
+   * - 0.47 and -0.47
+     - -33.30
+     - -33.30
+   * - 0.49
+     - -38.94
+     - -38.94
+
+The test requires a passband tone within 0.002 dB of the coefficients' gain and within 0.05 dB
+of one, with no phase shift, and a stopband tone 30 dB down or more.
+
 Clock count
 ~~~~~~~~~~~
 
