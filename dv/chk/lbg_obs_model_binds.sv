@@ -1,0 +1,14 @@
+// Checker binds of the observation model
+bind lbg_obs_model lbg_obs_model_chk #(
+    .XeDepth(XeDepth)
+) u_obs_model_chk (
+    .clk                   (clk),
+    .rst_n                 (rst_n),
+    .err_take              (err_take),
+    .err_output_beat       (err_output_beat),
+    .xe_push               (xe_push),
+    .xe_count_q            (xe_count_q),
+    .xe_level              (xe_level),
+    .model_align_beat_ready(model_align_beat_ready),
+    .model_quality_beat    (model_quality_beat)
+);
