@@ -278,69 +278,91 @@ def parse(path):
     return takes, quality, accum, events
 
 
+class Stream:
+    """Position in one output stream, pass by pass."""
+
+    def __init__(self, passes, field_name, what):
+        self.passes = passes
+        self.field_name = field_name
+        self.what = what
+        self.current = 0
+        self.position = [0] * len(passes)
+
+    def expected(self, k):
+        return getattr(self.passes[k], self.field_name)
+
+    def complete(self, k):
+        return self.position[k] == len(self.expected(k))
+
+    def next_beat(self):
+        """Pass and index of the next expected beat, or None after every pass."""
+        while self.current < len(self.passes) and self.complete(self.current):
+            self.current += 1
+        if self.current >= len(self.passes):
+            return None
+        k = self.current
+        self.position[k] += 1
+        return k, self.position[k] - 1
+
+    def reset_in(self, reset_pass, checker):
+        """A reset ends the pass it falls in, so every earlier pass must be complete."""
+        for k in range(self.current, reset_pass):
+            checker.expect(self.complete(k),
+                           f"pass {self.passes[k].name}: {self.what} missing before reset")
+        self.current = reset_pass + 1
+
+    def check_complete(self, k, checker):
+        checker.expect(self.complete(k), f"pass {self.passes[k].name}: {self.position[k]} of "
+                       f"{len(self.expected(k))} {self.what}")
+
+
 def check(passes, takes, quality, accum, events, checker):
     """Walk the dump in order, pass by pass, with a reset ending the pass it falls in."""
-    q_pos = {k: 0 for k in range(len(passes))}
-    x_pos = {k: 0 for k in range(len(passes))}
-    q_pass = 0
-    x_pass = 0
+    quality_stream = Stream(passes, "expected_quality", "main-lobe beats")
+    accum_stream = Stream(passes, "expected_accum", "accumulator beats")
     prev_accum_take = None
     measured = {}
     ended = False
     for kind, value in events:
-        if kind == "P":
-            continue
         if kind == "E":
             ended = True
-            continue
-        if kind == "R":
-            # Everything before the reset belongs to passes up to the reset pass
-            reset_pass = value
-            for k in range(q_pass, reset_pass):
-                checker.expect(q_pos[k] == len(passes[k].expected_quality),
-                               f"pass {passes[k].name}: main-lobe beats missing before reset")
-            for k in range(x_pass, reset_pass):
-                checker.expect(x_pos[k] == len(passes[k].expected_accum),
-                               f"pass {passes[k].name}: accumulator beats missing before reset")
-            q_pass = x_pass = reset_pass + 1
+        elif kind == "R":
+            quality_stream.reset_in(value, checker)
+            accum_stream.reset_in(value, checker)
             prev_accum_take = None
-            continue
-        if kind == "Q":
+        elif kind == "Q":
             cycle, first, last, x, ml, e = quality[value]
-            while q_pass < len(passes) and q_pos[q_pass] == len(passes[q_pass].expected_quality):
-                q_pass += 1
-            if q_pass >= len(passes):
+            place = quality_stream.next_beat()
+            if place is None:
                 checker.expect(False, f"main-lobe beat at clock {cycle} after every pass")
                 continue
-            p = passes[q_pass]
-            i = q_pos[q_pass]
+            k, i = place
+            p = passes[k]
             want = p.expected_quality[i]
             checker.expect((first, last, x, ml, e) == want,
                            f"pass {p.name} sample {i}: main-lobe beat first {first} last {last} "
                            f"x {x} ml {ml} e {e}, expected {want}")
-            take = takes.get((q_pass, i + LEAD_BEATS))
+            take = takes.get((k, i + LEAD_BEATS))
             checker.expect(take is not None and cycle == take[1] + QUALITY_CLOCKS,
                            f"pass {p.name} sample {i}: main-lobe beat in clock {cycle}, "
                            f"beat {i + LEAD_BEATS} taken in {take}")
             if p.tone is not None:
-                measured.setdefault(q_pass, []).append(ml)
-            q_pos[q_pass] += 1
-        if kind == "X":
+                measured.setdefault(k, []).append(ml)
+        elif kind == "X":
             offer, take_cycle, hist, last, x, e = accum[value]
-            while x_pass < len(passes) and x_pos[x_pass] == len(passes[x_pass].expected_accum):
-                x_pass += 1
-            if x_pass >= len(passes):
+            place = accum_stream.next_beat()
+            if place is None:
                 checker.expect(False, f"accumulator beat at clock {take_cycle} after every pass")
                 continue
-            p = passes[x_pass]
-            j = x_pos[x_pass]
+            k, j = place
+            p = passes[k]
             want = p.expected_accum[j]
             got = (hist, last, x, e if not hist else (0, 0))
             checker.expect(got == want, f"pass {p.name} accumulator beat {j}: {got}, "
                            f"expected {want}")
             if not hist:
                 i = j - len(p.hist)
-                take = takes.get((x_pass, i + LEAD_BEATS))
+                take = takes.get((k, i + LEAD_BEATS))
                 earliest = None if take is None else take[1] + ACCUM_CLOCKS
                 if earliest is not None and prev_accum_take is not None:
                     earliest = max(earliest, prev_accum_take + 1)
@@ -348,18 +370,13 @@ def check(passes, takes, quality, accum, events, checker):
                                f"pass {p.name} sample {i}: offered to the accumulator in clock "
                                f"{offer}, expected {earliest}")
             prev_accum_take = take_cycle
-            x_pos[x_pass] += 1
     checker.expect(ended, "the testbench did not finish")
 
     # Passes that ran to their end gave every beat
-    reset_passes = {k for k, p in enumerate(passes) if p.reset_beat >= 0}
     for k, p in enumerate(passes):
-        if k in reset_passes:
-            continue
-        checker.expect(q_pos[k] == len(p.expected_quality),
-                       f"pass {p.name}: {q_pos[k]} of {len(p.expected_quality)} main-lobe beats")
-        checker.expect(x_pos[k] == len(p.expected_accum),
-                       f"pass {p.name}: {x_pos[k]} of {len(p.expected_accum)} accumulator beats")
+        if p.reset_beat < 0:
+            quality_stream.check_complete(k, checker)
+            accum_stream.check_complete(k, checker)
 
     # The credit held beats back where the accumulator is slow, and ml_f saturated
     held = sum(1 for (offer, take) in takes.values() if take > offer)
