@@ -305,6 +305,11 @@ TESTS += [
     Test("farrow_coeffs", "python3 rtl/adapt/gen_farrow_coeffs.py --check"),
 ]
 
+# Error low-pass of the observation model: the committed table and its measured response
+TESTS += [
+    Test("error_lowpass_coeffs", "python3 rtl/adapt/gen_error_lowpass.py --check"),
+]
+
 # Capture reader, equalizer and error stage of the adaptation engine against the testbench's own
 # model of the engine section
 TESTS += [
@@ -317,6 +322,15 @@ TESTS += [
     Test("unit_adapt_reader_small",
          f"build/unit_adapt_reader_small/Vtb +seed=1 +verilator+seed+1 {RANDOM_INIT}",
          build="make -s unit-adapt_reader-small"),
+]
+
+# Error stage of the observation model against the formulas of its specification, with
+# backpressure, resets and the low-pass response on tones
+TESTS += [
+    Test("unit_obs_model", "python3 dv/unit/obs_model/run_obs_model.py --seed 1",
+         build="make -s unit-obs_model"),
+    Test("unit_obs_model_seed2", "python3 dv/unit/obs_model/run_obs_model.py --seed 2",
+         build="make -s unit-obs_model"),
 ]
 
 # Closed loop on the testbench plant in miniature: firmware calibration of one beam, then one
