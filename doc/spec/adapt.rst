@@ -41,8 +41,8 @@ start (adaptation control section), with the settings still taken in T+1.
      - ``lbg_align`` is started with slot s and the processed sample count N, in the clock
        after the reader has taken in the last history sample (T+21)
    * - D
-     - ``lbg_align`` reports done with lag, fractional delay, g, g_inv and its two low-signal
-       flags
+     - ``lbg_align`` reports done with lag, fractional delay, g, g_inv, its two low-signal
+       flags and its edge flag
    * - D+1
      - ``lbg_align`` is told to run its apply pass, whose beats go through the error stage into
        ``lbg_quality``
@@ -53,17 +53,36 @@ start (adaptation control section), with the settings still taken in T+1.
 The engine is idle again from R+1 and can take the next head in R+1. While it measures, the
 capture engine ignores firmware releases of slot s, so the buffers cannot change underneath it.
 
+The edge flag (``align_adapt_edge``) is set when the integer lag of the correlation search,
+before the fractional refinement, is 0 or 63. The true delay may then lie outside the search,
+where the refinement cannot follow it, and a capture processed there can be up to half a
+sample off. So on a done with the edge flag set the engine skips the apply pass and ends the
+measurement at once: the results of slot s are written in clock D with ``RES_STATUS.EDGE``
+set, and ``adapt_capture_busy[s]`` falls (low from D+1), so R = D. This holds for every
+capture, also one that is measured only. Firmware moves the loop delay back into the search
+with ``CAP_DELAY``.
+
 Settings taken in clock T+1 are used for the whole measurement: the processed sample count N
 (``ADAPT_COUNT``), the equalizer taps of the capture's chain and port, the weight of its chain,
 beam and port, and the 32 channel-filter coefficients. Each is taken with every window write
 whose request arrived in clock T or earlier, so a write that arrives later, while the capture is
 measured, is used from the next capture on.
 
-The history pass reads x of reference samples 1 to 7 (a pass with reference and observation
-start 1 and count 7). Its beats go to the observation model instead of ``lbg_align``. We start
-the alignment only when the reader is free again, so every alignment pass finds the reader idle
-and the alignment's own timing holds. The history feeds the normal-equation accumulator only,
-so it changes no figure of the measurement.
+The history pass reads x of reference samples 25 to 31, the seven samples before processed
+sample 0 (a pass with reference and observation start 25 and count 7). Its beats go to the
+observation model instead of ``lbg_align``. We start the alignment only when the reader is free
+again, so every alignment pass finds the reader idle and the alignment's own timing holds. The
+history feeds the normal-equation accumulator only, so it changes no figure of the measurement.
+
+Nothing of a capture may reach the accumulator before the engine knows that it is not an edge
+capture. So from the take until the alignment's done the engine holds the accumulator stream
+of the error stage: ``accum_adapt_xe_ready`` does not reach the stage and no beat reaches the
+accumulator, so the seven history beats wait in the stage's accumulator queue. From D+1 the
+stream goes on to ``lbg_neq_accum`` when the edge flag is clear and the control accumulates
+the capture. Otherwise the stage's ready is held high and its beats are dropped, which for a
+capture that is not accumulated holds from the take on. An edge capture therefore does not even
+enter the accumulator's history, where its first beat would sample the column shifts and branch
+delays of an iteration that it opened.
 
 Results
 ~~~~~~~
@@ -83,6 +102,10 @@ Releasing a slot does not change its results.
    * - no peak, no gain
      - low-signal flags of ``lbg_align``
      - set when every correlation was zero, or when the gain fit found E or G zero
+   * - edge
+     - edge flag of ``lbg_align``
+     - set when the integer lag was 0 or 63; the apply pass was skipped, and NMSE, ACP and
+       reference energy read 0
    * - lag
      - integer delay found by ``lbg_align``
      - 0 to 63, observation samples beyond the coarse delay
@@ -192,39 +215,29 @@ Clock count
 ~~~~~~~~~~~
 
 One measurement takes R - T clocks, with the capture read port always ready. The alignment
-starts in T+22. Its search and gain phases take, by the formula of the alignment section with
-the reader's R = 23 clocks from a taken request to its beat 0,
+starts in T+22 and reports done in D = T + 22 + W, where W is the time of its search and gain
+phases by the formula of the alignment section, with the reader's 23 clocks from a taken
+request to its beat 0. W depends on N and, through the sum of d over the six refinement steps
+(0 to 6), on the capture. A capture whose done has the edge flag set ends in D:
 
 .. code-block:: text
 
-   D - (T+22) = 4 * (1024 + 15 + 23 + 36) + sum over six steps of (1024 + 3 + d + 23 + 22)
-                + N + 3 + 23 + 50
-              = 10,900 + N + sum of d                      (sum of d is 0 to 6)
+   R - T = 22 + W                                         (edge capture)
 
-The apply pulse follows in D+1, and the apply pass sends its last beat N + 3 + 23 + 12 clocks
-later. The error stage takes that beat at once and gives its main-lobe beat 11 clocks later,
-and the quality monitor is done 25 clocks after that, in R. Altogether
+Otherwise the apply pulse follows in D+1, and the apply pass sends its last beat P_a clocks
+after the pulse, with P_a from the alignment section for its N + 36 beats. The error stage takes
+that beat at once and gives the main-lobe beat of processed sample N - 1 L clocks later, with L
+from the error stage section. The quality monitor is done 25 clocks after that beat, in R.
+Altogether
 
 .. code-block:: text
 
-   R - T = 22 + (10,900 + N + sum of d) + 1 + (N + 38) + 11 + 25 = 10,997 + 2N + sum of d
-
-.. list-table::
-   :header-rows: 1
-
-   * - N
-     - R - T (clocks)
-     - at 491.52 MHz
-   * - 8,064
-     - 27,125 to 27,131
-     - 55.2 us
-   * - 1,024
-     - 13,045 to 13,051
-     - 26.5 us
+   R - T = 22 + W + 1 + P_a + L + 25 = 48 + W + P_a + L      (measured capture)
 
 The search works on 1,024 samples whatever N, so a short capture costs more than half of a long
-one. A low ``capture_adapt_rd_ready`` (a firmware buffer read) adds about one clock for every
-clock it is low while a pass is being read.
+one, and an edge capture costs about as much as the search of a long one. A low
+``capture_adapt_rd_ready`` (a firmware buffer read) adds about one clock for every clock it is
+low while a pass is being read.
 
 Registers and windows
 ~~~~~~~~~~~~~~~~~~~~~
@@ -291,7 +304,7 @@ read as zero.
      - ``RES_STATUS``
      - RO
      - ``0``
-     - 0 valid, 1 busy, 2 no peak, 3 no gain
+     - 0 valid, 1 busy, 2 no peak, 3 no gain, 4 edge
    * - ``0x104 + 0x20*s``
      - ``RES_ALIGN``
      - RO

@@ -117,12 +117,18 @@ for a measured-only capture, because trial captures are never accumulated.
 clock after the measurement start and the settings still taken in clock T+1. The main-lobe error
 stream goes to the normal-equation accumulator, so the apply pass runs at the accumulator's rate
 (27 clocks a sample). With ``quality_adapt_done`` in clock R and ``accum_adapt_done`` in clock
-R_a, the job decides in clock R' = max(R, R_a) + 2. The accumulator takes processed sample 0 in
-clock D+53, with D the alignment's done clock (engine section, error stage), and each later
-sample 27 clocks after the one before, so R_a = D + 27N + 97, which always comes after R. For a
-trial capture, whose error stream is dropped, the job decides in clock R' = R + 2. For a
-measured-only capture the error stream is dropped too, which keeps the timing of the engine
-section.
+R_a, the job decides in clock R' = max(R, R_a) + 2. The engine holds the stream until the
+alignment's done in clock D (engine section), so the accumulator takes the first history beat in
+clock D+1, the six others 27 clocks apart, processed sample 0 in clock D+190 and each later
+sample 27 clocks after the one before. By the accumulator section R_a = D + 27N + 234, which
+always comes after R. This holds because the error stage offers processed sample 0 to the
+accumulator well before D+190. For a trial capture, whose error stream is dropped, the job
+decides in clock R' = R + 2. For a measured-only capture the error stream is dropped too, which
+keeps the timing of the engine section.
+
+An edge capture (the alignment's edge flag set) ends its measurement in R = D with no apply pass,
+as the engine section says. Its stream never reaches the accumulator, so its job decides in
+clock R' = R + 2 whatever the capture is used for.
 
 **Decision in clock R'.** The quality figures of the capture (``RES_NMSE``, ``RES_ACP`` and
 ``RES_ENERGY``) are written in R as the engine section says, and the control uses the same
@@ -134,11 +140,20 @@ values.
    classified as a trial capture is discarded the same way when its beam is no longer on TRIAL,
    which happens only when a FORCE accept executed in the store in clock T, before the control
    followed it.
-2. A capture whose reference energy is under ``LOOP_ENERGY_FLOOR`` (signed compare of Q8.8
+2. A capture with ``RES_STATUS.EDGE`` set is rejected as an edge capture, ``EDGE_LAG_COUNT``
+   advances and the job ends with no op. Nothing of the capture has reached the accumulator, so
+   the open iteration keeps what it holds: its captures, its sums, its reservation and the
+   reference valid bits of its used captures. A capture that opened the iteration leaves it
+   open with no capture, like the iteration that an acceptance opens. The beam stays COLLECTING,
+   its TARGET slot stays reserved, and the next capture of the beam joins the iteration. A
+   capture of a beam on TRIAL is not judged, so k and the sums of its record stay as they were
+   and the beam stays on TRIAL. The figures of an edge capture are never used, and no interrupt
+   bit is set, as for a low-power capture.
+3. A capture whose reference energy is under ``LOOP_ENERGY_FLOOR`` (signed compare of Q8.8
    values) is rejected as low power and ``LOW_POWER_COUNT`` advances. The error stream of the
    capture has already entered the accumulator, so the iteration that holds it is dropped: its
    reservation is freed and the beam returns to IDLE. A beam on TRIAL stays on TRIAL.
-3. A capture of a beam on TRIAL is a trial capture of port p, the port of its record. When the
+4. A capture of a beam on TRIAL is a trial capture of port p, the port of its record. When the
    beam's reference of port p is not valid, the capture is discarded, ``TRIAL_NOREF_COUNT``
    advances and the trial goes on unchanged. Otherwise, with NMSE n and adjacent-channel power a
    of the capture and the reference figures n_p and a_p, the record adds ``n - n_p`` to ``S_n``
@@ -160,11 +175,11 @@ values.
    generation advances and the trial slot becomes FREE), ``ROLLBACK_COUNT`` advances, the
    ``LOOP_ROLLBACK`` interrupt bit is set and the beam is IDLE. Either decision frees the trial
    record. A trial capture's figures never become a reference.
-4. A used capture (a capture of a COLLECTING beam, or one that opened the iteration, not ended by
-   steps 1 and 2) stores its NMSE and adjacent-channel power as the reference of its port and
+5. A used capture (a capture of a COLLECTING beam, or one that opened the iteration, not ended by
+   steps 1 to 3) stores its NMSE and adjacent-channel power as the reference of its port and
    sets that port's valid bit, and its sums stay in the accumulator. The bit reads 1 from R'+1,
    and a ``BEAM_REF`` read of that port that arrives in R'+1 or later returns the new figures.
-5. When the iteration now holds the sampled number of captures (1 to 4), the beam becomes
+6. When the iteration now holds the sampled number of captures (1 to 4), the beam becomes
    SOLVING (from R'+1) and the solver is started in clock R'+1. Otherwise the job ends and the
    iteration waits for the next capture of its beam.
 
@@ -185,11 +200,26 @@ set with the counters, from clock d+2 for a solve whose done pulse is in clock d
 cleared from clock s+2 for a solve started in clock s. After a successful solve the compiler is
 started in the clock after the solver's done pulse with the capture's chain, the beam's current
 slot as the source and the TARGET slot. A compile that reports saturated entries counts and
-flags saturation as above. A compile that ends with an error frees the reservation and makes
-the beam IDLE. After a clean compile the control sends MapTrial. When it is answered with ``ok`` = 1 the beam is on TRIAL from the clock
-after the answer, its predecessor is the slot it was mapped to, the generation has advanced,
-``TRIAL_COUNT`` advances, ``LOOP_TRIAL`` is set and the trial timer starts from zero. The
-iteration closes in the same clock.
+flags saturation as above. After a clean compile the control sends MapTrial. When it is
+answered with ``ok`` = 1 the beam is on TRIAL from the clock after the answer, its predecessor is
+the slot it was mapped to, the generation has advanced, ``TRIAL_COUNT`` advances, ``LOOP_TRIAL``
+is set and the trial timer starts from zero. The iteration closes in the same clock.
+
+The beam store refuses a compile write or a MapTrial only when the TARGET slot or the beam is not
+in the state that the control keeps for it, which no sequence of ops and window commands should
+bring about (the TARGET slot leaves TARGET only by the control's own Free or MapTrial, and the
+beam goes on trial only by its MapTrial). Both are still handled. A compile that ends with an
+error (the store answered a Write with ``ok`` = 0), decided in the compiler's done clock, and a
+MapTrial answered with ``ok`` = 0 in clock M, decided in M, end the iteration the same way. The
+control sends Free of the TARGET slot (for the MapTrial it arrives in M+3, executes in M+4 and is
+answered in M+5), and from the clock after the Free's answer the iteration is closed and the
+beam is IDLE. ``REFUSED_COUNT`` advances and no interrupt bit is set. Nothing is committed: the
+beam stays mapped to the slot its iteration measured, which stays on air, its generation does
+not change, ``TRIAL_COUNT`` does not advance and ``LOOP_TRIAL`` is not set. The TARGET slot is
+FREE again from the clock after the Free executes, with whatever the compile wrote into it. The
+reference valid bits that the iteration set stay until the beam's next iteration opens, and the
+job ends in the clock after the Free's answer (M+6 for the MapTrial). A job that an abort or a
+chain disable has ended sends no Free and counts nothing, and the cleanup frees the slot.
 
 A job ends (clock E) in the clock after its last store answer, or in R'+1 when it sends no op.
 Its capture slot is released in clock E+1. A measured-only capture has no job of the control
@@ -238,11 +268,13 @@ above and those of the engine, accumulator, solver and compiler sections give:
      - measurement start, A+1
    * - T+28
      - alignment start, 21 clocks after the measurement start
-   * - D = T + 10,928 + N + sum of d
-     - alignment done (engine section)
-   * - D+53
+   * - D = T + 28 + W
+     - alignment done, with W the search and gain time of the engine section's clock count
+   * - D+1
+     - first history beat taken by the accumulator
+   * - D+190
      - processed sample 0 taken by the accumulator
-   * - R_a = D + 27N + 97
+   * - R_a = D + 27N + 234
      - ``accum_adapt_done``
    * - R' = R_a + 2
      - decision, the solver starts in R'+1
@@ -260,15 +292,13 @@ Altogether, with the FMA of this block (``FmaLatency`` = 13, ``RoundClocks`` = 1
 
 .. code-block:: text
 
-   C - T = 11,062 + 28N + sum of d + S + 319 * RoundClocks + FmaLatency
-         = 75,008 + 28N + 58,092 * SOLVE_REFINE + sum of d
+   C - T = W + 27N + 270 + S + 319 * RoundClocks + FmaLatency + 29
+         = W + 27N + 64,245 + 58,092 * SOLVE_REFINE
 
-where the sum of d over the six refinement steps (alignment section) is 0 to 6 and depends on
-the capture. With an integer lag of 1 or more the first step always has d = 1. A capture that
-joins the iteration (the last of 2 to 4) starts its measurement in T+2, five clocks earlier,
-and gives 75,003 + 28N + 58,092 * ``SOLVE_REFINE`` + sum of d. For example N = 1,024 with no
-refinement step and a sum of d of 1 gives 103,681 clocks (211 us), and N = 8,064 with 2 steps
-gives 416,984 to 416,990 clocks (848 us).
+where W depends on N and on the sum of d over the six refinement steps (alignment section),
+which is 0 to 6 and depends on the capture. With an integer lag of 1 or more the first
+step always has d = 1. A capture that joins the iteration (the last of 2 to 4) starts its
+measurement in T+2, five clocks earlier, and gives W + 27N + 64,240 + 58,092 * ``SOLVE_REFINE``.
 
 The count holds while
 
@@ -298,7 +328,8 @@ Timers
 ~~~~~~
 
 The iteration timer counts the clocks of the open iteration in which the beam is COLLECTING and
-no job is in flight. It restarts from zero when a job of the iteration ends. When it reaches
+no job is in flight. It restarts from zero when a job of the iteration ends, also a job that
+leaves the iteration as it was, such as that of an edge capture. When it reaches
 ``LOOP_ITER_TIMEOUT`` the iteration is dropped: the control sends Free of the TARGET slot, the
 beam becomes IDLE, ``ITER_TIMEOUT_COUNT`` advances and ``LOOP_TIMEOUT`` is set. While a job of
 the iteration runs, and while the beam is SOLVING, the timer does not count, so it never
@@ -309,8 +340,8 @@ trial and counts every clock in which no job holds a capture of that beam. When 
 ``LOOP_TRIAL_TIMEOUT`` the control sends Rollback, the beam becomes IDLE,
 ``TRIAL_TIMEOUT_COUNT`` advances, ``LOOP_TIMEOUT`` is set and the trial record is freed with its
 count and sums. A trial timer that has stopped for a job resumes, with its count kept, whenever
-that job ends without deciding the trial: a stale or low-power capture, a capture with no
-reference on its port, or a trial capture that is counted but is not the last. A timer expiry is acted on in the clock after it, and no take happens in that clock,
+that job ends without deciding the trial: a stale, edge or low-power capture, a capture with
+no reference on its port, or a trial capture that is counted but is not the last. A timer expiry is acted on in the clock after it, and no take happens in that clock,
 so a job never starts on a beam whose timer has expired.
 
 A timeout of 0 expires in the first clock the timer counts.
@@ -388,6 +419,15 @@ Collisions
      - Reserve takes another FREE slot or fails, and the beam is then IDLE
    * - trial capture on a port with no valid reference
      - discarded and counted in ``TRIAL_NOREF_COUNT``, the trial timer resumes
+   * - edge capture that opened an iteration
+     - counted in ``EDGE_LAG_COUNT``, the iteration stays open with no capture and its TARGET
+       slot, and its timer restarts when the job ends
+   * - edge capture of a beam on TRIAL
+     - counted in ``EDGE_LAG_COUNT``, not judged, the trial's count and sums unchanged and its
+       timer resumes
+   * - MapTrial or a compile write refused by the beam store
+     - Free of the TARGET slot, beam IDLE on its old slot, ``REFUSED_COUNT`` advances, nothing
+       committed
    * - trial timeout, abort or force between the captures of a multi-capture trial
      - decided as for a single-capture trial, and the record's count and sums are cleared
    * - solve with a NaN or infinite coefficient
@@ -542,6 +582,16 @@ Offsets are from ``0x08000``.
      - RO
      - ``0``
      - 15:0 value (solves ended by a coefficient that is not finite)
+   * - ``0x0B0``
+     - ``EDGE_LAG_COUNT``
+     - RO
+     - ``0``
+     - 15:0 value (captures rejected because their integer lag was 0 or 63)
+   * - ``0x0B4``
+     - ``REFUSED_COUNT``
+     - RO
+     - ``0``
+     - 15:0 value (iterations ended because the beam store refused a compile write or MapTrial)
    * - ``0x0C0 + 8*j``
      - ``TRIAL_NMSE_SUM``
      - RO
