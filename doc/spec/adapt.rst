@@ -36,15 +36,15 @@ start (adaptation control section), with the settings still taken in T+1.
      - the engine takes its settings, as listed below; ``adapt_capture_busy[s]`` is high from
        T+1
    * - T+2
-     - the history pass is requested and the reader takes it in T+2
-   * - T+22
-     - ``lbg_align`` is started with slot s and the processed sample count N, in the clock
-       after the reader has taken in the last history sample (T+21)
+     - ``lbg_align`` is started with slot s and the processed sample count N
    * - D
      - ``lbg_align`` reports done with lag, fractional delay, g, g_inv, its two low-signal
        flags and its edge flag
    * - D+1
-     - ``lbg_align`` is told to run its apply pass, whose beats go through the error stage into
+     - the history pass is requested and the reader takes it in D+1
+   * - D+21
+     - ``lbg_align`` is told to run its apply pass, in the clock after the reader has taken in
+       the last history sample (D+20); the apply beats go through the error stage into
        ``lbg_quality``
    * - R
      - ``lbg_quality`` reports done; the results of slot s are written and ``RES_STATUS.VALID``
@@ -55,12 +55,12 @@ capture engine ignores firmware releases of slot s, so the buffers cannot change
 
 The edge flag (``align_adapt_edge``) is set when the integer lag of the correlation search,
 before the fractional refinement, is 0 or 63. The true delay may then lie outside the search,
-where the refinement cannot follow it, and a capture processed there can be up to half a
-sample off. So on a done with the edge flag set the engine skips the apply pass and ends the
-measurement at once: the results of slot s are written in clock D with ``RES_STATUS.EDGE``
-set, and ``adapt_capture_busy[s]`` falls (low from D+1), so R = D. This holds for every
-capture, also one that is measured only. Firmware moves the loop delay back into the search
-with ``CAP_DELAY``.
+where the refinement cannot follow it, and a capture processed there can be up to half a sample
+off. So on a done with the edge flag set the engine runs neither the history pass nor the apply
+pass and ends the measurement at once. The results of slot s are written in clock D with
+``RES_STATUS.EDGE`` set, and ``adapt_capture_busy[s]`` falls (low from D+1), so R = D. This
+holds for every capture, also one that is measured only. Firmware moves the loop delay back into
+the search with ``CAP_DELAY``.
 
 Settings taken in clock T+1 are used for the whole measurement: the processed sample count N
 (``ADAPT_COUNT``), the equalizer taps of the capture's chain and port, the weight of its chain,
@@ -70,19 +70,13 @@ measured, is used from the next capture on.
 
 The history pass reads x of reference samples 25 to 31, the seven samples before processed
 sample 0 (a pass with reference and observation start 25 and count 7). Its beats go to the
-observation model instead of ``lbg_align``. We start the alignment only when the reader is free
-again, so every alignment pass finds the reader idle and the alignment's own timing holds. The
-history feeds the normal-equation accumulator only, so it changes no figure of the measurement.
-
-Nothing of a capture may reach the accumulator before the engine knows that it is not an edge
-capture. So from the take until the alignment's done the engine holds the accumulator stream
-of the error stage: ``accum_adapt_xe_ready`` does not reach the stage and no beat reaches the
-accumulator, so the seven history beats wait in the stage's accumulator queue. From D+1 the
-stream goes on to ``lbg_neq_accum`` when the edge flag is clear and the control accumulates
-the capture. Otherwise the stage's ready is held high and its beats are dropped, which for a
-capture that is not accumulated holds from the take on. An edge capture therefore does not even
-enter the accumulator's history, where its first beat would sample the column shifts and branch
-delays of an iteration that it opened.
+observation model instead of ``lbg_align``, and the model sends them to the accumulator stream
+ahead of the processed samples. The history feeds the normal-equation accumulator only, so it
+changes no figure of the measurement. We run it after the alignment's done, because nothing of
+an edge capture may reach the error stage or the accumulator, not even its history, whose first
+beat would sample the column shifts and branch delays of an iteration that the capture opened.
+The apply pass starts only when the reader is free again, so it finds the reader idle and the
+alignment's own timing holds.
 
 Results
 ~~~~~~~
@@ -215,24 +209,24 @@ Clock count
 ~~~~~~~~~~~
 
 One measurement takes R - T clocks, with the capture read port always ready. The alignment
-starts in T+22 and reports done in D = T + 22 + W, where W is the time of its search and gain
+starts in T+2 and reports done in D = T + 2 + W, where W is the time of its search and gain
 phases by the formula of the alignment section, with the reader's 23 clocks from a taken
 request to its beat 0. W depends on N and, through the sum of d over the six refinement steps
 (0 to 6), on the capture. A capture whose done has the edge flag set ends in D:
 
 .. code-block:: text
 
-   R - T = 22 + W                                         (edge capture)
+   R - T = 2 + W                                          (edge capture)
 
-Otherwise the apply pulse follows in D+1, and the apply pass sends its last beat P_a clocks
-after the pulse, with P_a from the alignment section for its N + 36 beats. The error stage takes
-that beat at once and gives the main-lobe beat of processed sample N - 1 L clocks later, with L
-from the error stage section. The quality monitor is done 25 clocks after that beat, in R.
-Altogether
+Otherwise the apply pulse follows in D+21, and the apply pass sends its last beat P_a clocks
+after the clock of the pulse, with P_a from the alignment section for its N + 36 beats. The
+error stage takes that beat at once and gives the main-lobe beat of processed sample N - 1 L
+clocks later, with L from the error stage section. The quality monitor is done 25 clocks after
+that beat, in R. Altogether
 
 .. code-block:: text
 
-   R - T = 22 + W + 1 + P_a + L + 25 = 48 + W + P_a + L      (measured capture)
+   R - T = 2 + W + 21 + P_a + L + 25 = 48 + W + P_a + L      (measured capture)
 
 The search works on 1,024 samples whatever N, so a short capture costs more than half of a long
 one, and an edge capture costs about as much as the search of a long one. A low

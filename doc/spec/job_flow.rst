@@ -113,22 +113,22 @@ capture of a beam on TRIAL reserves nothing, because the predecessor of an accep
 the next reservation. It starts its measurement in clock T+2, and its error stream is dropped as
 for a measured-only capture, because trial captures are never accumulated.
 
-**Measurement.** The engine runs the steps of the engine section, with the history pass one
-clock after the measurement start and the settings still taken in clock T+1. The main-lobe error
-stream goes to the normal-equation accumulator, so the apply pass runs at the accumulator's rate
-(27 clocks a sample). With ``quality_adapt_done`` in clock R and ``accum_adapt_done`` in clock
-R_a, the job decides in clock R' = max(R, R_a) + 2. The engine holds the stream until the
-alignment's done in clock D (engine section), so the accumulator takes the first history beat in
-clock D+1, the six others 27 clocks apart, processed sample 0 in clock D+190 and each later
-sample 27 clocks after the one before. By the accumulator section R_a = D + 27N + 234, which
-always comes after R. This holds because the error stage offers processed sample 0 to the
-accumulator well before D+190. For a trial capture, whose error stream is dropped, the job
-decides in clock R' = R + 2. For a measured-only capture the error stream is dropped too, which
-keeps the timing of the engine section.
+**Measurement.** The engine runs the steps of the engine section, with the alignment started
+one clock after the measurement start and the settings still taken in clock T+1. The main-lobe
+error stream goes to the normal-equation accumulator, so the apply pass runs at the
+accumulator's rate (27 clocks a sample). With ``quality_adapt_done`` in clock R and
+``accum_adapt_done`` in clock R_a, the job decides in clock R' = max(R, R_a) + 2. The history
+pass runs after the alignment's done in clock D (engine section), and the accumulator takes the
+first history beat in clock D+27, the six others 27 clocks apart, processed sample 0 in clock
+D+216 (the error stage offers it earlier) and each later sample 27 clocks after the one
+before. By the accumulator section
+R_a = D + 27N + 260, which always comes after R. For a trial capture, whose error stream is
+dropped, the job decides in clock R' = R + 2. For a measured-only capture the error stream is
+dropped too, which keeps the timing of the engine section.
 
-An edge capture (the alignment's edge flag set) ends its measurement in R = D with no apply pass,
-as the engine section says. Its stream never reaches the accumulator, so its job decides in
-clock R' = R + 2 whatever the capture is used for.
+An edge capture (the alignment's edge flag set) ends its measurement in R = D with neither the
+history pass nor the apply pass, as the engine section says. Nothing of it reaches the
+accumulator, so its job decides in clock R' = R + 2 whatever the capture is used for.
 
 **Decision in clock R'.** The quality figures of the capture (``RES_NMSE``, ``RES_ACP`` and
 ``RES_ENERGY``) are written in R as the engine section says, and the control uses the same
@@ -266,15 +266,17 @@ above and those of the engine, accumulator, solver and compiler sections give:
      - Reserve answered (decided in x, executed in x+4, answered in x+5)
    * - T+7
      - measurement start, A+1
-   * - T+28
-     - alignment start, 21 clocks after the measurement start
-   * - D = T + 28 + W
+   * - T+8
+     - alignment start, one clock after the measurement start
+   * - D = T + 8 + W
      - alignment done, with W the search and gain time of the engine section's clock count
    * - D+1
+     - history pass requested
+   * - D+27
      - first history beat taken by the accumulator
-   * - D+190
+   * - D+216
      - processed sample 0 taken by the accumulator
-   * - R_a = D + 27N + 234
+   * - R_a = D + 27N + 260
      - ``accum_adapt_done``
    * - R' = R_a + 2
      - decision, the solver starts in R'+1
@@ -292,13 +294,13 @@ Altogether, with the FMA of this block (``FmaLatency`` = 13, ``RoundClocks`` = 1
 
 .. code-block:: text
 
-   C - T = W + 27N + 270 + S + 319 * RoundClocks + FmaLatency + 29
-         = W + 27N + 64,245 + 58,092 * SOLVE_REFINE
+   C - T = W + 27N + 276 + S + 319 * RoundClocks + FmaLatency + 29
+         = W + 27N + 64,251 + 58,092 * SOLVE_REFINE
 
 where W depends on N and on the sum of d over the six refinement steps (alignment section),
 which is 0 to 6 and depends on the capture. With an integer lag of 1 or more the first
 step always has d = 1. A capture that joins the iteration (the last of 2 to 4) starts its
-measurement in T+2, five clocks earlier, and gives W + 27N + 64,240 + 58,092 * ``SOLVE_REFINE``.
+measurement in T+2, five clocks earlier, and gives W + 27N + 64,246 + 58,092 * ``SOLVE_REFINE``.
 
 The count holds while
 

@@ -21,6 +21,7 @@ bind lbg_adapt lbg_adapt_chk u_adapt_chk (
     .align_start             (align_start_q),
     .align_apply             (align_apply_q),
     .align_adapt_done        (align_adapt_done),
+    .align_adapt_edge        (align_adapt_edge),
     .align_adapt_busy        (align_adapt_busy),
     .align_model_beat        (align_model_beat),
     .model_align_beat_ready  (model_align_beat_ready),

@@ -28,6 +28,7 @@ module lbg_adapt_chk
     input logic                                               align_start,
     input logic                                               align_apply,
     input logic                                               align_adapt_done,
+    input logic                                               align_adapt_edge,
     input logic                                               align_adapt_busy,
     input lbg_pass_beat_t                                     align_model_beat,
     input logic                                               model_align_beat_ready,
@@ -217,7 +218,7 @@ module lbg_adapt_chk
     end
   end
 
-  // History beats, exactly seven per capture, before the alignment starts
+  // History beats, exactly seven per capture, between the alignment's done and its apply pass
   logic [HistCountWidth-1:0] hist_beats_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -236,17 +237,42 @@ module lbg_adapt_chk
       hist_beats_q == HistCountWidth'(HistSamples - 1))
   else $error("lbg_adapt: history pass of %0d beats", hist_beats_q + 1);
 
-  // Alignment
+  // Alignment. After an edge done the alignment waits for the next start with no apply pass,
+  // and after any other done the apply follows the history pass.
+  logic edge_wait_q;
+  logic apply_due_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      edge_wait_q <= 1'b0;
+      apply_due_q <= 1'b0;
+    end else if (align_start || align_apply) begin
+      edge_wait_q <= 1'b0;
+      apply_due_q <= 1'b0;
+    end else if (align_adapt_done) begin
+      edge_wait_q <= align_adapt_edge;
+      apply_due_q <= !align_adapt_edge;
+    end
+  end
+
   start_idle :
   assert property (@(posedge clk) disable iff (!rst_n || !active_q)
-      align_start |-> !align_adapt_busy && measuring)
+      align_start |-> (!align_adapt_busy || edge_wait_q) && measuring)
   else $error("lbg_adapt: alignment started while busy");
 
   apply_after_done :
-  assert property (@(posedge clk) disable iff (!rst_n || !active_q) align_apply |-> $past(
-      align_adapt_done
-  ))
-  else $error("lbg_adapt: apply without a done");
+  assert property (@(posedge clk) disable iff (!rst_n || !active_q) align_apply |-> apply_due_q)
+  else $error("lbg_adapt: apply without a done, or after an edge done");
+
+  hist_after_done :
+  assert property (@(posedge clk) disable iff (!rst_n || !active_q)
+      hist_owner && !$past(hist_owner) |-> apply_due_q)
+  else $error("lbg_adapt: history pass without a done, or after an edge done");
+
+  edge_ends_measurement :
+  assert property (@(posedge clk) disable iff (!rst_n || !active_q)
+      align_adapt_done && align_adapt_edge |=> !measuring)
+  else $error("lbg_adapt: measurement goes on after an edge done");
 
   done_while_aligning :
   assert property (@(posedge clk) disable iff (!rst_n || !active_q) align_adapt_done |-> aligning)
@@ -300,6 +326,12 @@ module lbg_adapt_chk
       model_accum_beat
   ))
   else $error("lbg_obs_model: accumulator beat changed before it was taken");
+
+  // The accumulator queue of a capture is empty when the next one is taken
+  xe_empty_at_take :
+  assert property (@(posedge clk) disable iff (!rst_n || !active_q)
+      adapt_capture_head_ready |-> !model_accum_beat.valid)
+  else $error("lbg_adapt: accumulator beats of the previous capture left at a take");
 
   xe_hist_no_last :
   assert property (@(posedge clk) disable iff (!rst_n || !active_q)

@@ -1,11 +1,14 @@
 // Adaptation engine
 //
 // We take completed captures from the head of the capture queue one at a time, mark the slot
-// busy, read the seven x history samples for the accumulator stream, then run the alignment's
-// search and gain phases and its apply pass through the observation model into the quality
-// monitor. The figures are stored per capture slot. The control decides in the clock after the
-// take whether the measurement runs and whether its error stream feeds the accumulator, and it
-// runs the solver, the compiler and the beam-store ports of the chains behind the measurement.
+// busy and run the alignment's search and gain phases. A capture whose integer lag lies on the
+// edge of the search ends there. Otherwise we read the seven x history samples for the
+// accumulator stream and then run the alignment's apply pass through the observation model into
+// the quality monitor, so nothing of an edge capture ever reaches the accumulator or the
+// observation model's queues. The figures are stored per capture slot. The control decides in
+// the clock after the take whether the measurement runs and whether its error stream feeds the
+// accumulator, and it runs the solver, the compiler and the beam-store ports of the chains
+// behind the measurement.
 module lbg_adapt
   import lbg_pkg::*;
   import lbg_capture_pkg::*;
@@ -47,9 +50,9 @@ module lbg_adapt
 
   typedef enum logic [2:0] {
     EngineIdle,
-    EngineHist,
-    EngineHistWait,
+    EngineGo,
     EngineAlign,
+    EngineHist,
     EngineApply
   } engine_state_e;
 
@@ -61,7 +64,9 @@ module lbg_adapt
   logic hist_owner_q;
   logic align_start_q;
   logic align_apply_q;
+  logic edge_end;
   logic result_write;
+  lbg_quality_t result_quality;
   lbg_pass_req_t hist_req;
 
   // Settings
@@ -85,6 +90,7 @@ module lbg_adapt
   logic align_adapt_done;
   logic align_adapt_no_peak;
   logic align_adapt_no_gain;
+  logic align_adapt_edge;
   logic align_adapt_busy;
   lbg_pass_req_t align_reader_req;
   logic reader_align_req_ready;
@@ -176,7 +182,9 @@ module lbg_adapt
   assign take = state_q == EngineIdle && cfg_engine_measure && capture_adapt_head.valid
       && ctrl_engine_take_allow;
   assign adapt_capture_head_ready = take;
-  assign result_write = state_q == EngineApply && quality_adapt_done;
+  assign edge_end = state_q == EngineAlign && align_adapt_done && align_adapt_edge;
+  assign result_write = (state_q == EngineApply && quality_adapt_done) || edge_end;
+  assign result_quality = edge_end ? '0 : quality_adapt_result;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -193,34 +201,37 @@ module lbg_adapt
       unique case (state_q)
         EngineIdle: begin
           if (take) begin
-            state_q <= EngineHist;
+            state_q <= EngineGo;
             slot_q <= capture_adapt_head.slot;
             busy_q[capture_adapt_head.slot] <= 1'b1;
           end
         end
         // The control starts the measurement or drops the capture
-        EngineHist: begin
+        EngineGo: begin
           if (ctrl_engine_go) begin
-            state_q <= EngineHistWait;
-            hist_req_q <= 1'b1;
-            hist_owner_q <= 1'b1;
+            state_q <= EngineAlign;
+            align_start_q <= 1'b1;
           end else if (ctrl_engine_drop) begin
             state_q <= EngineIdle;
             busy_q  <= '0;
           end
         end
-        // The search starts once the history has entered the reader, so every alignment pass
-        // finds the reader idle
-        EngineHistWait: begin
+        EngineAlign: begin
+          if (edge_end) begin
+            state_q <= EngineIdle;
+            busy_q  <= '0;
+          end else if (align_adapt_done) begin
+            state_q <= EngineHist;
+            hist_req_q <= 1'b1;
+            hist_owner_q <= 1'b1;
+          end
+        end
+        // The apply pass starts once the history has entered the reader, so it finds the reader
+        // idle
+        EngineHist: begin
           if (hist_req_q && reader_adapt_req_ready) begin
             hist_req_q <= 1'b0;
           end else if (!hist_req_q && reader_adapt_req_ready) begin
-            state_q <= EngineAlign;
-            align_start_q <= 1'b1;
-          end
-        end
-        EngineAlign: begin
-          if (align_adapt_done) begin
             state_q <= EngineApply;
             align_apply_q <= 1'b1;
           end
@@ -292,7 +303,8 @@ module lbg_adapt
       .engine_cfg_align       (align_adapt_result),
       .engine_cfg_no_peak     (align_adapt_no_peak),
       .engine_cfg_no_gain     (align_adapt_no_gain),
-      .engine_cfg_quality     (quality_adapt_result),
+      .engine_cfg_edge        (edge_end),
+      .engine_cfg_quality     (result_quality),
       .accum_cfg_k_max        (accum_compiler_k_max),
       .cfg_engine_measure     (cfg_engine_measure),
       .cfg_engine_count       (cfg_engine_count),
@@ -330,6 +342,7 @@ module lbg_adapt
       .align_adapt_result     (align_adapt_result),
       .align_adapt_no_peak    (align_adapt_no_peak),
       .align_adapt_no_gain    (align_adapt_no_gain),
+      .align_adapt_edge       (align_adapt_edge),
       .align_adapt_busy       (align_adapt_busy),
       .align_reader_req       (align_reader_req),
       .reader_align_req_ready (reader_align_req_ready),
@@ -521,7 +534,8 @@ module lbg_adapt
       .ctrl_engine_drop        (ctrl_engine_drop),
       .ctrl_engine_accumulate  (ctrl_engine_accumulate),
       .engine_ctrl_quality_done(result_write),
-      .engine_ctrl_quality     (quality_adapt_result),
+      .engine_ctrl_quality     (result_quality),
+      .engine_ctrl_edge        (edge_end),
       .ctrl_capture_release    (ctrl_capture_release),
       .ctrl_capture_busy       (ctrl_capture_busy),
       .ctrl_capture_decline    (ctrl_capture_decline),

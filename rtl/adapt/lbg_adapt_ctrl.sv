@@ -30,6 +30,7 @@ module lbg_adapt_ctrl
     output logic              ctrl_engine_accumulate,
     input  logic              engine_ctrl_quality_done,
     input  lbg_quality_t      engine_ctrl_quality,
+    input  logic              engine_ctrl_edge,
 
     // Capture engine
     output lbg_slot_mask_t ctrl_capture_release,
@@ -143,6 +144,7 @@ module lbg_adapt_ctrl
   logic             [CaptureSlotWidth-1:0] job_slot_q;
   lbg_capture_rec_t                        job_rec_q;
   logic                                    job_quality_done_q;
+  logic                                    job_edge_q;
   logic                                    job_accum_done_q;
   lbg_quality_t                            job_quality_q;
   op_purpose_e                             job_purpose_q;
@@ -203,6 +205,7 @@ module lbg_adapt_ctrl
   lbg_beam_state_e                         job_beam_state;
   logic                                    job_stale;
   logic                                    job_low_power;
+  logic                                    job_rejected;
   logic                                    job_ref_valid;
   logic                                    job_accept;
   logic                                    job_on_iteration;
@@ -222,6 +225,7 @@ module lbg_adapt_ctrl
   assign job_stale = job_rec_q.generation != table_job_view.generation
       || (job_trial_q && job_beam_state != BeamTrial);
   assign job_low_power = $signed(job_quality_q.ref_energy) < $signed(regs_ctrl_cfg.energy_floor);
+  assign job_rejected = job_stale || job_edge_q || job_low_power;
   assign job_ref_valid = table_job_view.ref_valid[job_rec_q.port];
   assign job_accept = judge_nmse_sum_q <= judge_nmse_limit_q
       && judge_acp_sum_q <= judge_acp_limit_q;
@@ -346,6 +350,7 @@ module lbg_adapt_ctrl
       job_slot_q <= '0;
       job_rec_q <= '0;
       job_quality_done_q <= 1'b0;
+      job_edge_q <= 1'b0;
       job_accum_done_q <= 1'b0;
       job_quality_q <= '0;
       job_purpose_q <= PurposeOpen;
@@ -382,6 +387,7 @@ module lbg_adapt_ctrl
 
       if (engine_ctrl_quality_done) begin
         job_quality_done_q <= 1'b1;
+        job_edge_q <= engine_ctrl_edge;
         job_quality_q <= engine_ctrl_quality;
       end
       if (accum_ctrl_done && accumulate_q) begin
@@ -401,6 +407,7 @@ module lbg_adapt_ctrl
             job_slot_q <= capture_ctrl_head.slot;
             job_rec_q <= capture_ctrl_head.rec;
             job_quality_done_q <= 1'b0;
+            job_edge_q <= 1'b0;
             job_accum_done_q <= 1'b0;
           end
         end
@@ -488,7 +495,8 @@ module lbg_adapt_ctrl
         end
 
         JobMeasure: begin
-          if (job_quality_done_q && (job_accum_done_q || !accumulate_q)) begin
+          // An edge capture ends at the alignment's done and sends no error stream
+          if (job_quality_done_q && (job_accum_done_q || !accumulate_q || job_edge_q)) begin
             job_state_q  <= job_kill_q ? JobEnd : JobDecide;
             accumulate_q <= 1'b0;
           end
@@ -496,6 +504,10 @@ module lbg_adapt_ctrl
 
         JobDecide: begin
           if (job_kill_q) begin
+            job_state_q <= JobEnd;
+          end else if (job_edge_q && !job_stale) begin
+            // Nothing of an edge capture reached the accumulator, so the iteration or the
+            // trial goes on as it was
             job_state_q <= JobEnd;
           end else if (job_stale || job_low_power) begin
             if (job_on_iteration) begin
@@ -601,9 +613,9 @@ module lbg_adapt_ctrl
       && job_on_iteration;
   assign job_table_map = job_state_q == JobWait && job_rsp && job_purpose_q == PurposeMap
       && store_ctrl_rsp.ok;
-  assign job_table_use = job_state_q == JobDecide && !job_kill_q && !job_stale && !job_low_power
+  assign job_table_use = job_state_q == JobDecide && !job_kill_q && !job_rejected
       && !job_trial_q && job_beam_state == BeamCollecting;
-  assign job_table_judge = job_state_q == JobDecide && !job_kill_q && !job_stale && !job_low_power
+  assign job_table_judge = job_state_q == JobDecide && !job_kill_q && !job_rejected
       && job_trial_q && job_ref_valid;
   assign job_table_ref_read = job_state_q == JobClassify && regs_ctrl_cfg.enable
       && regs_ctrl_cfg.beam_enable[jc][jb] && job_beam_state == BeamTrial;
@@ -710,15 +722,20 @@ module lbg_adapt_ctrl
         || (job_state_q == JobDecide && !job_kill_q && job_stale);
     event_next.decline = job_state_q == JobWait && job_rsp && job_purpose_q == PurposeOpen
         && !store_ctrl_rsp.ok;
-    event_next.low_power = job_state_q == JobDecide && !job_kill_q && !job_stale && job_low_power;
-    event_next.trial_noref = job_state_q == JobDecide && !job_kill_q && !job_stale
-        && !job_low_power && job_trial_q && !job_ref_valid;
+    event_next.edge_lag = job_state_q == JobDecide && !job_kill_q && !job_stale && job_edge_q;
+    event_next.low_power = job_state_q == JobDecide && !job_kill_q && !job_stale && !job_edge_q
+        && job_low_power;
+    event_next.trial_noref = job_state_q == JobDecide && !job_kill_q && !job_rejected
+        && job_trial_q && !job_ref_valid;
     event_next.accept = job_state_q == JobWait && job_rsp && job_purpose_q == PurposeAccept
         && store_ctrl_rsp.ok;
     event_next.rollback = job_state_q == JobWait && job_rsp && job_purpose_q == PurposeRollback
         && store_ctrl_rsp.ok;
     event_next.trial = job_state_q == JobWait && job_rsp && job_purpose_q == PurposeMap
         && store_ctrl_rsp.ok;
+    event_next.refused = (job_state_q == JobWait && job_rsp && job_purpose_q == PurposeMap
+        && !store_ctrl_rsp.ok && !job_kill_q)
+        || (job_state_q == JobCompile && !job_kill_q && compiler_ctrl_done && compiler_ctrl_error);
     event_next.pivot_fail = job_state_q == JobSolve && !job_kill_q && solver_ctrl_done
         && solver_ctrl_pivot_fail;
     event_next.nonfinite = job_state_q == JobSolve && !job_kill_q && solver_ctrl_done

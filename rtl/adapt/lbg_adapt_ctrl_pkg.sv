@@ -48,6 +48,8 @@ package lbg_adapt_ctrl_pkg;
     logic accept;
     logic trial_noref;
     logic nonfinite;
+    logic edge_lag;
+    logic refused;
     logic solve_start;
   } lbg_loop_event_t;
 

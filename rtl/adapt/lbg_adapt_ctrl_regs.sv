@@ -83,10 +83,12 @@ module lbg_adapt_ctrl_regs
     CountTrial,
     CountAccept,
     CountTrialNoref,
-    CountNonfinite
+    CountNonfinite,
+    CountEdgeLag,
+    CountRefused
   } counter_e;
 
-  localparam int unsigned NumCounters = 12;
+  localparam int unsigned NumCounters = 14;
 
   logic                                  req_valid;
   logic                                  req_write;
@@ -325,6 +327,8 @@ module lbg_adapt_ctrl_regs
   assign counter_event[CountAccept] = ctrl_regs_event.accept;
   assign counter_event[CountTrialNoref] = ctrl_regs_event.trial_noref;
   assign counter_event[CountNonfinite] = ctrl_regs_event.nonfinite;
+  assign counter_event[CountEdgeLag] = ctrl_regs_event.edge_lag;
+  assign counter_event[CountRefused] = ctrl_regs_event.refused;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

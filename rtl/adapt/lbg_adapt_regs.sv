@@ -28,6 +28,7 @@ module lbg_adapt_regs
     input lbg_align_result_t                        engine_cfg_align,
     input logic                                     engine_cfg_no_peak,
     input logic                                     engine_cfg_no_gain,
+    input logic                                     engine_cfg_edge,
     input lbg_quality_t                             engine_cfg_quality,
     input logic              [   LutIndexWidth-1:0] accum_cfg_k_max,
 
@@ -147,6 +148,7 @@ module lbg_adapt_regs
     logic                 valid;
     logic                 no_peak;
     logic                 no_gain;
+    logic                 edge_lag;
     logic [LagWidth-1:0]  lag;
     logic [FracWidth-1:0] frac;
     lbg_cgain_t           gain;
@@ -329,6 +331,7 @@ module lbg_adapt_regs
           flop_rdata[1] = engine_cfg_slot_busy[result_slot];
           flop_rdata[2] = result_q[result_slot].no_peak;
           flop_rdata[3] = result_q[result_slot].no_gain;
+          flop_rdata[4] = result_q[result_slot].edge_lag;
         end
         ResAlign: begin
           flop_rdata[LagWidth-1:0] = result_q[result_slot].lag;
@@ -544,6 +547,7 @@ module lbg_adapt_regs
           result_q[s].valid <= 1'b1;
           result_q[s].no_peak <= engine_cfg_no_peak;
           result_q[s].no_gain <= engine_cfg_no_gain;
+          result_q[s].edge_lag <= engine_cfg_edge;
           result_q[s].lag <= engine_cfg_align.lag;
           result_q[s].frac <= engine_cfg_align.frac;
           result_q[s].gain <= engine_cfg_align.gain;
