@@ -77,8 +77,7 @@ module lbg_adapt_reader_chk
         tx_next_q <= int'(adapt_reader_req.ref_first) / TxSamplesPerWord;
         tx_last_q <= ((req_ref_last > LastSample) ? LastSample : req_ref_last) / TxSamplesPerWord;
         obs_next_q <= ((req_obs_first < 0) ? 0 : req_obs_first) / ObsSamplesPerWord;
-        obs_last_q <= ((req_obs_last > LastSample) ? LastSample : req_obs_last) /
-            ObsSamplesPerWord;
+        obs_last_q <= ((req_obs_last > LastSample) ? LastSample : req_obs_last) / ObsSamplesPerWord;
       end else begin
         if (reader_adapt_req_ready) begin
           open_q <= 1'b0;

@@ -64,14 +64,18 @@ module lbg_align
   // A Farrow output is paired with the reference of the beat before the one that completes it,
   // so the apply pass can start at reference sample 0
   localparam int unsigned FarrowRefStart = ProcRefStart - FillBeats + 1;
+  localparam int unsigned FarrowObsStart = ProcRefStart - FarrowCentre;
   localparam logic [SampleIndexWidth-1:0] CorrRefFirst = SampleIndexWidth'(ProcRefStart);
   localparam logic [SampleIndexWidth-1:0] FarrowRefFirst = SampleIndexWidth'(FarrowRefStart);
-  localparam logic [SampleIndexWidth-1:0] FarrowObsFirst = SampleIndexWidth'(ProcRefStart - FarrowCentre);
-  localparam logic [SampleIndexWidth-1:0] ApplyRefFirst = SampleIndexWidth'(FarrowRefStart - ApplyMargin);
-  localparam logic [SampleIndexWidth-1:0] ApplyObsFirst = SampleIndexWidth'(ProcRefStart - FarrowCentre - ApplyMargin);
+  localparam logic [SampleIndexWidth-1:0] FarrowObsFirst = SampleIndexWidth'(FarrowObsStart);
+  localparam logic [SampleIndexWidth-1:0] ApplyRefFirst =
+      SampleIndexWidth'(FarrowRefStart - ApplyMargin);
+  localparam logic [SampleIndexWidth-1:0] ApplyObsFirst =
+      SampleIndexWidth'(FarrowObsStart - ApplyMargin);
   localparam logic [ProcCountWidth-1:0] CorrBeats = ProcCountWidth'(SearchSamples + CorrMacs - 1);
   localparam logic [ProcCountWidth-1:0] RefineBeats = ProcCountWidth'(SearchSamples + FillBeats);
-  localparam logic [ProcCountWidth-1:0] ApplyExtraBeats = ProcCountWidth'(2 * ApplyMargin + FillBeats);
+  localparam logic [ProcCountWidth-1:0] ApplyExtraBeats =
+      ProcCountWidth'(2 * ApplyMargin + FillBeats);
   localparam logic [LagWidth-1:0] LastLag = LagWidth'(AlignLags - 1);
   localparam logic [ProcCountWidth-1:0] SearchLimit = ProcCountWidth'(SearchSamples);
   localparam logic [ProcCountWidth-1:0] FillLimit = ProcCountWidth'(FillBeats);
@@ -163,7 +167,9 @@ module lbg_align
   logic              [   PositionWidth-1:0] next_high;
   logic                                     next_straddle;
   logic              [        LagWidth-1:0] corr_lag;
+  logic              [        LagWidth-1:0] position_lag;
 
+  assign position_lag = position_q[PositionWidth-1-:LagWidth];
   assign step_size = FirstStep >> step_q;
   assign next_low = (position_q >= step_size) ? position_q - step_size : '0;
   assign next_high = position_q + step_size;
@@ -298,13 +304,13 @@ module lbg_align
         end
         PassGain: begin
           req_q.ref_first <= FarrowRefFirst;
-          req_q.obs_first <= FarrowObsFirst + SampleIndexWidth'(position_q[PositionWidth-1-:LagWidth]);
+          req_q.obs_first <= FarrowObsFirst + SampleIndexWidth'(position_lag);
           req_q.count <= count_q + ProcCountWidth'(FillBeats);
           beats_q <= count_q + ProcCountWidth'(FillBeats);
         end
         default: begin
           req_q.ref_first <= ApplyRefFirst;
-          req_q.obs_first <= ApplyObsFirst + SampleIndexWidth'(position_q[PositionWidth-1-:LagWidth]);
+          req_q.obs_first <= ApplyObsFirst + SampleIndexWidth'(position_lag);
           req_q.count <= count_q + ApplyExtraBeats;
           beats_q <= count_q + ApplyExtraBeats;
         end
@@ -461,8 +467,8 @@ module lbg_align
   logic    [FarrowLatency-1:0] side_last_q;
   lbg_iq_t [FarrowLatency-1:0] side_x_q;
   lbg_iq_t [FarrowLatency-1:0] side_u_q;
-  logic                        use_s6;
-  lbg_iq_t                     u_s6;
+  logic                        use_s9;
+  lbg_iq_t                     u_s9;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -482,8 +488,8 @@ module lbg_align
     side_u_q     <= {side_u_q[FarrowLatency-2:0], u_previous_s1};
   end
 
-  assign use_s6 = side_valid_q[FarrowLatency-1] && side_use_q[FarrowLatency-1];
-  assign u_s6   = side_u_q[FarrowLatency-1];
+  assign use_s9 = side_valid_q[FarrowLatency-1] && side_use_q[FarrowLatency-1];
+  assign u_s9   = side_u_q[FarrowLatency-1];
 
   // MAC bank
   logic [CorrMacs-1:0][CorrWidth-1:0] mac_re;
@@ -504,12 +510,12 @@ module lbg_align
       .align_corr_u_s0     ((index_s0 < SearchLimit) ? beat_s0.u : '0),
       .align_corr_valid_s1 (beat_valid_s1),
       .align_corr_o_s1     (o_s1),
-      .align_corr_use_s6   (use_s6),
-      .align_corr_u_s6     (u_s6),
-      .align_corr_low_i_s6 (farrow_low_i),
-      .align_corr_low_q_s6 (farrow_low_q),
-      .align_corr_high_i_s6(farrow_high_i),
-      .align_corr_high_q_s6(farrow_high_q),
+      .align_corr_use_s9   (use_s9),
+      .align_corr_u_s9     (u_s9),
+      .align_corr_low_i_s9 (farrow_low_i),
+      .align_corr_low_q_s9 (farrow_low_q),
+      .align_corr_high_i_s9(farrow_high_i),
+      .align_corr_high_q_s9(farrow_high_q),
       .corr_align_re       (mac_re),
       .corr_align_im       (mac_im)
   );
@@ -574,8 +580,7 @@ module lbg_align
       best_re_q <= best_re_q <<< FineBits;
       best_im_q <= best_im_q <<< FineBits;
       no_peak_q <= (best_re_q == '0) && (best_im_q == '0);
-      edge_q <= (position_q[PositionWidth-1-:LagWidth] == '0) ||
-          (position_q[PositionWidth-1-:LagWidth] == LastLag);
+      edge_q <= (position_lag == '0) || (position_lag == LastLag);
     end
   end
 
@@ -626,12 +631,12 @@ module lbg_align
   logic [$clog2(ApplyFifoDepth + 1)-1:0] fifo_level;
   logic fifo_full;
 
-  assign fifo_push = use_s6 && (kind_q == PassApply);
+  assign fifo_push = use_s9 && (kind_q == PassApply);
   assign fifo_tail = '{
           first: side_first_q[FarrowLatency-1],
           last: side_last_q[FarrowLatency-1],
           x: side_x_q[FarrowLatency-1],
-          u: u_s6,
+          u: u_s9,
           o: farrow_high_sample
       };
   assign fifo_pop = !fifo_empty && model_align_beat_ready;

@@ -24,12 +24,12 @@ module lbg_align_corr
     input logic    align_corr_valid_s1,
     input lbg_iq_t align_corr_o_s1,
 
-    input logic                     align_corr_use_s6,
-    input lbg_iq_t                  align_corr_u_s6,
-    input logic signed [AWidth-1:0] align_corr_low_i_s6,
-    input logic signed [AWidth-1:0] align_corr_low_q_s6,
-    input logic signed [AWidth-1:0] align_corr_high_i_s6,
-    input logic signed [AWidth-1:0] align_corr_high_q_s6,
+    input logic                     align_corr_use_s9,
+    input lbg_iq_t                  align_corr_u_s9,
+    input logic signed [AWidth-1:0] align_corr_low_i_s9,
+    input logic signed [AWidth-1:0] align_corr_low_q_s9,
+    input logic signed [AWidth-1:0] align_corr_high_i_s9,
+    input logic signed [AWidth-1:0] align_corr_high_q_s9,
 
     output logic [Macs-1:0][AccumWidth-1:0] corr_align_re,
     output logic [Macs-1:0][AccumWidth-1:0] corr_align_im
@@ -64,23 +64,23 @@ module lbg_align_corr
       mac_b[b] = u_line_s1[b];
     end
     if (align_corr_refine) begin
-      mac_valid[0] = align_corr_use_s6;
-      mac_a_i[0] = align_corr_low_i_s6;
-      mac_a_q[0] = align_corr_low_q_s6;
-      mac_b[0] = align_corr_u_s6;
-      mac_valid[1] = align_corr_use_s6;
-      mac_a_i[1] = align_corr_high_i_s6;
-      mac_a_q[1] = align_corr_high_q_s6;
-      mac_b[1] = align_corr_u_s6;
+      mac_valid[0] = align_corr_use_s9;
+      mac_a_i[0] = align_corr_low_i_s9;
+      mac_a_q[0] = align_corr_low_q_s9;
+      mac_b[0] = align_corr_u_s9;
+      mac_valid[1] = align_corr_use_s9;
+      mac_a_i[1] = align_corr_high_i_s9;
+      mac_a_q[1] = align_corr_high_q_s9;
+      mac_b[1] = align_corr_u_s9;
     end else if (align_corr_gain) begin
-      mac_valid[0] = align_corr_use_s6;
-      mac_a_i[0] = align_corr_high_i_s6;
-      mac_a_q[0] = align_corr_high_q_s6;
-      mac_b[0] = align_corr_u_s6;
-      mac_valid[1] = align_corr_use_s6;
-      mac_a_i[1] = AWidth'(align_corr_u_s6.i);
-      mac_a_q[1] = AWidth'(align_corr_u_s6.q);
-      mac_b[1] = align_corr_u_s6;
+      mac_valid[0] = align_corr_use_s9;
+      mac_a_i[0] = align_corr_high_i_s9;
+      mac_a_q[0] = align_corr_high_q_s9;
+      mac_b[0] = align_corr_u_s9;
+      mac_valid[1] = align_corr_use_s9;
+      mac_a_i[1] = AWidth'(align_corr_u_s9.i);
+      mac_a_q[1] = AWidth'(align_corr_u_s9.q);
+      mac_b[1] = align_corr_u_s9;
     end
   end
 

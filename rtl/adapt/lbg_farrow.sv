@@ -95,19 +95,19 @@ module lbg_farrow
     $error("lbg_farrow: phase taps do not follow from the polynomials and phase gains");
   end
 
-  tap_t                 [FarrowTaps-1:0]                taps_q;
-  lbg_iq_t              [FarrowTaps-1:0]                window_s1;
-  split_t               [FarrowTaps-1:0]                product_i_s2;
-  split_t               [FarrowTaps-1:0]                product_q_s2;
-  part_t                [TreeLeaves-1:0]                leaf_i;
-  part_t                [TreeLeaves-1:0]                leaf_q;
-  part_t                [TreeLevels-1:0][TreeNodes-1:0] tree_i_q;
-  part_t                [TreeLevels-1:0][TreeNodes-1:0] tree_q_q;
-  logic signed          [  SumWidth-1:0]                sum_i_q;
-  logic signed          [  SumWidth-1:0]                sum_q_q;
-  logic signed          [ FineWidth-1:0]                sample_i_q;
-  logic signed          [ FineWidth-1:0]                sample_q_q;
-  logic                 [   Latency:1]                  valid_q;
+  tap_t        [FarrowTaps-1:0]                taps_q;
+  lbg_iq_t     [FarrowTaps-1:0]                window_s1;
+  split_t      [FarrowTaps-1:0]                product_i_s2;
+  split_t      [FarrowTaps-1:0]                product_q_s2;
+  part_t       [TreeLeaves-1:0]                leaf_i;
+  part_t       [TreeLeaves-1:0]                leaf_q;
+  part_t       [TreeLevels-1:0][TreeNodes-1:0] tree_i_q;
+  part_t       [TreeLevels-1:0][TreeNodes-1:0] tree_q_q;
+  logic signed [  SumWidth-1:0]                sum_i_q;
+  logic signed [  SumWidth-1:0]                sum_q_q;
+  logic signed [ FineWidth-1:0]                sample_i_q;
+  logic signed [ FineWidth-1:0]                sample_q_q;
+  logic        [     Latency:1]                valid_q;
 
   // Valid pipeline, entry k for stage k
   always_ff @(posedge clk or negedge rst_n) begin
@@ -180,10 +180,12 @@ module lbg_farrow
       if (valid_q[ProductStage+level]) begin
         for (int node = 0; node < TreeNodes; node++) begin
           if (node < (TreeLeaves >> (level + 1))) begin
-            tree_i_q[level][node] <= add_parts(tree_i_q[level-1][2*node],
-                                               tree_i_q[level-1][2*node+1]);
-            tree_q_q[level][node] <= add_parts(tree_q_q[level-1][2*node],
-                                               tree_q_q[level-1][2*node+1]);
+            tree_i_q[level][node] <= add_parts(
+                tree_i_q[level-1][2*node], tree_i_q[level-1][2*node+1]
+            );
+            tree_q_q[level][node] <= add_parts(
+                tree_q_q[level-1][2*node], tree_q_q[level-1][2*node+1]
+            );
           end else begin
             tree_i_q[level][node] <= '0;
             tree_q_q[level][node] <= '0;

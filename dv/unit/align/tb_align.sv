@@ -352,8 +352,8 @@ module tb_align;
     end
     @(posedge clk);
     if (apply_index != count + 2 * ApplyMargin) begin
-      fail($sformatf("case %0d: %0d apply beats, expected %0d", index, apply_index,
-                     count + 2 * ApplyMargin));
+      fail($sformatf(
+           "case %0d: %0d apply beats, expected %0d", index, apply_index, count + 2 * ApplyMargin));
     end
     apply_phase = 1'b0;
     $fclose(apply_fd);
