@@ -205,9 +205,10 @@ the reader's R = 23 clocks from a taken request to its beat 0,
                 + N + 15 + 23 + 53
               = 11,005 + N + sum of d                      (sum of d is 0 to 6)
 
-The apply pulse follows in D+1, and the apply pass sends its last beat (processed sample
-N + 17) N + 51 + 23 + 15 = N + 89 clocks later. The error stage takes that beat at once and gives its main-lobe beat 11 clocks later,
-and the quality monitor is done 25 clocks after that, in R. Altogether
+The apply pulse follows in D+1, and the apply pass sends its last beat (processed sample N + 17)
+N + 51 + 23 + 15 = N + 89 clocks later. The error stage takes that beat at once and gives its
+main-lobe beat 11 clocks later, and the quality monitor is done 25 clocks after that, in R.
+Altogether
 
 .. code-block:: text
 

@@ -218,16 +218,16 @@ corrections and the 64 phase filters, into ``lbg_farrow_coeffs_pkg`` (``FarrowPo
 ``FarrowPhaseGain`` and ``FarrowPhaseTaps``), which is the reference for every value in this
 section. The coefficients are a weighted least-squares fit of the ideal delay
 ``exp(j 2 pi F f/64)`` over all 64 delays, with the occupied band ``|F| <= 0.1934`` of the DPD
-rate weighted 10 and ``0.1934 < |F| <= 0.40`` weighted 1 (weights on the squared error). The
-fit is constrained so that f = 0 is the identity (h[0][7] = 65536, every other tap zero) and
-the polynomials reach the one-sample shift at f = 64 (tap 8). The shift stays exact after
-rounding, because C[3][t] is set so that the four coefficients of each tap sum to it. The identity makes y(m, 0) = o(m),
-and the constraint at 64 keeps the delay continuous across an integer lag, which the
-refinement relies on. The unconstrained fit puts C[2][7] slightly below -2, so it is held at
--131072 and the others are fitted again, which costs under 0.1 dB. The adjacent channel of
-both builds lies between 0.20 and 0.50 of the DPD rate, and the fit up to 0.40 keeps the
-distortion there near its true size for the engine. A filter fitted to the occupied band alone
-would show the engine that distortion attenuated, so the loop would correct it too little.
+rate weighted 10 and ``0.1934 < |F| <= 0.40`` weighted 1 (weights on the squared error). The fit
+is constrained so that f = 0 is the identity (h[0][7] = 65536, every other tap zero) and the
+polynomials reach the one-sample shift at f = 64 (tap 8). The shift stays exact after rounding,
+because C[3][t] is set so that the four coefficients of each tap sum to it. The identity makes
+y(m, 0) = o(m), and the constraint at 64 keeps the delay continuous across an integer lag, which
+the refinement relies on. The unconstrained fit puts C[2][7] slightly below -2, so it is held at
+-131072 and the others are fitted again, which costs under 0.1 dB. The adjacent channel of both
+builds lies between 0.20 and 0.50 of the DPD rate, and the fit up to 0.40 keeps the distortion
+there near its true size for the engine. A filter fitted to the occupied band alone would show
+the engine that distortion attenuated, so the loop would correct it too little.
 
 K[f] is ``round(2^17 / G(f))``, where G(f) is the band average of the real part of
 ``H_f(F) exp(-j 2 pi F f/64)`` for the polynomial filter H[f] / 2^34, taken on 2,001 points
@@ -648,9 +648,11 @@ as carry-in when y4 is wanted, which gives y4 before its clamp. The 16-bit y is
 ``floor((V + 2) / 4)``, which equals rounding the exact sum at bit 16, and the last stage forms it
 as ``floor(V / 4)`` plus bit 1 of V while it compares V with the clamp limits. One tree thus
 gives both results, and no add is wider than 25 bits. From a valid input to its result the
-filter takes 8 clocks: the tap and window registers, the product registers, the four tree levels,
-the final add and the rounding. The selection scans its list one value a clock after the common shift is
-known, with 36-bit powers compared as two 18-bit halves. The gain fit runs on two 18 x 18
+filter takes 8 clocks: the tap and window registers, the product registers, the four tree
+levels, the final add and the rounding.
+
+The selection scans its list one value a clock after the common shift is known, with 36-bit
+powers compared as two 18-bit halves. The gain fit runs on two 18 x 18
 multipliers and one ``lbg_recip``. The MAC bank with its operand selection is
 ``lbg_align_corr``, the selection ``lbg_align_select`` and the gain fit ``lbg_align_gain``, all
 instantiated by ``lbg_align``.
