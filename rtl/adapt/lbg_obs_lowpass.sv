@@ -89,7 +89,7 @@ module lbg_obs_lowpass
   lbg_iq_t window_q[Span];
   lbg_iq_t x_line_q[LowpassHalf];
   lbg_iq_t span[LowpassTaps];
-  pair_t pair_q[Components][Pairs];
+  pair_t pair_s1_q[Components][Pairs];
 
   always_comb begin
     span[0] = model_lowpass_ml;
@@ -114,9 +114,9 @@ module lbg_obs_lowpass
   always_ff @(posedge clk) begin
     if (model_lowpass_valid) begin
       for (int c = 0; c < Components; c++) begin
-        pair_q[c][0] <= PairWidth'(component(span[LowpassHalf], c));
+        pair_s1_q[c][0] <= PairWidth'(component(span[LowpassHalf], c));
         for (int k = 1; k < Pairs; k++) begin
-          pair_q[c][k] <= PairWidth'(component(span[LowpassHalf-k], c)) +
+          pair_s1_q[c][k] <= PairWidth'(component(span[LowpassHalf-k], c)) +
               PairWidth'(component(span[LowpassHalf+k], c));
         end
       end
@@ -138,33 +138,34 @@ module lbg_obs_lowpass
   end
 
   // Stage 2: products by the constant coefficients
-  product_t product_q[Components][Pairs];
+  product_t product_s2_q[Components][Pairs];
 
   always_ff @(posedge clk) begin
     if (valid_q[StageWindow]) begin
       for (int c = 0; c < Components; c++) begin
         for (int k = 0; k < Pairs; k++) begin
-          product_q[c][k] <= ProductWidth'(pair_q[c][k]) * ProductWidth'($signed(LowpassCoeffs[k]));
+          product_s2_q[c][k] <= ProductWidth'(pair_s1_q[c][k]) *
+              ProductWidth'($signed(LowpassCoeffs[k]));
         end
       end
     end
   end
 
   // Tree leaves: the low and high part of every product, the rounding constant, then zeros
-  logic [LowWidth-1:0] leaf_low[Components][Leaves];
-  logic signed [HighWidth-1:0] leaf_high[Components][Leaves];
+  logic [LowWidth-1:0] leaf_low_s2[Components][Leaves];
+  logic signed [HighWidth-1:0] leaf_high_s2[Components][Leaves];
 
   always_comb begin
     for (int c = 0; c < Components; c++) begin
       for (int k = 0; k < Pairs; k++) begin
-        leaf_low[c][k]  = product_q[c][k][LowWidth-1:0];
-        leaf_high[c][k] = product_q[c][k][ProductWidth-1:LowWidth];
+        leaf_low_s2[c][k]  = product_s2_q[c][k][LowWidth-1:0];
+        leaf_high_s2[c][k] = product_s2_q[c][k][ProductWidth-1:LowWidth];
       end
-      leaf_low[c][Pairs]  = LowRound;
-      leaf_high[c][Pairs] = '0;
+      leaf_low_s2[c][Pairs]  = LowRound;
+      leaf_high_s2[c][Pairs] = '0;
       for (int k = Pairs + 1; k < Leaves; k++) begin
-        leaf_low[c][k]  = '0;
-        leaf_high[c][k] = '0;
+        leaf_low_s2[c][k]  = '0;
+        leaf_high_s2[c][k] = '0;
       end
     end
   end
@@ -183,9 +184,9 @@ module lbg_obs_lowpass
         if (valid_q[StageProduct]) begin
           for (int c = 0; c < Components; c++) begin
             for (int k = 0; k < Count; k++) begin
-              low_q[c][k] <= LowLevelWidth'(leaf_low[c][2*k]) + LowLevelWidth'(leaf_low[c][2*k+1]);
-              high_q[c][k] <= HighLevelWidth'(leaf_high[c][2*k]) +
-                  HighLevelWidth'(leaf_high[c][2*k+1]);
+              low_q[c][k] <= LowLevelWidth'(leaf_low_s2[c][2*k]) + LowLevelWidth'(leaf_low_s2[c][2*k+1]);
+              high_q[c][k] <= HighLevelWidth'(leaf_high_s2[c][2*k]) +
+                  HighLevelWidth'(leaf_high_s2[c][2*k+1]);
             end
           end
         end
@@ -206,33 +207,33 @@ module lbg_obs_lowpass
     end
   end
 
-  // Last stage: the carry of the low sum into the high sum, then saturation
-  logic [CarryWidth-1:0] carry[Components];
-  logic [LowWidth-1:0] unused_low[Components];
-  logic signed [OutSumWidth-1:0] out_sum[Components];
-  lbg_iq_t out_q;
+  // Last stage: the carry_s7 of the low sum into the high sum, then saturation
+  logic [CarryWidth-1:0] carry_s7[Components];
+  logic [LowWidth-1:0] unused_low_s7[Components];
+  logic signed [OutSumWidth-1:0] out_sum_s7[Components];
+  lbg_iq_t ml_s8_q;
 
   always_comb begin
     for (int c = 0; c < Components; c++) begin
-      {carry[c], unused_low[c]} = g_tree[TreeLevels].low_q[c][0];
-      out_sum[c] = OutSumWidth'(g_tree[TreeLevels].high_q[c][0]) +
-          OutSumWidth'($signed({1'b0, carry[c]}));
+      {carry_s7[c], unused_low_s7[c]} = g_tree[TreeLevels].low_q[c][0];
+      out_sum_s7[c] = OutSumWidth'(g_tree[TreeLevels].high_q[c][0]) +
+          OutSumWidth'($signed({1'b0, carry_s7[c]}));
     end
   end
 
   always_ff @(posedge clk) begin
     if (valid_q[StageRoot]) begin
-      out_q.i <= sat_sample(out_sum[0]);
-      out_q.q <= sat_sample(out_sum[1]);
+      ml_s8_q.i <= sat_sample(out_sum_s7[0]);
+      ml_s8_q.q <= sat_sample(out_sum_s7[1]);
     end
   end
 
   assign lowpass_model_valid = valid_q[Latency];
-  assign lowpass_model_ml = out_q;
+  assign lowpass_model_ml = ml_s8_q;
   assign lowpass_model_x = x_q[Latency];
   assign lowpass_model_tag = tag_q[Latency];
 
   logic unused_bits;
-  assign unused_bits = ^{unused_low[0], unused_low[1]};
+  assign unused_bits = ^{unused_low_s7[0], unused_low_s7[1]};
 
 endmodule

@@ -410,15 +410,15 @@ module lbg_obs_model
   end
 
   // Low-pass, with x taken to the filter centre beside it
-  err_tag_t lowpass_in_tag;
-  err_tag_t lowpass_out_tag;
-  logic lowpass_out_valid;
-  lbg_iq_t lowpass_out_ml;
-  lbg_iq_t lowpass_out_x;
+  err_tag_t lowpass_tag_s9;
+  err_tag_t lowpass_tag_s17;
+  logic lowpass_valid_s17;
+  lbg_iq_t lowpass_ml_s17;
+  lbg_iq_t lowpass_x_s17;
 
-  assign lowpass_in_tag.output_beat = err_side_q[ModelStages-1].output_beat;
-  assign lowpass_in_tag.output_first = err_side_q[ModelStages-1].output_first;
-  assign lowpass_in_tag.last = err_side_q[ModelStages-1].last;
+  assign lowpass_tag_s9.output_beat = err_side_q[ModelStages-1].output_beat;
+  assign lowpass_tag_s9.output_first = err_side_q[ModelStages-1].output_first;
+  assign lowpass_tag_s9.last = err_side_q[ModelStages-1].last;
 
   lbg_obs_lowpass #(
       .TagWidth($bits(err_tag_t))
@@ -428,52 +428,52 @@ module lbg_obs_model
       .model_lowpass_valid(err_valid_q[ModelStages-1]),
       .model_lowpass_ml   (err_ml_s9_q),
       .model_lowpass_x    (err_side_q[ModelStages-1].x),
-      .model_lowpass_tag  (lowpass_in_tag),
-      .lowpass_model_valid(lowpass_out_valid),
-      .lowpass_model_ml   (lowpass_out_ml),
-      .lowpass_model_x    (lowpass_out_x),
-      .lowpass_model_tag  (lowpass_out_tag)
+      .model_lowpass_tag  (lowpass_tag_s9),
+      .lowpass_model_valid(lowpass_valid_s17),
+      .lowpass_model_ml   (lowpass_ml_s17),
+      .lowpass_model_x    (lowpass_x_s17),
+      .lowpass_model_tag  (lowpass_tag_s17)
   );
 
   // Error of the processed samples
   logic signed [RoundWidth-1:0] err_error_i;
   logic signed [RoundWidth-1:0] err_error_q;
-  logic err_out_valid_q;
-  logic err_out_first_q;
-  logic err_out_last_q;
-  lbg_iq_t err_out_x_q;
-  lbg_iq_t err_out_ml_q;
-  lbg_iq_t err_out_e_q;
+  logic err_valid_s18_q;
+  logic err_first_s18_q;
+  logic err_last_s18_q;
+  lbg_iq_t err_x_s18_q;
+  lbg_iq_t err_ml_s18_q;
+  lbg_iq_t err_e_s18_q;
 
-  assign err_error_i = RoundWidth'(lowpass_out_ml.i) - RoundWidth'(lowpass_out_x.i);
-  assign err_error_q = RoundWidth'(lowpass_out_ml.q) - RoundWidth'(lowpass_out_x.q);
+  assign err_error_i = RoundWidth'(lowpass_ml_s17.i) - RoundWidth'(lowpass_x_s17.i);
+  assign err_error_q = RoundWidth'(lowpass_ml_s17.q) - RoundWidth'(lowpass_x_s17.q);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      err_out_valid_q <= 1'b0;
+      err_valid_s18_q <= 1'b0;
     end else begin
-      err_out_valid_q <= lowpass_out_valid && lowpass_out_tag.output_beat;
+      err_valid_s18_q <= lowpass_valid_s17 && lowpass_tag_s17.output_beat;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (lowpass_out_valid) begin
-      err_out_first_q <= lowpass_out_tag.output_first;
-      err_out_last_q <= lowpass_out_tag.last;
-      err_out_x_q <= lowpass_out_x;
-      err_out_ml_q <= lowpass_out_ml;
-      err_out_e_q.i <= sat_sample(wide_t'(err_error_i));
-      err_out_e_q.q <= sat_sample(wide_t'(err_error_q));
+    if (lowpass_valid_s17) begin
+      err_first_s18_q <= lowpass_tag_s17.output_first;
+      err_last_s18_q <= lowpass_tag_s17.last;
+      err_x_s18_q <= lowpass_x_s17;
+      err_ml_s18_q <= lowpass_ml_s17;
+      err_e_s18_q.i <= sat_sample(wide_t'(err_error_i));
+      err_e_s18_q.q <= sat_sample(wide_t'(err_error_q));
     end
   end
 
   always_comb begin
-    model_quality_beat.valid = err_out_valid_q;
-    model_quality_beat.first = err_out_first_q;
-    model_quality_beat.last = err_out_last_q;
-    model_quality_beat.x = err_out_x_q;
-    model_quality_beat.ml = err_out_ml_q;
-    model_quality_beat.e = err_out_e_q;
+    model_quality_beat.valid = err_valid_s18_q;
+    model_quality_beat.first = err_first_s18_q;
+    model_quality_beat.last = err_last_s18_q;
+    model_quality_beat.x = err_x_s18_q;
+    model_quality_beat.ml = err_ml_s18_q;
+    model_quality_beat.e = err_e_s18_q;
   end
 
   // ---------------------------------------------------------------------------------------
@@ -494,10 +494,10 @@ module lbg_obs_model
   logic [HistCountWidth-1:0] hist_sent_q;
   logic hist_phase;
 
-  assign xe_push = err_out_valid_q;
-  assign xe_push_body.last = err_out_last_q;
-  assign xe_push_body.x = err_out_x_q;
-  assign xe_push_body.e = err_out_e_q;
+  assign xe_push = err_valid_s18_q;
+  assign xe_push_body.last = err_last_s18_q;
+  assign xe_push_body.x = err_x_s18_q;
+  assign xe_push_body.e = err_e_s18_q;
 
   lbg_fifo #(
       .Depth(XeDepth),
