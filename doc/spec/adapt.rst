@@ -247,7 +247,8 @@ of ``g_inv``, random gaps in the apply pass, an accumulator side that stalls at 
 a beat every 27 clocks, full-scale samples that saturate ml_f, passes of 1, 2 and 8,064
 samples, a pass cut short and restarted by the next first beat, and resets in mid-pass and
 within the first 36 beats. Complex tones of amplitude 20,000 through a unit gain and weight
-(so ml is the tone) give the gains of ml_f below, with seed 1 (``unit_obs_model``).
+(so ml is the tone) give the gains of ml_f below, as ``python3
+dv/unit/obs_model/run_obs_model.py --seed 1`` (test ``unit_obs_model``) measures them.
 
 .. list-table::
    :header-rows: 1
