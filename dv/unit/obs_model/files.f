@@ -8,6 +8,8 @@ rtl/common/lbg_fifo.sv
 rtl/adapt/lbg_obs_lowpass.sv
 rtl/adapt/lbg_obs_model.sv
 dv/chk/lbg_fifo_chk.sv
+dv/chk/lbg_ram_chk.sv
+dv/chk/lbg_binds.sv
 dv/chk/lbg_obs_model_chk.sv
 dv/chk/lbg_obs_model_binds.sv
 dv/unit/obs_model/tb_obs_model.sv

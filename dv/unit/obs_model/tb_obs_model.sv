@@ -55,21 +55,6 @@ module tb_obs_model;
       .accum_model_beat_ready(xe_ready)
   );
 
-  bind lbg_fifo lbg_fifo_chk #(
-      .Depth(Depth),
-      .Width(Width)
-  ) u_unit_fifo_chk (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .clear   (clear),
-      .push    (push),
-      .full    (full),
-      .pop     (pop),
-      .pop_data(pop_data),
-      .empty   (empty),
-      .level   (level)
-  );
-
   int dump_fd;
 
   function automatic string text(lbg_iq_t value);
