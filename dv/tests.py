@@ -310,7 +310,7 @@ TESTS += [
     Test("error_lowpass_coeffs", "python3 rtl/adapt/gen_error_lowpass.py --check"),
 ]
 
-# Capture reader, equalizer and error stage of the adaptation engine against the testbench's own
+# Capture reader and equalizer of the adaptation engine against the testbench's own
 # model of the engine section
 TESTS += [
     Test("unit_adapt_reader",

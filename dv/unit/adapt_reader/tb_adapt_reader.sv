@@ -1,5 +1,5 @@
-// Unit testbench of the capture reader, the equalizer and the error stage against the formulas
-// of their specification, with a capture read port and consumers that stall at random
+// Unit testbench of the capture reader and the equalizer against the formulas of their
+// specification, with a capture read port and consumers that stall at random
 
 module tb_adapt_reader;
 
@@ -10,7 +10,6 @@ module tb_adapt_reader;
   // Figures of the specification
   localparam int FirstBeatClocks = 23;
   localparam int NextRequestClocks = 12;
-  localparam int ErrorClocks = 11;
   localparam int Samples = 8192;
   localparam int TxWords = Samples / 4;
   localparam int ObsWords = Samples / 8;
@@ -320,199 +319,8 @@ module tb_adapt_reader;
     for (int w = 0; w < ObsWords; w++) obs_mem[w] = {8{$urandom}};
   endtask
 
-  // Error stage reference
-  function automatic lbg_iq_t error_ml(lbg_iq_t od, lbg_iq_t x, lbg_iq_t u, output lbg_iq_t e);
-    longint pi, pq, yi, yq, di, dq, ti, tq, mli, mlq;
-    int s;
-    lbg_iq_t ml;
-    pi = ((longint'(od.i) * longint'(gain_inv.re)) >>> 2) -
-         ((longint'(od.q) * longint'(gain_inv.im)) >>> 2);
-    pq = ((longint'(od.i) * longint'(gain_inv.im)) >>> 2) +
-         ((longint'(od.q) * longint'(gain_inv.re)) >>> 2);
-    s = -(int'(gain_inv.exp) + 2);
-    if (s >= 40) begin
-      yi = 0;
-      yq = 0;
-    end else if (s >= 1) begin
-      yi = (pi + (longint'(1) <<< (s - 1))) >>> s;
-      yq = (pq + (longint'(1) <<< (s - 1))) >>> s;
-    end else if (-s > 20) begin
-      yi = pi > 0 ? 1 << 20 : pi < 0 ? -(1 << 20) : 0;
-      yq = pq > 0 ? 1 << 20 : pq < 0 ? -(1 << 20) : 0;
-    end else begin
-      yi = pi <<< (-s);
-      yq = pq <<< (-s);
-    end
-    yi = clamp(yi, -65536, 65535);
-    yq = clamp(yq, -65536, 65535);
-    di = clamp(yi - longint'(u.i), -32767, 32767);
-    dq = clamp(yq - longint'(u.q), -32767, 32767);
-    ti = di * longint'(weight.i) - dq * longint'(weight.q);
-    tq = di * longint'(weight.q) + dq * longint'(weight.i);
-    mli = clamp(longint'(u.i) + ((ti + 8192) >>> 14), -32768, 32767);
-    mlq = clamp(longint'(u.q) + ((tq + 8192) >>> 14), -32768, 32767);
-    ml = '{q: 16'(mlq), i: 16'(mli)};
-    e = '{
-        q: 16'(clamp(mlq - longint'(x.q), -32768, 32767)),
-        i: 16'(clamp(mli - longint'(x.i), -32768, 32767))
-    };
-    return ml;
-  endfunction
-
-  // Error-stage stimulus and checks
-  lbg_iq_t exp_ml[$];
-  lbg_iq_t exp_e[$];
-  lbg_iq_t exp_x[$];
-  longint exp_cycle[$];
-  lbg_iq_t exp_xe_x[$];
-  lbg_iq_t exp_xe_e[$];
-  bit exp_xe_hist[$];
-  bit exp_xe_last[$];
-  int unsigned apply_gap_rate = 0;
-  int unsigned xe_stall_rate = 0;
-  bit error_timing = 1'b0;
-
-  always @(negedge clk) xe_ready <= ($urandom % 100) >= xe_stall_rate;
-
-  always @(posedge clk) begin
-    if (rst_n && apply_beat.valid && apply_ready) begin
-      lbg_iq_t ml, e;
-      ml = error_ml(apply_beat.o, apply_beat.x, apply_beat.u, e);
-      exp_ml.push_back(ml);
-      exp_e.push_back(e);
-      exp_x.push_back(apply_beat.x);
-      exp_cycle.push_back(cycle + ErrorClocks);
-      exp_xe_x.push_back(apply_beat.x);
-      exp_xe_e.push_back(e);
-      exp_xe_hist.push_back(1'b0);
-      exp_xe_last.push_back(apply_beat.last);
-    end
-    if (rst_n && ml_beat.valid) begin
-      checks++;
-      if (exp_ml.size() == 0) begin
-        fail("main-lobe beat without an apply beat");
-      end else begin
-        if (ml_beat.ml !== exp_ml[0] || ml_beat.e !== exp_e[0] || ml_beat.x !== exp_x[0]) begin
-          fail($sformatf(
-               "ml %h e %h x %h, expected %h %h %h (g_inv %0d %0d 2^%0d, w %h)",
-               ml_beat.ml,
-               ml_beat.e,
-               ml_beat.x,
-               exp_ml[0],
-               exp_e[0],
-               exp_x[0],
-               gain_inv.re,
-               gain_inv.im,
-               gain_inv.exp,
-               weight
-               ));
-        end
-        if (error_timing && cycle != exp_cycle[0]) begin
-          fail($sformatf("main-lobe beat %0d clocks late", cycle - exp_cycle[0]));
-        end
-        void'(exp_ml.pop_front());
-        void'(exp_e.pop_front());
-        void'(exp_x.pop_front());
-        void'(exp_cycle.pop_front());
-      end
-    end
-  end
-
-  // The accumulator stream: the history first, then the processed beats
-  lbg_iq_t hist_expected[$];
-  always @(posedge clk) begin
-    if (rst_n && xe_beat.valid && xe_ready) begin
-      checks++;
-      if (xe_beat.hist) begin
-        if (hist_expected.size() == 0) fail("history beat not sent");
-        else begin
-          if (xe_beat.x !== hist_expected[0] || xe_beat.last) fail("history beat content");
-          void'(hist_expected.pop_front());
-        end
-      end else if (hist_expected.size() != 0) begin
-        fail("processed beat ahead of the history");
-      end else if (exp_xe_x.size() == 0) begin
-        fail("accumulator beat without an apply beat");
-      end else begin
-        if (xe_beat.x !== exp_xe_x[0] || xe_beat.e !== exp_xe_e[0] ||
-            xe_beat.last !== exp_xe_last[0]) begin
-          fail($sformatf(
-               "accumulator beat x %h e %h last %0d, expected %h %h %0d",
-               xe_beat.x,
-               xe_beat.e,
-               xe_beat.last,
-               exp_xe_x[0],
-               exp_xe_e[0],
-               exp_xe_last[0]
-               ));
-        end
-        void'(exp_xe_x.pop_front());
-        void'(exp_xe_e.pop_front());
-        void'(exp_xe_hist.pop_front());
-        void'(exp_xe_last.pop_front());
-      end
-    end
-  end
-
-  function automatic lbg_cgain_t random_gain(int kind);
-    lbg_cgain_t g;
-    int mag;
-    mag  = (1 << 16) + $urandom % (1 << 16);
-    g.re = 18'($signed(($urandom % 2) ? mag : -mag));
-    g.im = 18'($signed($urandom % (1 << 17)) - (1 << 16));
-    if ($urandom % 2) {g.re, g.im} = {g.im, g.re};
-    unique case (kind)
-      0: g.exp = 8'($signed(-16 + int'($urandom % 5) - 2));
-      1: g.exp = 8'($signed(-int'($urandom % 40)));
-      2: g.exp = 8'($urandom);
-      default: g.exp = -8'sd16;
-    endcase
-    return g;
-  endfunction
-
-  task automatic error_run(int count, int kind, int hist);
-    // History of x for the accumulator stream
-    for (int k = 0; k < hist; k++) begin
-      @(negedge clk);
-      hist_valid = 1'b1;
-      hist_x = lbg_iq_t'($urandom);
-      hist_expected.push_back(hist_x);
-    end
-    @(negedge clk);
-    hist_valid = 1'b0;
-    gain_inv = random_gain(kind);
-    weight = ($urandom % 4 == 0) ? lbg_iq_t'($urandom) : '{
-        q: 16'($signed($urandom % 8192) - 4096),
-        i: 16'($signed(12288 + $urandom % 8192))
-    };
-    gain_load = 1'b1;
-    @(negedge clk);
-    gain_load = 1'b0;
-    for (int i = 0; i < count; i++) begin
-      lbg_iq_t u;
-      u = lbg_iq_t'($urandom);
-      if ($urandom % 4 != 0) begin
-        u.i = 16'($signed(u.i) >>> 2);
-        u.q = 16'($signed(u.q) >>> 2);
-      end
-      while (($urandom % 100) < apply_gap_rate) begin
-        apply_beat.valid = 1'b0;
-        @(negedge clk);
-      end
-      apply_beat.valid = 1'b1;
-      apply_beat.first = i == 0;
-      apply_beat.last = i == count - 1;
-      apply_beat.u = u;
-      apply_beat.x = ($urandom % 2) ? u : lbg_iq_t'($urandom);
-      apply_beat.o = ($urandom % 3 == 0) ? lbg_iq_t'($urandom) : u;
-      do @(posedge clk); while (!apply_ready);
-      @(negedge clk);
-    end
-    apply_beat.valid = 1'b0;
-    repeat (40) @(posedge clk);
-    while (exp_xe_x.size() != 0 || hist_expected.size() != 0) @(posedge clk);
-    if (exp_ml.size() != 0) fail("main-lobe beats missing");
-  endtask
+  // The error stage is checked by its own testbench; here it only serves the equalizer
+  assign xe_ready = 1'b1;
 
   initial begin
     int unsigned seed;
@@ -616,19 +424,6 @@ module tb_adapt_reader;
       drain();
     end
     $display("passes: done, %0d passes", passes_done);
-
-    // Error stage: timing, then gaps, stalls and every exponent range
-    error_timing = 1'b1;
-    error_run(300, 3, HistSamples);
-    error_run(300, 0, HistSamples);
-    error_timing   = 1'b0;
-    apply_gap_rate = 30;
-    xe_stall_rate  = 60;
-    for (int i = 0; i < 24; i++) error_run(100 + $urandom % 200, i % 3, HistSamples);
-    apply_gap_rate = 0;
-    xe_stall_rate  = 90;
-    error_run(400, 0, HistSamples);
-    $display("error stage: done");
 
     $display("%0d checks, %0d errors", checks, errors);
     if (errors != 0) $fatal(1, "tb_adapt_reader failed with %0d errors", errors);
