@@ -13,6 +13,7 @@ rtl/adapt/lbg_solver_seed_pkg.sv
 rtl/common/lbg_reset_sync.sv
 rtl/common/lbg_ram_1rw.sv
 rtl/common/lbg_ram_1r1w.sv
+rtl/common/lbg_ram_2r1w.sv
 rtl/common/lbg_fifo.sv
 rtl/common/lbg_skid.sv
 rtl/common/lbg_magnitude.sv

@@ -381,7 +381,7 @@ Schedule
 ~~~~~~~~
 
 The solver is a small vector machine in front of the FMA. Its registers are 13 vectors of 40
-binary32 lanes, one lane per matrix row (flops), and the factor L sits in a single-port RAM of
+binary32 lanes, one lane per matrix row, and the factor L sits in a single-port RAM of
 780 words of 64 bits (``lbg_ram_1rw``, real part in bits 31:0), row by row, element (i, k) at
 word ``i*(i-1)/2 + k``. D and its reciprocal stay in the lanes of two vectors, so the RAM holds
 L only. A sequencer walks the program above one vector instruction at a time, an instruction
@@ -390,6 +390,38 @@ clock. The operands that come from the accumulator or the RAM are read while the
 travels down a fixed delay line, and the accumulator values are converted on the way. The
 operation then waits in a queue until a scoreboard with one pending bit per lane says that its
 register operands have been written, and issues.
+
+The vector registers sit in a RAM with two read ports and one write port (``lbg_ram_2r1w``),
+made of two ``lbg_ram_1r1w`` copies that every write updates, so each copy serves one of the
+two register reads of an operation. Each word holds one lane, because the register-file macros
+have no write mask, and lane l of vector v is word ``16*l + v`` (640 words of 32 bits, of which
+520 are used). The regularized diagonal (``DH`` and ``DL``) is also kept in flops, because the
+fetch stage reads it by lane for the diagonal matrix elements. Issue takes three clocks:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Work
+   * - 1
+     - the queue head leaves when neither its register operands nor its destination lane have
+       a result pending, and sends its two register reads to the RAM
+   * - 2
+     - the read data are registered
+   * - 3
+     - the three FMA operands are formed, the pivot is checked and the FMA request is
+       registered
+
+A lane becomes pending as its operation leaves stage 2 (stage 1 compares the lane with the
+operation in stage 2 directly). The result returns in clock W, is written into both copies in
+clock W and clears the pending bit in the same clock. An operation that reads it therefore
+leaves the queue in clock W+1 at the earliest and sends its FMA request in clock W+4, so two
+dependent operations issue at least ``FmaLatency + 4`` clocks apart. A read and a write of one
+word never meet in a clock, so the behaviour of the macros for that case never matters. The
+flag that a Max/Min operation (the fast two-sums of the program) leaves for its lane is written
+in stage 3 and read in stage 1 by the next two statements of that lane. Both of them also read
+the result of the Max/Min operation, directly or through each other, so they reach stage 1 only
+after that result has been written.
 
 Because a vector instruction spans up to 40 rows, an operation usually finds its operands
 written long ago, so the FMA issues on nearly every clock, whatever its latency. The program
@@ -407,12 +439,18 @@ without a pivot failure takes
 
 .. code-block:: text
 
-   done - start = 58,829 + 58,092 * refine_steps        clocks
+   done - start = 59,533 + 58,126 * refine_steps        clocks
 
 from the start clock to the done clock, every refinement step repeating the same schedule, so
-``refine_steps`` = 2 takes 175,013 clocks. The solver unit test (``make unit-solver`` and its run
-script) checks the count on its solves of 0, 2 and 3 steps. A solve of 2 steps issues 168,640
-operations, so the FMA is busy in 96.4% of the clocks. The unit test runs the block's own FMA only, so the other
-latencies that the design allows are not covered by a test. Most of the idle clocks fall in the
-last columns of the factor, where fewer than eight rows remain and the two sums of each row wait on
-the FMA latency, and at the reciprocal of each column.
+``refine_steps`` = 2 takes 175,785 clocks. The solver unit test (``make unit-solver`` and its run
+script) checks the count on its solves of 0, 1, 2 and 3 steps. A solve of 2 steps issues 168,640
+operations, so the FMA is busy in 95.9% of the clocks. The unit test runs the block's own FMA
+only, so the other latencies that the design allows are not covered by a test. Most of the idle
+clocks fall in the last columns of the factor, where fewer than eight rows remain and the two
+sums of each row wait on the FMA latency, and at the reciprocal of each column.
+
+Every solve has operations that read a result in the first clock the scoreboard allows, through
+port X (99 of them with 2 steps), through port Y (5,729) and as their destination (5,670), and
+the unit test checks that each of these counts is above zero in every solve that ends. No
+register read through a Max/Min flag comes that early, because the values it selects were
+written a whole vector before, so that path is checked by the bound assertions only.

@@ -64,6 +64,18 @@ bind lbg_ram_1r1w lbg_ram_chk #(
     .addr(read_addr)
 );
 
+bind lbg_ram_2r1w lbg_ram_2r1w_chk #(
+    .AddrWidth(AddrWidth)
+) u_meet_chk (
+    .clk        (clk),
+    .write_en   (write_en),
+    .write_addr (write_addr),
+    .read_a_en  (read_a_en),
+    .read_a_addr(read_a_addr),
+    .read_b_en  (read_b_en),
+    .read_b_addr(read_b_addr)
+);
+
 bind lbg_gmp_actuator lbg_gmp_chk u_gmp_chk (
     .clk                (clk),
     .rst_n              (rst_n),

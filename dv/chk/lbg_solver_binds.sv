@@ -34,5 +34,20 @@ bind lbg_solver lbg_solver_chk #(
     .head_reads_swap_x(queue_head.op.x.used && queue_head.op.x.swap),
     .head_x_lane(queue_head.op.x.lane),
     .head_reads_swap_y(queue_head.op.y.used && queue_head.op.y.swap),
-    .head_y_lane(queue_head.op.y.lane)
+    .head_y_lane(queue_head.op.y.lane),
+    .read_stage_reads_swap_x(u_issue.read_valid_q && u_issue.read_op_q.x.used &&
+                             u_issue.read_op_q.x.swap),
+    .read_stage_x_lane(u_issue.read_op_q.x.lane),
+    .read_stage_reads_swap_y(u_issue.read_valid_q && u_issue.read_op_q.y.used &&
+                             u_issue.read_op_q.y.swap),
+    .read_stage_y_lane(u_issue.read_op_q.y.lane),
+    .vreg_clear(u_issue.solver_issue_clear),
+    .head_pop(queue_pop),
+    .head_to_vreg(queue_head.op.dest == lbg_solver_pkg::DestVreg),
+    .head_dest_reg(queue_head.op.dest_vreg),
+    .head_dest_lane(queue_head.op.dest_lane),
+    .vreg_read_x(u_issue.u_vregs.read_a_en),
+    .vreg_read_x_addr(u_issue.u_vregs.read_a_addr),
+    .vreg_read_y(u_issue.u_vregs.read_b_en),
+    .vreg_read_y_addr(u_issue.u_vregs.read_b_addr)
 );

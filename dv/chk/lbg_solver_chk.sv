@@ -6,39 +6,62 @@ module lbg_solver_chk
     parameter int unsigned LaneWidth = 6,
     parameter int unsigned VregWidth = 4
 ) (
-    input logic                                              clk,
-    input logic                                              rst_n,
-    input logic                                              adapt_solver_start,
-    input logic                                              adapt_solver_abort,
-    input lbg_accum_rd_req_t                                 solver_accum_rd_req,
-    input lbg_accum_rd_rsp_t                                 accum_solver_rd_rsp,
-    input lbg_fma_req_t                                      solver_fma_req,
-    input lbg_fma_rsp_t                                      fma_solver_rsp,
-    input logic                                              solver_adapt_done,
-    input logic                                              solver_adapt_pivot_fail,
-    input logic                                              solver_adapt_nonfinite,
-    input logic                                              solver_adapt_busy,
-    input lbg_cfp32_t        [   NumBasis-1:0]               solver_compiler_coef,
+    input logic                                                      clk,
+    input logic                                                      rst_n,
+    input logic                                                      adapt_solver_start,
+    input logic                                                      adapt_solver_abort,
+    input lbg_accum_rd_req_t                                         solver_accum_rd_req,
+    input lbg_accum_rd_rsp_t                                         accum_solver_rd_rsp,
+    input lbg_fma_req_t                                              solver_fma_req,
+    input lbg_fma_rsp_t                                              fma_solver_rsp,
+    input logic                                                      solver_adapt_done,
+    input logic                                                      solver_adapt_pivot_fail,
+    input logic                                                      solver_adapt_nonfinite,
+    input logic                                                      solver_adapt_busy,
+    input lbg_cfp32_t        [           NumBasis-1:0]               solver_compiler_coef,
     // Internal state
-    input logic                                              queue_push,
-    input logic                                              queue_full,
-    input logic                                              ram_read,
-    input logic                                              ram_write,
-    input logic                                              accum_due,
-    input logic                                              vreg_write,
-    input logic              [  VregWidth-1:0]               vreg_write_reg,
-    input logic              [  LaneWidth-1:0]               vreg_write_lane,
-    input logic              [   NumVregs-1:0][NumBasis-1:0] pending,
-    input logic                                              flight_valid,
-    input logic              [FmaTagWidth-1:0]               flight_tag,
-    input logic                                              swap_written,
-    input logic              [  LaneWidth-1:0]               swap_lane,
-    input logic                                              head_valid,
-    input logic                                              head_reads_swap_x,
-    input logic              [  LaneWidth-1:0]               head_x_lane,
-    input logic                                              head_reads_swap_y,
-    input logic              [  LaneWidth-1:0]               head_y_lane
+    input logic                                                      queue_push,
+    input logic                                                      queue_full,
+    input logic                                                      ram_read,
+    input logic                                                      ram_write,
+    input logic                                                      accum_due,
+    input logic                                                      vreg_write,
+    input logic              [          VregWidth-1:0]               vreg_write_reg,
+    input logic              [          LaneWidth-1:0]               vreg_write_lane,
+    input logic              [           NumVregs-1:0][NumBasis-1:0] pending,
+    input logic                                                      flight_valid,
+    input logic              [        FmaTagWidth-1:0]               flight_tag,
+    input logic                                                      swap_written,
+    input logic              [          LaneWidth-1:0]               swap_lane,
+    input logic                                                      head_valid,
+    input logic                                                      head_reads_swap_x,
+    input logic              [          LaneWidth-1:0]               head_x_lane,
+    input logic                                                      head_reads_swap_y,
+    input logic              [          LaneWidth-1:0]               head_y_lane,
+    input logic                                                      read_stage_reads_swap_x,
+    input logic              [          LaneWidth-1:0]               read_stage_x_lane,
+    input logic                                                      read_stage_reads_swap_y,
+    input logic              [          LaneWidth-1:0]               read_stage_y_lane,
+    // Vector RAM ports and the queue head as it leaves
+    input logic                                                      vreg_clear,
+    input logic                                                      head_pop,
+    input logic                                                      head_to_vreg,
+    input logic              [          VregWidth-1:0]               head_dest_reg,
+    input logic              [          LaneWidth-1:0]               head_dest_lane,
+    input logic                                                      vreg_read_x,
+    input logic              [LaneWidth+VregWidth-1:0]               vreg_read_x_addr,
+    input logic                                                      vreg_read_y,
+    input logic              [LaneWidth+VregWidth-1:0]               vreg_read_y_addr
 );
+
+  // Vector RAM words are {lane, register}
+  logic [VregWidth-1:0] vreg_read_x_reg;
+  logic [LaneWidth-1:0] vreg_read_x_lane;
+  logic [VregWidth-1:0] vreg_read_y_reg;
+  logic [LaneWidth-1:0] vreg_read_y_lane;
+
+  assign {vreg_read_x_lane, vreg_read_x_reg} = vreg_read_x_addr;
+  assign {vreg_read_y_lane, vreg_read_y_reg} = vreg_read_y_addr;
 
   // No solve takes longer, for any FmaLatency from 8 to 16 and refine_steps = 3
   localparam int unsigned SolveClockBound = 260000;
@@ -243,11 +266,121 @@ module lbg_solver_chk
         vreg_write_lane
     );
 
+  // The swap flag is read in stage 1 and written in stage 3, so neither stage 1 nor stage 2
+  // may hold a reader of the lane whose flag is being written
   a_swap_written_before_read :
   assert property (@(posedge clk) disable iff (!rst_n)
-      swap_written && head_valid |->
-      !(head_reads_swap_x && (head_x_lane == swap_lane)) &&
-      !(head_reads_swap_y && (head_y_lane == swap_lane)))
+      swap_written |->
+      !(head_valid && head_reads_swap_x && (head_x_lane == swap_lane)) &&
+      !(head_valid && head_reads_swap_y && (head_y_lane == swap_lane)) &&
+      !(read_stage_reads_swap_x && (read_stage_x_lane == swap_lane)) &&
+      !(read_stage_reads_swap_y && (read_stage_y_lane == swap_lane)))
   else $error("lbg_solver: swap flag of lane %0d read while it is written", swap_lane);
+
+  // Writes not yet in the vector RAM, kept apart from the design's scoreboard: set as the
+  // operation leaves the queue and cleared in the clock that writes its result. A dropped
+  // operation stays set until the next start, as in the design.
+  localparam int unsigned VregSlots = 1 << VregWidth;
+  localparam int unsigned LaneSlots = 1 << LaneWidth;
+
+  logic [VregSlots-1:0][LaneSlots-1:0] unwritten_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || vreg_clear) begin
+      unwritten_q <= '0;
+    end else begin
+      if (vreg_write) begin
+        unwritten_q[vreg_write_reg][vreg_write_lane] <= 1'b0;
+      end
+      if (head_pop && head_to_vreg) begin
+        unwritten_q[head_dest_reg][head_dest_lane] <= 1'b1;
+      end
+    end
+  end
+
+  // Reads in the first clock that the scoreboard allows, the clock after their word was
+  // written, counted per solve for the unit testbench's log
+  logic                        last_write_q;
+  logic        [VregWidth-1:0] last_write_reg_q;
+  logic        [LaneWidth-1:0] last_write_lane_q;
+  int unsigned                 first_read_x_q;
+  int unsigned                 first_read_y_q;
+  int unsigned                 first_read_swap_q;
+  int unsigned                 first_dest_q;
+  logic                        x_follows_write;
+  logic                        y_follows_write;
+  logic                        dest_follows_write;
+
+  assign x_follows_write = vreg_read_x && last_write_q && (vreg_read_x_reg == last_write_reg_q) &&
+      (vreg_read_x_lane == last_write_lane_q);
+  assign y_follows_write = vreg_read_y && last_write_q && (vreg_read_y_reg == last_write_reg_q) &&
+      (vreg_read_y_lane == last_write_lane_q);
+  assign dest_follows_write = head_pop && head_to_vreg && last_write_q &&
+      (head_dest_reg == last_write_reg_q) && (head_dest_lane == last_write_lane_q);
+
+  always_ff @(posedge clk) begin
+    last_write_q      <= rst_n && vreg_write;
+    last_write_reg_q  <= vreg_write_reg;
+    last_write_lane_q <= vreg_write_lane;
+    if (!rst_n || vreg_clear) begin
+      first_read_x_q    <= 0;
+      first_read_y_q    <= 0;
+      first_read_swap_q <= 0;
+      first_dest_q      <= 0;
+    end else begin
+      if (x_follows_write && !head_reads_swap_x) begin
+        first_read_x_q <= first_read_x_q + 1;
+      end
+      if (y_follows_write && !head_reads_swap_y) begin
+        first_read_y_q <= first_read_y_q + 1;
+      end
+      if ((x_follows_write && head_reads_swap_x) || (y_follows_write && head_reads_swap_y)) begin
+        first_read_swap_q <= first_read_swap_q + 1;
+      end
+      if (dest_follows_write) begin
+        first_dest_q <= first_dest_q + 1;
+      end
+    end
+  end
+
+  a_read_not_pending_x :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      vreg_read_x |-> !unwritten_q[vreg_read_x_reg][vreg_read_x_lane])
+  else
+    $error(
+        "lbg_solver: port X reads register %0d lane %0d before its write",
+        vreg_read_x_reg,
+        vreg_read_x_lane
+    );
+
+  a_read_not_pending_y :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      vreg_read_y |-> !unwritten_q[vreg_read_y_reg][vreg_read_y_lane])
+  else
+    $error(
+        "lbg_solver: port Y reads register %0d lane %0d before its write",
+        vreg_read_y_reg,
+        vreg_read_y_lane
+    );
+
+  a_one_write_per_lane :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      head_pop && head_to_vreg |-> !unwritten_q[head_dest_reg][head_dest_lane])
+  else
+    $error(
+        "lbg_solver: second write to register %0d lane %0d issued before the first",
+        head_dest_reg,
+        head_dest_lane
+    );
+
+  a_write_expected :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      vreg_write |-> unwritten_q[vreg_write_reg][vreg_write_lane])
+  else
+    $error(
+        "lbg_solver: write to register %0d lane %0d that no operation issued",
+        vreg_write_reg,
+        vreg_write_lane
+    );
 
 endmodule

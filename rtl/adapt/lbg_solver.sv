@@ -4,7 +4,7 @@
 // its RAM and accumulator operands while it runs down a fixed delay line, where the 48-bit
 // accumulator values are split into binary32 high and low parts, and then waits in a queue
 // until its register operands are written. The factor L lives in a single-port RAM, the
-// vectors in a flop register file, and the coefficients in output registers that the last
+// vectors in a two-read RAM, and the coefficients in output registers that the last
 // instructions of the program write and that read +0 until done. Each coefficient component
 // is checked for an infinity or a NaN as it is written, so the done clock flags a non-finite
 // result without a further pass.

@@ -1,10 +1,11 @@
 // Register file, scoreboard and FMA issue of the solver
 //
 // The head of the issue queue leaves when its register operands and its destination have no
-// result pending, reading both ports from the register file on the way. The next clock forms
-// the three FMA operands, checks the pivot, and registers the request together with its
-// destination, which travels beside the FMA for exactly FmaLatency clocks so that each result
-// is written back into its lane, or handed to the RAM store and the coefficient outputs.
+// result pending, and sends both register reads to the vector RAM on the way. The next clock
+// registers the read data, and the one after forms the three FMA operands, checks the pivot
+// and registers the request together with its destination. The destination travels beside the
+// FMA for exactly FmaLatency clocks, so that each result is written back into its lane, or
+// handed to the RAM store and the coefficient outputs.
 module lbg_solver_issue
   import lbg_adapt_pkg::*;
   import lbg_solver_pkg::*;
@@ -39,31 +40,22 @@ module lbg_solver_issue
   localparam logic [ExpWidth-1:0] SeedExpBase = 8'd253;
   localparam logic [ExpWidth-1:0] ExpBias = 8'd127;
 
-  // Register file and scoreboard. The file is flops, because a clock can read two lanes and
-  // write another, which no RAM macro offers.
-  lbg_fp32_t [NumVregs-1:0][NumBasis-1:0] vreg_q;
-  logic      [NumVregs-1:0][NumBasis-1:0] pending_q;
-  logic      [NumBasis-1:0]               swap_q;
+  // Scoreboard and swap flags. The vectors themselves sit in the RAM below.
+  logic [NumVregs-1:0][NumBasis-1:0] pending_q;
+  logic [NumBasis-1:0]               swap_q;
 
   // Read views padded to the whole index range, so that no select leaves its array
   localparam int unsigned LaneSlots = 1 << LaneWidth;
   localparam int unsigned VregSlots = 1 << VregWidth;
 
-  typedef lbg_fp32_t [LaneSlots-1:0] lane_row_t;
-
-  lane_row_t [VregSlots-1:0]                 vreg_view;
-  logic      [VregSlots-1:0][ LaneSlots-1:0] pending_view;
-  logic      [LaneSlots-1:0]                 swap_view;
-  logic      [LaneSlots-1:0][ShiftWidth-1:0] shift_view;
+  logic [VregSlots-1:0][ LaneSlots-1:0] pending_view;
+  logic [LaneSlots-1:0]                 swap_view;
+  logic [LaneSlots-1:0][ShiftWidth-1:0] shift_view;
 
   always_comb begin
     for (int v = 0; v < VregSlots; v++) begin
-      vreg_view[v]    = '0;
       pending_view[v] = '0;
       if (v < NumVregs) begin
-        for (int l = 0; l < NumBasis; l++) begin
-          vreg_view[v][l] = vreg_q[v][l];
-        end
         pending_view[v][NumBasis-1:0] = pending_q[v];
       end
     end
@@ -82,76 +74,116 @@ module lbg_solver_issue
   logic           dest_blocked;
   logic           ready;
 
-  // Issue stage 2
+  // Issue stage 2: register read
+  logic           read_valid_q;
+  lbg_solver_op_t read_op_q;
+  lbg_fp32_t      read_ram_q;
+  lbg_fp32_t      read_accum_q;
+  logic           read_to_vreg;
+
+  // Issue stage 3: operands
   logic           stage_valid_q;
   lbg_solver_op_t stage_op_q;
   lbg_fp32_t      stage_x_q;
   lbg_fp32_t      stage_y_q;
   lbg_fp32_t      stage_ram_q;
   lbg_fp32_t      stage_accum_q;
-  logic           stage_to_vreg;
 
   assign head_op = queue_issue_head.op;
-  assign stage_to_vreg = stage_valid_q && (stage_op_q.dest == DestVreg);
+  assign read_to_vreg = read_valid_q && (read_op_q.dest == DestVreg);
 
-  // The swap flag of a Max/Min operation is written in stage 2, and the operations that read it
-  // come a whole vector later, so stage 1 always sees it written
+  // The swap flag of a Max/Min operation is written in stage 3. Every operation that reads it
+  // also reads the Max/Min result, directly or through the next statement, so it reaches
+  // stage 1 only after that result has been written back.
   assign x_vreg = (head_op.x.swap && swap_view[head_op.x.lane]) ? head_op.x.alt : head_op.x.vreg;
   assign y_vreg = (head_op.y.swap && swap_view[head_op.y.lane]) ? head_op.y.alt : head_op.y.vreg;
 
-  // A lane is busy while a result is pending for it, including the operation in stage 2
+  // A lane is busy while a result is pending for it, including the operation in stage 2, whose
+  // pending bit is set as it leaves
   function automatic logic lane_busy(input lbg_vreg_t vreg, input lbg_lane_t lane,
                                      input logic [VregSlots-1:0][LaneSlots-1:0] pending,
-                                     input logic stage_writes, input lbg_vreg_t stage_vreg,
-                                     input lbg_lane_t stage_lane);
-    lane_busy = pending[vreg][lane] || (stage_writes && (stage_vreg == vreg) &&
-        (stage_lane == lane));
+                                     input logic read_writes, input lbg_vreg_t read_vreg,
+                                     input lbg_lane_t read_lane);
+    lane_busy = pending[vreg][lane] || (read_writes && (read_vreg == vreg) && (read_lane == lane));
   endfunction
 
   assign x_blocked = head_op.x.used && lane_busy(
-      x_vreg,
-      head_op.x.lane,
-      pending_view,
-      stage_to_vreg,
-      stage_op_q.dest_vreg,
-      stage_op_q.dest_lane
+      x_vreg, head_op.x.lane, pending_view, read_to_vreg, read_op_q.dest_vreg, read_op_q.dest_lane
   );
   assign y_blocked = head_op.y.used && lane_busy(
-      y_vreg,
-      head_op.y.lane,
-      pending_view,
-      stage_to_vreg,
-      stage_op_q.dest_vreg,
-      stage_op_q.dest_lane
+      y_vreg, head_op.y.lane, pending_view, read_to_vreg, read_op_q.dest_vreg, read_op_q.dest_lane
   );
   assign dest_blocked = (head_op.dest == DestVreg) && lane_busy(
       head_op.dest_vreg,
       head_op.dest_lane,
       pending_view,
-      stage_to_vreg,
-      stage_op_q.dest_vreg,
-      stage_op_q.dest_lane
+      read_to_vreg,
+      read_op_q.dest_vreg,
+      read_op_q.dest_lane
   );
 
   assign ready = !queue_issue_empty && !solver_issue_flush && !x_blocked && !y_blocked &&
       !dest_blocked;
   assign issue_queue_pop = ready;
 
+  // Vector registers, lane l of vector v at word {l, v}, so the address needs no adder. Port A
+  // serves X and port B serves Y. A port reads only for an operation that leaves with it, so
+  // no read meets the write of a pending lane.
+  localparam int unsigned VregAddrWidth = LaneWidth + VregWidth;
+  localparam int unsigned VregWords = NumBasis << VregWidth;
+
+  logic                                   x_read;
+  logic                                   y_read;
+  logic               [VregAddrWidth-1:0] x_addr;
+  logic               [VregAddrWidth-1:0] y_addr;
+  lbg_fp32_t                              x_data;
+  lbg_fp32_t                              y_data;
+  logic                                   write_vreg;
+  logic               [VregAddrWidth-1:0] write_addr;
+  lbg_solver_flight_t                     returning;
+
+  assign x_read = ready && head_op.x.used;
+  assign y_read = ready && head_op.y.used;
+  assign x_addr = {head_op.x.lane, x_vreg};
+  assign y_addr = {head_op.y.lane, y_vreg};
+  assign write_addr = {returning.lane, returning.vreg};
+
+  lbg_ram_2r1w #(
+      .Depth(VregWords),
+      .Width(Fp32Width)
+  ) u_vregs (
+      .clk        (clk),
+      .write_en   (write_vreg),
+      .write_addr (write_addr),
+      .write_data (fma_solver_rsp.result),
+      .read_a_en  (x_read),
+      .read_a_addr(x_addr),
+      .read_a_data(x_data),
+      .read_b_en  (y_read),
+      .read_b_addr(y_addr),
+      .read_b_data(y_data)
+  );
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      read_valid_q  <= 1'b0;
       stage_valid_q <= 1'b0;
     end else begin
-      stage_valid_q <= ready;
+      read_valid_q  <= ready;
+      stage_valid_q <= read_valid_q && !solver_issue_flush;
     end
   end
 
-  // Stage 2 data follow stage_valid_q and need no enable
+  // Stage data follow the valid bits and need no enable
   always_ff @(posedge clk) begin
-    stage_op_q    <= head_op;
-    stage_x_q     <= vreg_view[x_vreg][head_op.x.lane];
-    stage_y_q     <= vreg_view[y_vreg][head_op.y.lane];
-    stage_ram_q   <= queue_issue_head.ram_data;
-    stage_accum_q <= queue_issue_head.accum_data;
+    read_op_q     <= head_op;
+    read_ram_q    <= queue_issue_head.ram_data;
+    read_accum_q  <= queue_issue_head.accum_data;
+    stage_op_q    <= read_op_q;
+    stage_x_q     <= x_data;
+    stage_y_q     <= y_data;
+    stage_ram_q   <= read_ram_q;
+    stage_accum_q <= read_accum_q;
   end
 
   // Operand formation
@@ -310,9 +342,6 @@ module lbg_solver_issue
       };
 
   // Write-back
-  lbg_solver_flight_t returning;
-  logic               write_vreg;
-
   always_comb begin
     returning       = flight_q[FmaLatency];
     returning.valid = flight_valid_q[FmaLatency];
@@ -320,20 +349,25 @@ module lbg_solver_issue
 
   assign write_vreg = returning.valid && fma_solver_rsp.valid && (returning.dest == DestVreg);
 
+  // The diagonal vectors also stay in flops, because the fetch stage reads them by lane
+  lbg_fp32_t [NumBasis-1:0] diag_high_q;
+  lbg_fp32_t [NumBasis-1:0] diag_low_q;
+
   always_ff @(posedge clk) begin
-    for (int v = 0; v < NumVregs; v++) begin
-      for (int l = 0; l < NumBasis; l++) begin
-        if (write_vreg && (returning.vreg == VregWidth'(v)) && (returning.lane == LaneWidth'(l)))
-        begin
-          vreg_q[v][l] <= fma_solver_rsp.result;
-        end
+    for (int l = 0; l < NumBasis; l++) begin
+      if (write_vreg && (returning.vreg == VregDh) && (returning.lane == LaneWidth'(l))) begin
+        diag_high_q[l] <= fma_solver_rsp.result;
+      end
+      if (write_vreg && (returning.vreg == VregDl) && (returning.lane == LaneWidth'(l))) begin
+        diag_low_q[l] <= fma_solver_rsp.result;
       end
     end
   end
 
-  // Pending bits, set as an operation leaves stage 2 and cleared by its result. The set comes
-  // from the stage flops alone to keep the wide enable off the pivot compare, so an operation
-  // that a flush or a failed pivot drops leaves its bit set until the next start clears all.
+  // Pending bits, set as an operation leaves stage 2 and cleared in the clock that writes its
+  // result into both RAM copies. The set comes from the stage flops alone to keep the wide
+  // enable off the scoreboard compare, so an operation that a flush or a failed pivot drops
+  // leaves its bit set until the next start clears all.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pending_q <= '0;
@@ -348,8 +382,8 @@ module lbg_solver_issue
           begin
             pending_q[v][l] <= 1'b0;
           end
-          if (stage_to_vreg && (stage_op_q.dest_vreg == VregWidth'(v)) &&
-              (stage_op_q.dest_lane == LaneWidth'(l))) begin
+          if (read_to_vreg && (read_op_q.dest_vreg == VregWidth'(v)) &&
+              (read_op_q.dest_lane == LaneWidth'(l))) begin
             pending_q[v][l] <= 1'b1;
           end
         end
@@ -374,7 +408,7 @@ module lbg_solver_issue
   logic flights_empty;
 
   always_comb begin
-    flights_empty = !stage_valid_q;
+    flights_empty = !read_valid_q && !stage_valid_q;
     for (int s = 0; s <= FmaLatency; s++) begin
       flights_empty = flights_empty && !flight_valid_q[s];
     end
@@ -391,9 +425,7 @@ module lbg_solver_issue
   // A RAM store returns this clock and takes the RAM port in the next one
   assign issue_solver_store_due = returning.valid && (returning.dest == DestRamIm);
 
-  for (genvar l = 0; l < NumBasis; l++) begin : g_diag
-    assign issue_solver_diag_high[l] = vreg_q[VregDh][l];
-    assign issue_solver_diag_low[l]  = vreg_q[VregDl][l];
-  end
+  assign issue_solver_diag_high = diag_high_q;
+  assign issue_solver_diag_low = diag_low_q;
 
 endmodule

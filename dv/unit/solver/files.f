@@ -5,6 +5,7 @@ rtl/adapt/lbg_solver_pkg.sv
 rtl/adapt/lbg_solver_seed_pkg.sv
 rtl/common/lbg_ram_1rw.sv
 rtl/common/lbg_ram_1r1w.sv
+rtl/common/lbg_ram_2r1w.sv
 rtl/common/lbg_fifo.sv
 -f rtl/lbg_sim_models.f
 rtl/adapt/lbg_fp32_fma_sum.sv
@@ -16,6 +17,7 @@ rtl/adapt/lbg_solver_seq.sv
 rtl/adapt/lbg_solver_issue.sv
 rtl/adapt/lbg_solver.sv
 dv/chk/lbg_ram_chk.sv
+dv/chk/lbg_ram_2r1w_chk.sv
 dv/chk/lbg_fifo_chk.sv
 dv/chk/lbg_axis_chk.sv
 dv/chk/lbg_binds.sv

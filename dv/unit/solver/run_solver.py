@@ -18,14 +18,14 @@ from lbg_model import accum, fp32, solver  # noqa: E402
 # FMA latency of the FMA section, and the clocks from start to done of a solve that the solver
 # section states, a base and a count per refinement step
 FMA_LATENCY = 13
-SOLVE_CLOCKS_BASE = 58829
-SOLVE_CLOCKS_PER_REFINE = 58092
+SOLVE_CLOCKS_BASE = 59533
+SOLVE_CLOCKS_PER_REFINE = 58126
 MASK48 = (1 << 48) - 1
 
 
 class Case:
     def __init__(self, ident, re, im, cfg, name="", abort_at=-1, reset_at=-1, restart_at=-1,
-                 junk=True, trace=False, gap=3, expect_nonfinite=False):
+                 junk=True, trace=False, gap=3, expect_nonfinite=False, in_flight=False):
         self.ident = ident
         self.re = list(re)
         self.im = list(im)
@@ -38,6 +38,7 @@ class Case:
         self.trace = trace
         self.gap = gap
         self.expect_nonfinite = expect_nonfinite
+        self.in_flight = in_flight
 
     def write(self, f):
         shifts = sum(s << (4 * c) for c, s in enumerate(self.cfg.shifts))
@@ -59,7 +60,8 @@ def parse_log(path):
             if kind == "C":
                 current = {"id": int(fields[1]), "start": int(fields[2]), "done": None,
                            "abort": None, "aborted": None, "reset": None, "restart": None,
-                           "coef": [None] * solver.N, "trace": [], "counts": None, "early": None}
+                           "coef": [None] * solver.N, "trace": [], "counts": None, "early": None,
+                           "in_flight": None, "first_reads": None}
                 runs.append(current)
             elif kind == "F":
                 current["trace"].append(tuple(int(v, 16) for v in fields[1:4]))
@@ -67,14 +69,18 @@ def parse_log(path):
                 current["done"] = (int(fields[1]), int(fields[2]), int(fields[3]))
             elif kind == "B":
                 current["abort"] = int(fields[1])
+                current["in_flight"] = int(fields[2])
             elif kind == "E":
                 current["aborted"] = int(fields[1])
             elif kind == "Z":
                 current["reset"] = int(fields[1])
+                current["in_flight"] = int(fields[2])
             elif kind == "X":
                 current["restart"] = int(fields[1])
             elif kind == "P":
                 current["early"] = int(fields[1])
+            elif kind == "H":
+                current["first_reads"] = tuple(int(v) for v in fields[1:5])
             elif kind == "N":
                 current["counts"] = tuple(int(v) for v in fields[1:6])
             elif kind == "K":
@@ -125,6 +131,8 @@ def compare(case, run, result, trace=True):
     issues, results, reads, last_issue, latency = run["counts"] or (None,) * 5
     if None in run["coef"]:
         return ["coefficients not logged, the run stopped early"]
+    if case.in_flight and not run["in_flight"]:
+        problems.append("no FMA result in flight at the abort or reset")
     if run["reset"] is not None:
         if run["done"] is not None:
             problems.append("done after a reset")
@@ -167,6 +175,14 @@ def compare(case, run, result, trace=True):
         if clocks != want:
             problems.append(f"{clocks} clocks from start to done, the solver section states "
                             f"{want} for {case.cfg.refine_steps} refinement steps")
+        # every solve reads a result through port X, through port Y and as the destination
+        # of a later operation in the first clock after its write
+        first = run["first_reads"]
+        if first is None:
+            problems.append("no count of the reads that follow their write")
+        elif min(first[0], first[1], first[3]) == 0:
+            problems.append(f"reads in the clock after their write: port X {first[0]}, "
+                            f"port Y {first[1]}, destination {first[3]}, expected some of each")
     bad = [c for c in range(solver.N) if run["coef"][c] != result.coef[c]]
     if bad:
         c = bad[0]
@@ -272,8 +288,9 @@ def build_cases(seed):
     add(system["re"], system["im"], system["cfg"], "start while busy",
         restart_at=int(rng.integers(2, 50000)))
     add(system["re"], system["im"], system["cfg"], "abort in the first busy clock", abort_at=1)
-    # about 60 clocks before the end of a solve as the design schedules it today
-    add(system["re"], system["im"], system["cfg"], "abort near the end", abort_at=174900)
+    # about 60 clocks before the end of a solve of 2 refinement steps
+    add(system["re"], system["im"], system["cfg"], "abort near the end",
+        abort_at=SOLVE_CLOCKS_BASE + 2 * SOLVE_CLOCKS_PER_REFINE - 60)
     add(system["re"], system["im"], system["cfg"], "after the late abort", gap=0)
 
     # a step size near the binary32 maximum overflows the coefficients of the scaled columns
@@ -283,6 +300,24 @@ def build_cases(seed):
     huge = solver.SolveConfig(cfg.regularization, 0x7F7FFFFF, cfg.pivot_threshold,
                               cfg.refine_steps, shifts)
     add(system["re"], system["im"], huge, "step 7f7fffff, non-finite", expect_nonfinite=True)
+
+    # dependent reads in the first clock the scoreboard allows, with every operation traced,
+    # on the refinement count no other case runs
+    system = solver_accuracy.make_system(rng, 1e5)
+    cfg = system["cfg"]
+    one_step = solver.SolveConfig(cfg.regularization, cfg.step_size, cfg.pivot_threshold, 1,
+                                  cfg.shifts)
+    add(system["re"], system["im"], one_step, "dependent reads, refine 1", trace=True)
+
+    # abort and reset with FMA results in flight, anywhere in the solve
+    add(system["re"], system["im"], cfg, "abort with results in flight",
+        abort_at=int(rng.integers(2, SOLVE_CLOCKS_BASE + 2 * SOLVE_CLOCKS_PER_REFINE - 100)),
+        in_flight=True)
+    add(system["re"], system["im"], cfg, "after the abort in flight", gap=0)
+    add(system["re"], system["im"], cfg, "reset with results in flight",
+        reset_at=int(rng.integers(2, SOLVE_CLOCKS_BASE + 2 * SOLVE_CLOCKS_PER_REFINE - 100)),
+        in_flight=True)
+    add(system["re"], system["im"], cfg, "after the reset in flight", gap=0)
     return cases
 
 
@@ -310,6 +345,12 @@ def main():
                             f"{int(result.pivot_fail)} for a case built to overflow")
         status = ("pivot fail at column %d" % result.fail_column if result.pivot_fail else
                   f"{result.operations} operations" + (", non-finite" if result.nonfinite else ""))
+        if run["first_reads"] is not None and not result.pivot_fail:
+            x, y, swapped, dest = run["first_reads"]
+            status += (f", reads after their write: X {x}, Y {y}, swapped {swapped}, "
+                       f"destination {dest}")
+        if run["in_flight"] is not None:
+            status += f", {run['in_flight']} FMA results in flight at the abort or reset"
         print(f"solve {case.ident} ({case.name}): {status}, "
               f"{'mismatch' if problems else 'match'}")
         for p in problems[:6]:

@@ -285,6 +285,10 @@ module tb_solver;
           if (results != issues) fail($sformatf("%0d FMA results of %0d at done", results, issues));
           $fwrite(out_fd, "D %0d %0d %0d\n", cycle, solver_adapt_pivot_fail,
                   solver_adapt_nonfinite);
+          // Reads in the first clock the scoreboard allows, as the bound checker counts them
+          $fwrite(out_fd, "H %0d %0d %0d %0d\n", u_dut.u_solver_chk.first_read_x_q,
+                  u_dut.u_solver_chk.first_read_y_q, u_dut.u_solver_chk.first_read_swap_q,
+                  u_dut.u_solver_chk.first_dest_q);
           ended = 1;
           break;
         end
@@ -296,7 +300,7 @@ module tb_solver;
         end
         if (abort_at >= 0 && waited == abort_at) begin
           adapt_solver_abort = 1'b1;
-          $fwrite(out_fd, "B %0d\n", cycle);
+          $fwrite(out_fd, "B %0d %0d\n", cycle, issues - results);
         end
         if (abort_at >= 0 && waited > abort_at && !solver_adapt_busy) begin
           check_zero = 1'b0;
@@ -309,7 +313,7 @@ module tb_solver;
         end
         if (reset_at >= 0 && waited == reset_at) begin
           check_zero = 1'b0;
-          $fwrite(out_fd, "Z %0d\n", cycle);
+          $fwrite(out_fd, "Z %0d %0d\n", cycle, issues - results);
           apply_reset();
           ended = 3;
           break;
