@@ -452,5 +452,9 @@ sums of each row wait on the FMA latency, and at the reciprocal of each column.
 Every solve has operations that read a result in the first clock the scoreboard allows, through
 port X (99 of them with 2 steps), through port Y (5,729) and as their destination (5,670), and
 the unit test checks that each of these counts is above zero in every solve that ends. No
-register read through a Max/Min flag comes that early, because the values it selects were
-written a whole vector before, so that path is checked by the bound assertions only.
+register read through a Max/Min flag comes that early in the program, because the values it
+selects were written a whole vector before. The unit test therefore also drives
+``lbg_solver_issue`` alone with random programs of dependent operations, in which reads through
+X, Y, a Max/Min flag on either port and the destination all follow their write by one clock,
+and compares every operand and result with SoftFloat, one program ending in a flush with
+results in flight.

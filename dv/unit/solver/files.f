@@ -27,4 +27,5 @@ dv/chk/lbg_solver_chk.sv
 dv/chk/lbg_solver_binds.sv
 dv/chk/lbg_cover_solver.sv
 dv/chk/lbg_cover_binds.sv
+dv/unit/solver/tb_solver_issue_bench.sv
 dv/unit/solver/tb_solver.sv

@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 """Solver unit test: systems from the sweep and the accumulator model, a run of tb_solver, and a
-bit-exact compare of every coefficient and every FMA operation with the solver model."""
+bit-exact compare of every coefficient and every FMA operation with the solver model, then
+programs of dependent operations on the issue unit alone (issue_cases.py)."""
 
 import argparse
 import collections
@@ -14,6 +15,8 @@ REPO = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", "..", "..")
 sys.path.insert(0, os.path.join(REPO, "dv", "model"))
 
 from lbg_model import accum, fp32, solver  # noqa: E402
+
+import issue_cases  # noqa: E402
 
 # FMA latency of the FMA section, and the clocks from start to done of a solve that the solver
 # section states, a base and a count per refinement step
@@ -356,10 +359,18 @@ def main():
         for p in problems[:6]:
             print(f"  {p}")
         failures += bool(problems)
+
+    # the issue unit alone, on programs of its own
+    if not args.cases:
+        lines, issue_failures = issue_cases.run_programs(
+            os.path.abspath(args.binary), os.path.abspath(args.out), args.seed,
+            np.random.default_rng(args.seed + 1000))
+        print("\n".join(lines))
+        failures += issue_failures
     if errors or failures:
-        print(f"FAIL solver: {failures} solves differ, {len(errors)} run errors")
+        print(f"FAIL solver: {failures} solves or programs differ, {len(errors)} run errors")
         return 1
-    print(f"PASS solver: {len(cases)} solves")
+    print(f"PASS solver: {len(cases)} solves" + ("" if args.cases else ", issue programs"))
     return 0
 
 

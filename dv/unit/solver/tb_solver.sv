@@ -50,6 +50,14 @@ module tb_solver;
       .rsp  (fma_solver_rsp)
   );
 
+  // The issue unit alone, driven only when the run asks for it
+  logic issue_finished;
+
+  tb_solver_issue_bench u_issue_bench (
+      .clk           (clk),
+      .bench_finished(issue_finished)
+  );
+
   initial clk = 1'b0;
   always #1 clk = ~clk;
 
@@ -206,145 +214,155 @@ module tb_solver;
     logic [AccumWidth-1:0] im;
     lbg_cfp32_t [NumBasis-1:0] held;
 
-    if (!$value$plusargs("cases=%s", case_path) || !$value$plusargs("out=%s", out_path)) begin
-      $fatal(1, "usage: +cases=FILE +out=FILE");
-    end
-    case_fd = $fopen(case_path, "r");
-    out_fd  = $fopen(out_path, "w");
-    if (case_fd == 0 || out_fd == 0) $fatal(1, "cannot open %s or %s", case_path, out_path);
+    if ($test$plusargs("issue_cases=")) begin
+      rst_n = 1'b0;
+      adapt_solver_start = 1'b0;
+      adapt_solver_abort = 1'b0;
+      accum_solver_rd_rsp = '0;
+      @(posedge issue_finished);
+    end else begin
+      if (!$value$plusargs("cases=%s", case_path) || !$value$plusargs("out=%s", out_path)) begin
+        $fatal(1, "usage: +cases=FILE +out=FILE, or +issue_cases=FILE +issue_out=FILE");
+      end
+      case_fd = $fopen(case_path, "r");
+      out_fd  = $fopen(out_path, "w");
+      if (case_fd == 0 || out_fd == 0) $fatal(1, "cannot open %s or %s", case_path, out_path);
 
-    errors = 0;
-    cycle = 0;
-    tracing = 1'b0;
-    check_zero = 1'b0;
-    solver_accum_rd_req = '0;
-    junk_config();
-    apply_reset();
-    if (!coef_all_zero()) fail("coefficients not +0 after reset");
-
-    forever begin
-      if ($fscanf(
-              case_fd,
-              "case %d %h %h %h %d %d %d %d %d %d %d %h\n",
-              id,
-              regularization,
-              step_size,
-              pivot_threshold,
-              refine_steps,
-              abort_at,
-              reset_at,
-              restart_at,
-              junk,
-              trace,
-              gap,
-              shifts
-          ) != 12) begin
-        break;
-      end
-      for (int e = 0; e < ReadSpace; e++) begin
-        entry_re[e] = '0;
-        entry_im[e] = '0;
-      end
-      for (int e = 0; e < AccumEntries + 1; e++) begin
-        if ($fscanf(case_fd, "%h %h\n", re, im) != 2) $fatal(1, "short accumulator contents");
-        entry_re[e] = re;
-        entry_im[e] = im;
-      end
-
-      // Idle gap with junk on the configuration, then the start
-      repeat (gap) begin
-        tick();
-        junk_config();
-      end
-      tick();
-      drive_config(regularization, step_size, pivot_threshold, refine_steps, shifts);
-      adapt_solver_start = 1'b1;
-      start_clock = cycle;
-      issues = 0;
-      results = 0;
-      reads = 0;
-      last_issue = -1;
-      first_latency = -1;
-      tracing = (trace != 0);
-      $fwrite(out_fd, "C %0d %0d\n", id, start_clock);
-
-      waited = 0;
-      ended  = 0;
-      forever begin
-        tick();
-        waited++;
-        if (junk != 0) junk_config();
-        if (solver_adapt_nonfinite && !solver_adapt_done) fail("nonfinite high outside done");
-        if (waited == 1) begin
-          check_zero = 1'b1;
-          if (!solver_adapt_busy) fail("busy low in the clock after the start");
-        end
-        if (solver_adapt_done) begin
-          check_zero = 1'b0;
-          if (solver_adapt_busy) fail("busy high in the done clock");
-          if (results != issues) fail($sformatf("%0d FMA results of %0d at done", results, issues));
-          $fwrite(out_fd, "D %0d %0d %0d\n", cycle, solver_adapt_pivot_fail,
-                  solver_adapt_nonfinite);
-          // Reads in the first clock the scoreboard allows, as the bound checker counts them
-          $fwrite(out_fd, "H %0d %0d %0d %0d\n", u_dut.u_solver_chk.first_read_x_q,
-                  u_dut.u_solver_chk.first_read_y_q, u_dut.u_solver_chk.first_read_swap_q,
-                  u_dut.u_solver_chk.first_dest_q);
-          ended = 1;
-          break;
-        end
-        if (restart_at >= 0 && waited == restart_at) begin
-          // a start while busy is ignored, whatever the configuration
-          adapt_solver_start = 1'b1;
-          junk_config();
-          $fwrite(out_fd, "X %0d\n", cycle);
-        end
-        if (abort_at >= 0 && waited == abort_at) begin
-          adapt_solver_abort = 1'b1;
-          $fwrite(out_fd, "B %0d %0d\n", cycle, issues - results);
-        end
-        if (abort_at >= 0 && waited > abort_at && !solver_adapt_busy) begin
-          check_zero = 1'b0;
-          if (results != issues)
-            fail($sformatf("busy fell with %0d of %0d results", results, issues));
-          if (!coef_all_zero()) fail("coefficients not +0 after an abort");
-          $fwrite(out_fd, "E %0d\n", cycle);
-          ended = 2;
-          break;
-        end
-        if (reset_at >= 0 && waited == reset_at) begin
-          check_zero = 1'b0;
-          $fwrite(out_fd, "Z %0d %0d\n", cycle, issues - results);
-          apply_reset();
-          ended = 3;
-          break;
-        end
-        if (waited > TimeoutClocks) begin
-          fail("solve did not end");
-          break;
-        end
-      end
+      errors = 0;
+      cycle = 0;
       tracing = 1'b0;
-      $fwrite(out_fd, "N %0d %0d %0d %0d %0d\n", issues, results, reads, last_issue, first_latency);
+      check_zero = 1'b0;
+      solver_accum_rd_req = '0;
+      junk_config();
+      apply_reset();
+      if (!coef_all_zero()) fail("coefficients not +0 after reset");
 
-      // Coefficients are held until the next start, and nothing moves after the end
-      held = solver_compiler_coef;
-      for (int hold = 0; hold < HoldClocks; hold++) begin
+      forever begin
+        if ($fscanf(
+                case_fd,
+                "case %d %h %h %h %d %d %d %d %d %d %d %h\n",
+                id,
+                regularization,
+                step_size,
+                pivot_threshold,
+                refine_steps,
+                abort_at,
+                reset_at,
+                restart_at,
+                junk,
+                trace,
+                gap,
+                shifts
+            ) != 12) begin
+          break;
+        end
+        for (int e = 0; e < ReadSpace; e++) begin
+          entry_re[e] = '0;
+          entry_im[e] = '0;
+        end
+        for (int e = 0; e < AccumEntries + 1; e++) begin
+          if ($fscanf(case_fd, "%h %h\n", re, im) != 2) $fatal(1, "short accumulator contents");
+          entry_re[e] = re;
+          entry_im[e] = im;
+        end
+
+        // Idle gap with junk on the configuration, then the start
+        repeat (gap) begin
+          tick();
+          junk_config();
+        end
         tick();
-        junk_config();
-        // an abort while idle is ignored
-        if (hold == HoldClocks / 2) adapt_solver_abort = 1'b1;
-        if (solver_compiler_coef != held) fail("coefficients changed after the end");
-        if (solver_adapt_busy) fail("busy after the end");
-        if (solver_adapt_done) fail("second done pulse");
-        if (solver_fma_req.valid || solver_accum_rd_req.valid) fail("request after the end");
-      end
-      if (ended == 3 && !coef_all_zero()) fail("coefficients not +0 after reset");
-      log_coef("K");
-    end
+        drive_config(regularization, step_size, pivot_threshold, refine_steps, shifts);
+        adapt_solver_start = 1'b1;
+        start_clock = cycle;
+        issues = 0;
+        results = 0;
+        reads = 0;
+        last_issue = -1;
+        first_latency = -1;
+        tracing = (trace != 0);
+        $fwrite(out_fd, "C %0d %0d\n", id, start_clock);
 
-    $fclose(case_fd);
-    $fclose(out_fd);
-    $display("tb_solver: %0d clocks, %0d errors", cycle, errors);
+        waited = 0;
+        ended  = 0;
+        forever begin
+          tick();
+          waited++;
+          if (junk != 0) junk_config();
+          if (solver_adapt_nonfinite && !solver_adapt_done) fail("nonfinite high outside done");
+          if (waited == 1) begin
+            check_zero = 1'b1;
+            if (!solver_adapt_busy) fail("busy low in the clock after the start");
+          end
+          if (solver_adapt_done) begin
+            check_zero = 1'b0;
+            if (solver_adapt_busy) fail("busy high in the done clock");
+            if (results != issues)
+              fail($sformatf("%0d FMA results of %0d at done", results, issues));
+            $fwrite(out_fd, "D %0d %0d %0d\n", cycle, solver_adapt_pivot_fail,
+                    solver_adapt_nonfinite);
+            // Reads in the first clock the scoreboard allows, as the bound checker counts them
+            $fwrite(out_fd, "H %0d %0d %0d %0d\n", u_dut.u_solver_chk.first_read_x_q,
+                    u_dut.u_solver_chk.first_read_y_q, u_dut.u_solver_chk.first_read_swap_q,
+                    u_dut.u_solver_chk.first_dest_q);
+            ended = 1;
+            break;
+          end
+          if (restart_at >= 0 && waited == restart_at) begin
+            // a start while busy is ignored, whatever the configuration
+            adapt_solver_start = 1'b1;
+            junk_config();
+            $fwrite(out_fd, "X %0d\n", cycle);
+          end
+          if (abort_at >= 0 && waited == abort_at) begin
+            adapt_solver_abort = 1'b1;
+            $fwrite(out_fd, "B %0d %0d\n", cycle, issues - results);
+          end
+          if (abort_at >= 0 && waited > abort_at && !solver_adapt_busy) begin
+            check_zero = 1'b0;
+            if (results != issues)
+              fail($sformatf("busy fell with %0d of %0d results", results, issues));
+            if (!coef_all_zero()) fail("coefficients not +0 after an abort");
+            $fwrite(out_fd, "E %0d\n", cycle);
+            ended = 2;
+            break;
+          end
+          if (reset_at >= 0 && waited == reset_at) begin
+            check_zero = 1'b0;
+            $fwrite(out_fd, "Z %0d %0d\n", cycle, issues - results);
+            apply_reset();
+            ended = 3;
+            break;
+          end
+          if (waited > TimeoutClocks) begin
+            fail("solve did not end");
+            break;
+          end
+        end
+        tracing = 1'b0;
+        $fwrite(out_fd, "N %0d %0d %0d %0d %0d\n", issues, results, reads, last_issue,
+                first_latency);
+
+        // Coefficients are held until the next start, and nothing moves after the end
+        held = solver_compiler_coef;
+        for (int hold = 0; hold < HoldClocks; hold++) begin
+          tick();
+          junk_config();
+          // an abort while idle is ignored
+          if (hold == HoldClocks / 2) adapt_solver_abort = 1'b1;
+          if (solver_compiler_coef != held) fail("coefficients changed after the end");
+          if (solver_adapt_busy) fail("busy after the end");
+          if (solver_adapt_done) fail("second done pulse");
+          if (solver_fma_req.valid || solver_accum_rd_req.valid) fail("request after the end");
+        end
+        if (ended == 3 && !coef_all_zero()) fail("coefficients not +0 after reset");
+        log_coef("K");
+      end
+
+      $fclose(case_fd);
+      $fclose(out_fd);
+      $display("tb_solver: %0d clocks, %0d errors", cycle, errors);
+    end
     $finish;
   end
 
