@@ -95,11 +95,11 @@ stay as flops.
      - ``fakeregfile_128x64``, 5 a copy for 640 words of 32 bits
      - solver vector registers
 
-The register-file macros are 64 bits wide and have no write mask, so a word of a narrower
-wrapper leaves its upper bits unused. The solver keeps one 32-bit lane a word for that reason.
-Each read port of ``lbg_ram_2r1w`` reads its own copy, and a read of the word that the same
-clock writes is not allowed, because the macros do not define its result (a bound assertion
-checks it).
+The register-file macros that the wrappers use are 64 bits wide, and a word of a narrower
+wrapper leaves its upper bits unused. The macros have no write mask, so the solver keeps one
+32-bit lane a word. Each read port of ``lbg_ram_2r1w`` reads its own copy, and a read of the
+word that the same clock writes is not allowed, because the macros do not define its result (a
+bound assertion checks it).
 
 The flow refuses any inferred memory above ``SYNTH_MEMORY_MAX_BITS``. We raise that limit to
 8,192 bits because the seed tables of ``lbg_recip`` are inferred as 512 by 15 constant ROMs,

@@ -261,8 +261,8 @@ def expected(program):
         if dest_word:
             regs[dest_word] = result
         out.append({"operands": (a, b, c), "result": result, "x": x_word, "y": y_word,
-                    "x_swap": bool(op.x.used and op.x.swap), "y_swap": bool(op.y.used and op.y.swap),
-                    "dest": dest_word})
+                    "x_swap": bool(op.x.used and op.x.swap),
+                    "y_swap": bool(op.y.used and op.y.swap), "dest": dest_word})
     return out, regs
 
 
