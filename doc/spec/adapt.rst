@@ -211,27 +211,34 @@ Clock count
 One measurement takes R - T clocks, with the capture read port always ready. The alignment
 starts in T+2 and reports done in D = T + 2 + W, where W is the time of its search and gain
 phases by the formula of the alignment section, with the reader's 23 clocks from a taken
-request to its beat 0. W depends on N and, through the sum of d over the six refinement steps
-(0 to 6), on the capture. A capture whose done has the edge flag set ends in D:
+request to its beat 0, which gives W = 11,005 + N + sum of d, the sum being taken over the six
+refinement steps (0 to 6). A capture whose done has the edge flag set ends in D. Otherwise the
+apply pulse follows in D+21, and the apply pass sends its last beat (processed sample N + 17)
+N + 88 clocks after the clock of the pulse. The error stage takes that beat at once and gives
+the main-lobe beat of processed sample N - 1 19 clocks later (error stage), and the quality
+monitor is done 25 clocks after that, in R. Altogether
 
 .. code-block:: text
 
-   R - T = 2 + W                                          (edge capture)
+   R - T = 2 + W                              = 11,007 + N + sum of d    (edge capture)
+   R - T = 2 + W + 21 + (N + 88) + 19 + 25    = 11,160 + 2N + sum of d   (measured capture)
 
-Otherwise the apply pulse follows in D+21, and the apply pass sends its last beat P_a clocks
-after the clock of the pulse, with P_a from the alignment section for its N + 36 beats. The
-error stage takes that beat at once and gives the main-lobe beat of processed sample N - 1 L
-clocks later, with L from the error stage section. The quality monitor is done 25 clocks after
-that beat, in R. Altogether
+.. list-table::
+   :header-rows: 1
 
-.. code-block:: text
-
-   R - T = 2 + W + 21 + P_a + L + 25 = 48 + W + P_a + L      (measured capture)
+   * - N
+     - R - T, measured capture (clocks)
+     - R - T, edge capture (clocks)
+   * - 8,064
+     - 27,288 to 27,294 (55.5 us)
+     - 19,071 to 19,077 (38.8 us)
+   * - 1,024
+     - 13,208 to 13,214 (26.9 us)
+     - 12,031 to 12,037 (24.5 us)
 
 The search works on 1,024 samples whatever N, so a short capture costs more than half of a long
-one, and an edge capture costs about as much as the search of a long one. A low
-``capture_adapt_rd_ready`` (a firmware buffer read) adds about one clock for every clock it is
-low while a pass is being read.
+one. A low ``capture_adapt_rd_ready`` (a firmware buffer read) adds about one clock for every
+clock it is low while a pass is being read.
 
 Registers and windows
 ~~~~~~~~~~~~~~~~~~~~~

@@ -290,17 +290,20 @@ above and those of the engine, accumulator, solver and compiler sections give:
    * - C
      - MapTrial executed, 4 clocks after the compiler's done clock
 
-Altogether, with the FMA of this block (``FmaLatency`` = 13, ``RoundClocks`` = 16),
+Altogether, with the FMA of this block (``FmaLatency`` = 13, ``RoundClocks`` = 16) and
+W = 11,005 + N + sum of d (engine section),
 
 .. code-block:: text
 
    C - T = W + 27N + 276 + S + 319 * RoundClocks + FmaLatency + 29
-         = W + 27N + 64,251 + 58,092 * SOLVE_REFINE
+         = 75,256 + 28N + 58,092 * SOLVE_REFINE + sum of d
 
-where W depends on N and on the sum of d over the six refinement steps (alignment section),
-which is 0 to 6 and depends on the capture. With an integer lag of 1 or more the first
-step always has d = 1. A capture that joins the iteration (the last of 2 to 4) starts its
-measurement in T+2, five clocks earlier, and gives W + 27N + 64,246 + 58,092 * ``SOLVE_REFINE``.
+where the sum of d over the six refinement steps (alignment section) is 0 to 6 and depends on
+the capture. With an integer lag of 1 or more the first step always has d = 1. A capture that
+joins the iteration (the last of 2 to 4) starts its measurement in T+2, five clocks earlier,
+and gives 75,251 + 28N + 58,092 * ``SOLVE_REFINE`` + sum of d. For example N = 1,024 with no
+refinement step and a sum of d of 1 gives 103,929 clocks (211 us), and N = 8,064 with 2 steps
+gives 417,232 to 417,238 clocks (849 us).
 
 The count holds while
 
