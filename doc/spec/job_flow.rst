@@ -121,10 +121,10 @@ accumulator's rate (27 clocks a sample). With ``quality_adapt_done`` in clock R 
 pass runs after the alignment's done in clock D (engine section), and the accumulator takes the
 first history beat in clock D+27, the six others 27 clocks apart, processed sample 0 in clock
 D+216 (the error stage offers it earlier) and each later sample 27 clocks after the one
-before. By the accumulator section
-R_a = D + 27N + 260, which always comes after R. For a trial capture, whose error stream is
-dropped, the job decides in clock R' = R + 2. For a measured-only capture the error stream is
-dropped too, which keeps the timing of the engine section.
+before. By the accumulator section R_a = D + 27N + 260, which always comes after R. For a trial
+capture, whose error stream is dropped, the job decides in clock R' = R + 2. For a
+measured-only capture the error stream is dropped too, which keeps the timing of the engine
+section.
 
 An edge capture (the alignment's edge flag set) ends its measurement in R = D with neither the
 history pass nor the apply pass, as the engine section says. Nothing of it reaches the
@@ -134,9 +134,9 @@ accumulator, so its job decides in clock R' = R + 2 whatever the capture is used
 ``RES_ENERGY``) are written in R as the engine section says, and the control uses the same
 values.
 
-1. A capture whose generation is no longer current is discarded and counted as above. Its
-   error stream has already entered the accumulator, so the iteration that holds it is dropped
-   (Free of the reservation, beam IDLE). A beam on TRIAL stays on TRIAL. A capture that was
+1. A capture whose generation is no longer current is discarded and counted as above, also
+   when its edge flag is set. Its error stream may already have entered the accumulator, so the
+   iteration that holds it is dropped (Free of the reservation, beam IDLE). A beam on TRIAL stays on TRIAL. A capture that was
    classified as a trial capture is discarded the same way when its beam is no longer on TRIAL,
    which happens only when a FORCE accept executed in the store in clock T, before the control
    followed it.
