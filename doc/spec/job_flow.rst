@@ -281,7 +281,7 @@ above and those of the engine, accumulator, solver and compiler sections give:
    * - R' = R_a + 2
      - decision, the solver starts in R'+1
    * - R'+1+S
-     - solver done, with S = 58,829 + 58,092 * ``SOLVE_REFINE`` clocks (solver section)
+     - solver done, with S = 59,533 + 58,126 * ``SOLVE_REFINE`` clocks (solver section)
    * - R'+2+S
      - compiler start
    * - R'+2+S+P
@@ -296,14 +296,14 @@ W = 11,005 + N + sum of d (engine section),
 .. code-block:: text
 
    C - T = W + 27N + 276 + S + 319 * RoundClocks + FmaLatency + 29
-         = 75,256 + 28N + 58,092 * SOLVE_REFINE + sum of d
+         = 75,960 + 28N + 58,126 * SOLVE_REFINE + sum of d
 
 where the sum of d over the six refinement steps (alignment section) is 0 to 6 and depends on
 the capture. With an integer lag of 1 or more the first step always has d = 1. A capture that
 joins the iteration (the last of 2 to 4) starts its measurement in T+2, five clocks earlier,
-and gives 75,251 + 28N + 58,092 * ``SOLVE_REFINE`` + sum of d. For example N = 1,024 with no
-refinement step and a sum of d of 1 gives 103,929 clocks (211 us), and N = 8,064 with 2 steps
-gives 417,232 to 417,238 clocks (849 us).
+and gives 75,955 + 28N + 58,126 * ``SOLVE_REFINE`` + sum of d. For example N = 1,024 with no
+refinement step and a sum of d of 1 gives 104,633 clocks (213 us), and N = 8,064 with 2 steps
+gives 418,004 to 418,010 clocks (850 us).
 
 The count holds while
 
