@@ -330,29 +330,6 @@ monitor is done 25 clocks after that, in R. Altogether
      - 13,208 to 13,214 (26.9 us)
      - 12,031 to 12,037 (24.5 us)
 
-With the reader's 23 clocks, W = 11,005 + N + sum of d, P_a = N + 89 and L = 19, so
-
-.. code-block:: text
-
-   R - T = 11,007 + N + sum of d                          (edge capture)
-   R - T = 11,161 + 2N + sum of d                         (measured capture)
-
-.. list-table::
-   :header-rows: 1
-
-   * - N
-     - R - T, measured capture (clocks)
-     - at 491.52 MHz
-     - R - T, edge capture (clocks)
-   * - 8,064
-     - 27,289 to 27,295
-     - 55.5 us
-     - 19,071 to 19,077
-   * - 1,024
-     - 13,209 to 13,215
-     - 26.9 us
-     - 12,031 to 12,037
-
 The search works on 1,024 samples whatever N, so a short capture costs more than half of a long
 one. A low ``capture_adapt_rd_ready`` (a firmware buffer read) adds about one clock for every
 clock it is low while a pass is being read.
