@@ -441,9 +441,8 @@ def fresh_copy(copy):
     return copy
 
 
-def drawn_occurrence(mutant):
-    """Which occurrence of the old text the stated line holds at the drawn commit, and how many
-    there are, or None. Edits after the draw can move a line whose text occurs more than once."""
+def drawn_lines(mutant):
+    """The lines of the row's file at the drawn commit, or None."""
     seed = SEED_LINE.search(TABLE.read_text())
     if not seed:
         return None
@@ -451,11 +450,29 @@ def drawn_occurrence(mutant):
                             capture_output=True, text=True)
     if result.returncode != 0:
         return None
-    lines = result.stdout.split("\n")
+    return result.stdout.split("\n")
+
+
+def drawn_occurrence(mutant):
+    """Which occurrence of the old text the stated line holds at the drawn commit, and how many
+    there are, or None. Edits after the draw can move a line whose text occurs more than once."""
+    lines = drawn_lines(mutant)
+    if lines is None:
+        return None
     hits = [i for i, text in enumerate(lines) if mutant.old in text]
     if mutant.line - 1 not in hits or any(lines[i].count(mutant.old) != 1 for i in hits):
         return None
     return hits.index(mutant.line - 1), len(hits)
+
+
+def same_statement(mutant, lines, hits):
+    """The hits whose whole line reads as the stated line of the drawn commit, for a row whose
+    text now occurs a different number of times."""
+    drawn = drawn_lines(mutant)
+    if drawn is None or not 0 < mutant.line <= len(drawn):
+        return []
+    statement = drawn[mutant.line - 1].strip()
+    return [i for i in hits if lines[i].strip() == statement]
 
 
 def plant(mutant, copy):
@@ -472,6 +489,8 @@ def plant(mutant, copy):
         index = hits[0]
     elif drawn is not None and drawn[1] == len(hits) == total:
         index = hits[drawn[0]]
+    elif len(same := same_statement(mutant, lines, hits)) == 1:
+        index = same[0]
     elif 0 < mutant.line <= len(lines) and lines[mutant.line - 1].count(mutant.old) == 1:
         index = mutant.line - 1
     else:
