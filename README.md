@@ -62,22 +62,27 @@ list.
   timed from the DAC handshake, and rejection on a beam switch, TX off, a missing beat, a DAC
   miss, a port change, ADC over-range or a watchdog.
 - Adaptation front end that measures every completed capture: cross-correlation over 64 lags on
-  16 complex MACs, refinement to 1/64 sample on a least-squares cubic Farrow filter, a
-  least-squares complex gain, a per-port 5-tap equalizer and per-beam, per-port main-lobe weight
-  (`e = u + w(o/g - u) - x`), and NMSE, adjacent-channel power and reference energy as base-2
-  logarithms, in about 27,000 clocks for 8,064 samples. Results stay readable per capture slot.
+  16 complex MACs, refinement to 1/64 sample on a 16-tap least-squares cubic Farrow filter
+  designed up to 0.40 of the DPD rate, a least-squares complex gain, a per-port 5-tap equalizer
+  and per-beam, per-port main-lobe weight (`ml = u + w(o/g - u)`), a fixed 37-tap zero-phase
+  low-pass on `ml` before `e = ml - x`, and NMSE, adjacent-channel power and reference energy as
+  base-2 logarithms, in 27,288 to 27,294 clocks for 8,064 samples. A capture whose correlation
+  peak lies on the first or last lag of the search ends at once with its own reason and counter,
+  before anything of it reaches the accumulator. Results stay readable per capture slot.
 - Adaptation back end: the normal-equation accumulator (40 basis functions, 860 complex
   products a sample on 32 MACs at 27 clocks a sample, 48-bit saturating sums), a pipelined
   binary32 FMA (13 clocks, bit exact to SoftFloat), an LDL^H solver with two double-binary32
-  refinement steps on that FMA (175,013 clocks, 96% FMA use) and the LUT compiler (about 5,100
-  clocks a slot), which holds the update constant above the highest LUT index the captures
-  reached. A solve with a coefficient that is not finite ends like a pivot failure.
+  refinement steps on that FMA (175,785 clocks, 96% FMA use, its vector registers in
+  register-file RAM) and the LUT compiler (about 5,100 clocks a slot), which holds the update
+  constant above the highest LUT index the captures reached. A solve with a coefficient that is
+  not finite ends like a pivot failure.
 - Adaptation control, off after reset: 1 to 4 captures per iteration of one beam, a spare
   reserved as TARGET when an iteration opens, references per beam and coupler port from the
   iteration's own captures, a trial judged over 1 to 4 captures, each against the reference of
   its port, with summed differences against a programmable NMSE margin and adjacent-channel
   tolerance, rollback, iteration and trial timeouts that stop while a job holds their beam,
-  abort, chain disable, firmware force and remap rules, counters and sticky interrupts.
+  abort, chain disable, firmware force and remap rules, counters (edge-lag rejections and
+  refused store ops among them) and sticky interrupts.
 - APB4 register bank with shadow registers and a per-chain atomic commit, sticky interrupts, and
   memory windows for the slots, the CFR pulse and the capture buffers. The C header is
   `sw/include/lbg_regs.h`.
@@ -96,7 +101,9 @@ list.
 | line and branch coverage of `rtl/`, top-level cases of the large build alone | 90% or more | 92.7% lines, 94.2% branches | not applicable | `dv/coverage.py --large -k 'top_large_*' -k metrics_large`, run once |
 | cover points of the test plan, hit at least once | every point | 66 of 66 | the same run | `make coverage` |
 | solver coefficients against SciPy, worst over 10 matrices per regularized condition up to 1e6 | -70 dB or less | -116.3 dB at 1e6, -150.1 dB or better up to 1e5 | the same unit | `make solver-accuracy` (`make test` runs 3 matrices per condition as `solver_accuracy`) |
-| Farrow filter, worst band-averaged error over the 64 delays (half a sample) | -46.0 dB or less (alignment section) | -47.3 dB | -47.3 dB | `make test` (`farrow_coeffs`) |
+| Farrow filter, worst band-averaged error in the occupied band over the 64 delays | -46.0 dB or less (alignment section) | -69.4 dB | -69.4 dB | `make test` (`farrow_coeffs`) |
+| Farrow filter, worst error at any frequency up to 0.30 of the DPD rate over the 64 delays | -40.0 dB or less (alignment section) | -44.5 dB (-32.8 dB at 0.40) | the same filter | `make test` (`farrow_coeffs`) |
+| error low-pass, gain up to 0.40 of the DPD rate and from 0.46 to 0.50 | within ±0.05 dB, 30 dB down or more (error stage section) | -0.040 to +0.040 dB, -32.8 dB | the same filter | `make test` (`error_lowpass_coeffs`; `unit_obs_model` on tones: +0.040 dB at 0.30, -33.3 dB at 0.47) |
 | closed-loop main-lobe NMSE and ACLR within 6 iterations, design's own loop on the testbench plant, N = 8,064, trials of four captures, beams 0 (untapered) and 1 (tapered) of every chain on back-to-back schedules, set on air after the sixth iteration, over one feed period | -35 dB, -40 dBc | not run (four chains in one simulation of several hours) | -39.3 dB, -39.1 dBc (missed); -43.5 dB, -42.7 dBc | `make closed-loop` |
 | the same, reference model with the engine's formats bit for bit on the testbench plant, N = 8,064, four captures an iteration, trials judged per port over four captures, every set measured on the same eight streams of 76,800 samples, beam 0 (untapered) and beam 1 (tapered) | -35 dB, -40 dBc | -39.6 dB, -39.5 dBc (missed); -44.6 dB, -44.4 dBc | -39.4 dB, -38.8 dBc (missed); -44.4 dB, -42.8 dBc | `make closed-loop-model` |
 | worst setup slack at 491.52 MHz, slow corner, before placement | 0 or more | +334.9 ps (4.43 M cells) | +592.2 ps (0.43 M cells, before the capture and adaptation RTL) | `make synth`, `make synth BUILD=small` |
