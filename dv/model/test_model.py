@@ -361,38 +361,53 @@ def quantize_complex(signal):
 
 
 @test
-def farrow_table_meets_its_stated_error():
+def farrow_identity_and_one_sample_shift():
     taps = farrow.phase_taps()
-    assert taps[0] == (0, 65536, 0, 0)
-    assert taps[32][0] == taps[32][3] and taps[32][1] == taps[32][2]
-    stated = {1: (-72.2, -65.0), 63: (-72.2, -64.9), 8: (-55.0, -46.4), 56: (-55.0, -46.4),
-              16: (-50.1, -40.6), 48: (-50.1, -40.6), 24: (-48.0, -38.1), 40: (-48.0, -38.1),
-              32: (-47.3, -37.4)}
-    for f, (mean_db, peak_db) in stated.items():
-        mean, peak = farrow.band_error_db(f)
-        assert abs(mean - mean_db) < 0.1 and abs(peak - peak_db) < 0.1, (f, mean, peak)
-    # the gain corrections follow from the polynomial filters as the section defines them
+    centre = farrow.CENTRE
+    assert farrow.TAPS == 16 and centre == 7
+    assert taps[0] == tuple(65536 if t == centre else 0 for t in range(farrow.TAPS))
+    # the polynomials at f = 64 are the shift by one sample, tap 8, before the gain correction
+    assert farrow.polynomial_taps(64) == tuple((65536 << 18) if t == centre + 1 else 0
+                                               for t in range(farrow.TAPS))
+    # so the delay by 64/64 is the next sample, as the refinement's grid needs
+    rng = np.random.default_rng(20)
+    o_i, o_q = stimulus.random_samples(rng, 400, 32767)
+    m = np.arange(farrow.CENTRE, 400 - farrow.TAPS)
+    assert np.array_equal(farrow.delay(o_i, o_q, m, 0)[0], o_i[m])
+    assert np.array_equal(farrow.delay4(o_i, o_q, m, 0)[1], 4 * o_q[m])
+    shifted = [(h * (1 << 17) + (1 << 34)) >> 35 for h in farrow.polynomial_taps(64)]
+    total = sum(tap * o_i[m - centre + t] for t, tap in enumerate(shifted))
+    assert np.array_equal(fixed.sat16((total + (1 << 15)) >> 16), o_i[m + 1])
+
+
+@test
+def farrow_table_meets_its_targets():
+    # the phase filters of the section's formula are the package's table
+    assert farrow.phase_taps() == farrow.package_phase_taps()
     assert [farrow.phase_gain_design(f) for f in range(64)] == list(farrow.PHASE_GAIN)
-    worst = max(farrow.band_error_db(f)[0] for f in range(1, 64))
-    assert worst <= -46.0, worst
+    assert farrow.PHASE_GAIN[0] == 1 << 17
+    figures = [farrow.band_error_db(f) for f in range(1, 64)]
+    assert max(mean for mean, _ in figures) <= -46.0, figures
+    assert max(peak for _, peak in figures) <= -40.0, figures
+    # the four-tap cubic Lagrange interpolator, for comparison, misses both by far
     lagrange = farrow.band_error_db(32, farrow.lagrange_taps(32))
-    assert abs(lagrange[0] + 36.2) < 0.1 and abs(lagrange[1] + 26.9) < 0.1, lagrange
+    assert lagrange[0] > -40.0 and lagrange[1] > -30.0, lagrange
 
 
 @test
 def farrow_delays_a_band_limited_signal():
     rng = np.random.default_rng(21)
-    ideal, (o_i, o_q) = band_limited(rng, 4096, edge=0.1934)
+    ideal, (o_i, o_q) = band_limited(rng, 4096, edge=0.30)
     for f in (0, 13, 32, 63):
         m = np.arange(100, 3900)
         y_i, y_q = farrow.delay(o_i, o_q, m, f)
         exact = stimulus.fractional_delay(o_i + 1j * o_q, -f / 64)[m]
         err = np.mean(np.abs(y_i + 1j * y_q - exact) ** 2) / np.mean(np.abs(exact) ** 2)
-        # band-averaged figure of the table plus the rounding of y
-        limit = -46.0 if f else -80.0
+        # the error up to 0.30 of the rate plus the rounding of y
+        limit = -40.0 if f else -80.0
         assert 10 * np.log10(err) < limit, (f, 10 * np.log10(err))
-    y_i, y_q = farrow.delay(o_i, o_q, np.arange(1, 4000), 0)
-    assert np.array_equal(y_i, o_i[1:4000]) and np.array_equal(y_q, o_q[1:4000])
+    y_i, y_q = farrow.delay(o_i, o_q, np.arange(7, 4000), 0)
+    assert np.array_equal(y_i, o_i[7:4000]) and np.array_equal(y_q, o_q[7:4000])
 
 
 @test
@@ -420,11 +435,15 @@ def delayed_capture(rng, delay, gain, noise_db=None, size=8192):
 def alignment_finds_known_delays():
     rng = np.random.default_rng(22)
     gain = 0.7 * np.exp(0.6j)
-    for delay in (0.0, 5.0, 20 + 37 / 64, 33.5, 62.8, 63.0, 0.25):
+    # the edge flag follows the integer lag of the search, not the refined position
+    for delay, edge in ((0.0, True), (5.0, False), (20 + 37 / 64, False), (33.5, False),
+                        (62.45, False), (62.8, True), (63.0, True), (0.25, True), (0.6, False)):
         u, o = delayed_capture(rng, delay, gain, noise_db=-50)
         found = align.align(*u, *o, 8064)
         position = 64 * found.lag + found.frac
         assert abs(position - 64 * delay) <= 1, (delay, found.lag, found.frac)
+        assert found.edge == edge and found.search.integer_lag in ((0, 63) if edge else
+                                                                  range(1, 63)), delay
         assert abs(found.gain.value / gain - 1) < 2e-3, (delay, found.gain.value)
         assert abs(found.gain_inv.value * gain - 1) < 2e-3, (delay, found.gain_inv.value)
         assert not found.no_peak and not found.no_gain
@@ -487,17 +506,71 @@ def error_stage_unit_gain():
     x = stimulus.random_samples(rng, 500, 16000)
     u = stimulus.random_samples(rng, 500, 16000)
     o = stimulus.random_samples(rng, 500, 16000)
-    ml, e = obs_model.error_stage(x, u, o, (65536, 0, -16), (0x4000, 0))
+    ml = obs_model.main_lobe(u, o, (65536, 0, -16), (0x4000, 0))
     assert np.array_equal(ml[0], o[0]) and np.array_equal(ml[1], o[1])
-    assert np.array_equal(e[0], np.clip(o[0] - x[0], -32768, 32767))
-    ml, _ = obs_model.error_stage(x, u, o, (65536, 0, -16), (0, 0))
+    ml = obs_model.main_lobe(u, o, (65536, 0, -16), (0, 0))
     assert np.array_equal(ml[0], u[0]) and np.array_equal(ml[1], u[1])
     # g_inv = 2 and w = 0.5j: d = 2o - u saturated at 32767, ml = u + floor((t + 8192)/16384)
-    ml, _ = obs_model.error_stage(x, u, o, (65536, 0, -15), (0, 0x2000))
+    ml = obs_model.main_lobe(u, o, (65536, 0, -15), (0, 0x2000))
     d_i = np.clip(2 * o[0] - u[0], -32767, 32767)
     d_q = np.clip(2 * o[1] - u[1], -32767, 32767)
     assert np.array_equal(ml[0], np.clip(u[0] + ((-d_q * 0x2000 + 8192) >> 14), -32768, 32767))
     assert np.array_equal(ml[1], np.clip(u[1] + ((d_i * 0x2000 + 8192) >> 14), -32768, 32767))
+
+
+@test
+def error_lowpass_hand_cases():
+    c = obs_model.lowpass_coefficients()
+    half = obs_model.LOWPASS_HALF
+    assert len(c) == half + 1 and c[0] == 113543
+    # an impulse of 2^14 gives c_|k| / 8 rounded, halves upward, on both sides alike
+    ml = np.zeros(2 * half + 1 + 2 * half, np.int64)
+    ml[2 * half] = 1 << 14
+    out = obs_model.lowpass((ml, -ml))[0]
+    assert len(out) == 2 * half + 1
+    expected = [(c[abs(k)] * (1 << 14) + (1 << 16)) >> 17 for k in range(-half, half + 1)]
+    assert list(out) == expected[::-1], (list(out), expected)
+    assert (obs_model.lowpass((ml, -ml))[1] == [(-c[abs(k)] * (1 << 14) + (1 << 16)) >> 17
+                                                for k in range(-half, half + 1)]).all()
+    # a constant comes out scaled by the DC gain, and full scale saturates
+    dc = sum(c) + sum(c[1:])
+    flat = np.full(40, 1000, np.int64)
+    assert list(obs_model.lowpass((flat, flat))[0]) == [(dc * 1000 + (1 << 16)) >> 17] * 4
+    alternating = np.array([32767 if (n % 2) == 0 else -32768 for n in range(60)], np.int64)
+    peak = obs_model.lowpass((alternating, alternating))[0]
+    total = sum(c[abs(k)] * int(alternating[half + k]) for k in range(-half, half + 1))
+    assert peak[0] == min(max((total + (1 << 16)) >> 17, -32768), 32767)
+    # one hand-computed sample of a ramp: S(i) = sum_k c_|k| (i + k) = i * DC gain
+    ramp = np.arange(-100, -100 + 37, dtype=np.int64)
+    assert obs_model.lowpass((ramp, ramp))[0][0] == (dc * -82 + (1 << 16)) >> 17
+    # e = ml_f - x with x delayed to the filter's centre and never filtered
+    rng = np.random.default_rng(27)
+    x = stimulus.random_samples(rng, 136, 16000)
+    u = stimulus.random_samples(rng, 136, 16000)
+    o = stimulus.random_samples(rng, 136, 16000)
+    ml_f, e = obs_model.error_stage(x, u, o, (65536, 0, -16), (0x4000, 0))
+    assert len(e[0]) == 100
+    assert np.array_equal(ml_f[0], obs_model.lowpass(o)[0])
+    assert np.array_equal(e[1], np.clip(ml_f[1] - x[1][half:half + 100], -32768, 32767))
+
+
+@test
+def error_lowpass_response_and_tones():
+    flat = obs_model.lowpass_response(np.linspace(0, 0.40, 4001))
+    assert np.max(np.abs(20 * np.log10(flat))) <= 0.05
+    stop = obs_model.lowpass_response(np.linspace(0.46, 0.50, 401))
+    assert 20 * np.log10(np.max(np.abs(stop))) <= -30.0
+    # tones through the integer filter: inside 0.40 they pass within the rounding, at 0.47
+    # of the DPD rate they come out at least 30 dB down
+    n = np.arange(2400)
+    for frequency, low, high in ((0.05, -0.06, 0.06), (0.25, -0.06, 0.06), (0.39, -0.06, 0.06),
+                                 (0.47, -200.0, -30.0)):
+        tone = 12000 * np.exp(2j * np.pi * frequency * n)
+        ml = (np.round(tone.real).astype(np.int64), np.round(tone.imag).astype(np.int64))
+        out = obs_model.lowpass(ml)
+        gain = np.vdot(tone[18:-18], out[0] + 1j * out[1]) / np.vdot(tone[18:-18], tone[18:-18])
+        level = 20 * np.log10(abs(gain))
+        assert low <= level <= high, (frequency, level)
 
 
 @test
@@ -604,8 +677,9 @@ def dr13_error_measures_the_main_lobe_in_fixed_point():
         x, u, o = (quantize_complex(v * 32768) for v in signals)
         g_sum = (int(np.sum(o[0] * u[0] + o[1] * u[1])), int(np.sum(o[1] * u[0] - o[0] * u[1])))
         gain, gain_inv, _ = align.gain_fit(g_sum, int(np.sum(u[0] ** 2 + u[1] ** 2)))
-        ml, e = obs_model.error_stage(x, u, o, (gain_inv.re, gain_inv.im, gain_inv.exp), weight)
-        figures = quality.measure(x, ml, e)
+        # the stage before its low-pass, which DR-13 is about
+        ml = obs_model.main_lobe(u, o, (gain_inv.re, gain_inv.im, gain_inv.exp), weight)
+        figures = quality.measure(x, ml, tuple(fixed.sat16(m - v) for m, v in zip(ml, x)))
         x_c, o_c = x[0] + 1j * x[1], o[0] + 1j * o[1]
         old = CALIBRATED_WEIGHT * (o_c / gain.value - x_c)
         results[name] = (10 * math.log10(2) * figures.nmse / 256, nmse_db(old, x_c))
@@ -674,12 +748,12 @@ def ctrl_config(**fields):
     return adapt_ctrl.Config(**base)
 
 
-def fake_measurement(nmse, acp, energy, count=1024, seed=0):
+def fake_measurement(nmse, acp, energy, count=1024, seed=0, edge=False):
     """Figures for the job rules, with a small random error so a solve succeeds."""
     rng = np.random.default_rng(seed)
     e = (rng.integers(-64, 64, count), rng.integers(-64, 64, count))
     figures = quality.Quality(nmse, acp, energy, 0, 0, 0, 0)
-    return type("Measurement", (), {"quality": figures, "e": e})()
+    return type("Measurement", (), {"quality": figures, "e": e, "edge": edge})()
 
 
 def fake_x(seed=1):
@@ -745,13 +819,15 @@ def ctrl_distortion_free_plant_gives_no_update():
     control.load(0, 2, lut)
     outcome = control.job(adapt_ctrl.Capture(0, 2, 0, x, first))
     assert outcome.kind == adapt_ctrl.ON_TRIAL
-    # The residual 1/128-sample alignment and Farrow errors act as a short linear filter, which
-    # the memory taps fit at about -41 dB, so the update is flat in the entry, not zero.
+    # The residual 1/128-sample alignment and Farrow errors and the passband ripple of the error
+    # low-pass (+-0.04 dB, about -50 dB of NMSE on this capture, since x is not filtered) act as
+    # a short linear filter, which the memory taps fit, so the update is flat in the entry, not
+    # zero. Without the low-pass the spread is 16.
     change = adapt_ctrl.words_lut(outcome.words) - lut
     assert np.abs(change).max() <= 300, np.abs(change).max()
     used = change[:, :41, :]
     spread = (used.max(axis=1) - used.min(axis=1)).max()
-    assert spread <= 64, spread
+    assert spread <= 96, spread
 
 
 @test
@@ -827,6 +903,66 @@ def ctrl_job_rules():
     only = adapt_ctrl.Control("small", ctrl_config(adapt_enable={(0, 5)}))
     assert only.job(adapt_ctrl.Capture(0, 6, 0, x, good)).kind == adapt_ctrl.NOT_ADAPTED
     assert only.stores[0].state[8:] == [0, 0] and not only.reference
+
+
+@test
+def ctrl_edge_rejection():
+    x = fake_x()
+    control = adapt_ctrl.Control("small", ctrl_config(captures=2, floor=-2000))
+    for slot in range(8):
+        control.load(0, slot, gmp.identity_lut())
+    good = fake_measurement(-2560, -3000, 6000)
+    edge = fake_measurement(0, 0, -9000, edge=True)
+    # an edge capture that opens the iteration leaves it open with no capture and its spare
+    first = control.job(adapt_ctrl.Capture(0, 1, 0, x, edge, port=0))
+    assert first.kind == adapt_ctrl.EDGE and first.opened and first.results_written
+    assert control.counts["EDGE_LAG_COUNT"] == 1 and control.counts["LOW_POWER_COUNT"] == 0
+    assert control.iteration.captures == 0 and control.stores[0].state[8] == adapt_ctrl.SLOT_TARGET
+    assert control.beam_state(0, 1) == adapt_ctrl.COLLECTING and not control.reference
+    assert control.loop_status() == 2 | (1 << 4)
+    # the next capture joins it, an edge capture in between keeps what it holds
+    assert control.job(adapt_ctrl.Capture(0, 1, 0, x, good, port=2)).kind == adapt_ctrl.COLLECTED
+    sums = control.iteration.acc.acc_re.copy()
+    assert control.job(adapt_ctrl.Capture(0, 1, 0, x, edge, port=3)).kind == adapt_ctrl.EDGE
+    assert np.array_equal(control.iteration.acc.acc_re, sums) and control.iteration.captures == 1
+    assert control.valid_bits(0, 1) == 1 << 2, "no reference from an edge capture"
+    # so the solve is that of the two used captures alone
+    done = control.job(adapt_ctrl.Capture(0, 1, 0, x, good, port=2))
+    plain = adapt_ctrl.Control("small", ctrl_config(captures=2, floor=-2000))
+    for slot in range(8):
+        plain.load(0, slot, gmp.identity_lut())
+    plain.job(adapt_ctrl.Capture(0, 1, 0, x, good, port=2))
+    assert done.kind == adapt_ctrl.ON_TRIAL
+    assert done.words == plain.job(adapt_ctrl.Capture(0, 1, 0, x, good, port=2)).words
+    # a trial capture at an edge lag is not judged, and the trial goes on unchanged
+    t, record = control.record_of(0, 1)
+    judged = control.job(adapt_ctrl.Capture(0, 1, 1, x, edge, port=2))
+    assert judged.kind == adapt_ctrl.EDGE and not judged.judged and record.counted == 0
+    assert control.beam_state(0, 1) == adapt_ctrl.TRIAL and control.counts["EDGE_LAG_COUNT"] == 3
+    assert control.counts["ROLLBACK_COUNT"] == 0 and control.counts["ACCEPT_COUNT"] == 0
+    # a measured-only edge capture is not counted
+    only = adapt_ctrl.Control("small", ctrl_config(adapt_enable={(0, 5)}))
+    assert only.job(adapt_ctrl.Capture(0, 6, 0, x, edge)).kind == adapt_ctrl.NOT_ADAPTED
+    assert only.counts["EDGE_LAG_COUNT"] == 0
+    assert adapt_ctrl.COUNTER_ADDRESS["EDGE_LAG_COUNT"] == 0x080B0
+    assert adapt_ctrl.COUNTER_ADDRESS["REFUSED_COUNT"] == 0x080B4
+
+
+@test
+def edge_capture_results():
+    rng = np.random.default_rng(34)
+    u, o = delayed_capture(rng, 63.3, 0.6 * np.exp(0.5j), noise_db=-60)
+    result = adapt.measure(u, u, o, adapt.Settings(count=1024))
+    assert result.edge and result.quality is None and result.e is None
+    assert result.status() == adapt.RES_VALID | adapt.RES_EDGE
+    words = dict(result.registers())
+    assert words[adapt.RES_NMSE] == words[adapt.RES_ACP] == words[adapt.RES_ENERGY] == 0
+    assert words[adapt.RES_ALIGN] == result.alignment.lag | (result.alignment.frac << 8)
+    assert result.alignment.search.integer_lag == 63
+    # a silent observation has its peak at lag 0, so it is an edge capture too
+    silent = adapt.measure(u, u, (np.zeros(8192, np.int64), np.zeros(8192, np.int64)))
+    assert silent.status() == adapt.RES_VALID | adapt.RES_NO_PEAK | adapt.RES_NO_GAIN | \
+        adapt.RES_EDGE
 
 
 @test

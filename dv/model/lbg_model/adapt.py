@@ -7,7 +7,7 @@ from .params import CAPTURE_SAMPLES
 
 PROC_MIN = 1024
 PROC_MAX = 8064
-PROC_REF_START = 8
+PROC_REF_START = align.PROC_REF_START
 
 # Register window of the adaptation engine section
 ADAPT_BASE = 0x08000
@@ -39,6 +39,7 @@ RES_VALID = 1 << 0
 RES_BUSY = 1 << 1
 RES_NO_PEAK = 1 << 2
 RES_NO_GAIN = 1 << 3
+RES_EDGE = 1 << 4
 
 
 def step_refused(value):
@@ -78,16 +79,29 @@ class Settings:
 
 @dataclass
 class Measurement:
+    """The figures of a capture, ml and e of the processed samples as the quality monitor and
+    the accumulator see them (ml after the error low-pass), and o_d of the apply pass's beats."""
     alignment: object
     quality: object
     ml: tuple
     e: tuple
     o_d: tuple
 
+    @property
+    def edge(self):
+        """An edge capture has no apply pass, so it has no quality figures, ml or e."""
+        return self.alignment.edge
+
+    def status(self):
+        """RES_STATUS once the results are written."""
+        flags = ((RES_NO_PEAK, self.alignment.no_peak), (RES_NO_GAIN, self.alignment.no_gain),
+                 (RES_EDGE, self.edge))
+        return RES_VALID | sum(bit for bit, on in flags if on)
+
     def registers(self):
         """(offset, value) of every result register but RES_STATUS."""
         gain = self.alignment.gain
-        nmse, acp, energy = self.quality.words()
+        nmse, acp, energy = (0, 0, 0) if self.edge else self.quality.words()
         return [
             (RES_ALIGN, self.alignment.lag | (self.alignment.frac << 8)),
             (RES_GAIN_I, gain.re & 0x3FFFF),
@@ -108,11 +122,14 @@ def measure(x, u, o, settings=Settings()):
             raise ValueError("a capture buffer holds 8192 samples")
     q = obs_model.equalize(*o, settings.eq_taps)
     found = align.align(*u, *q, settings.count)
-    o_d = align.apply(*q, found.lag, found.frac, settings.count)
-    window = slice(PROC_REF_START, PROC_REF_START + settings.count)
-    x_p = (x[0][window], x[1][window])
-    u_p = (u[0][window], u[1][window])
+    if found.edge:
+        return Measurement(found, None, None, None, None)
+    o_d = align.apply_pass(*q, found.lag, found.frac, settings.count)
+    window = align.apply_window(settings.count)
+    x_a = (x[0][window], x[1][window])
+    u_a = (u[0][window], u[1][window])
     gain_inv = (found.gain_inv.re, found.gain_inv.im, found.gain_inv.exp)
-    ml, e = obs_model.error_stage(x_p, u_p, o_d, gain_inv, settings.weight)
-    figures = quality.measure(x_p, ml, e, settings.filter_taps)
+    ml, e = obs_model.error_stage(x_a, u_a, o_d, gain_inv, settings.weight)
+    processed = slice(PROC_REF_START, PROC_REF_START + settings.count)
+    figures = quality.measure((x[0][processed], x[1][processed]), ml, e, settings.filter_taps)
     return Measurement(found, figures, ml, e, o_d)

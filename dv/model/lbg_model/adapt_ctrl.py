@@ -17,12 +17,14 @@ SLOT_TARGET = 1
 SLOT_MAPPED = 2
 SLOT_HELD = 3
 
-HIST_FIRST = 1
+# The history pass: x of the seven reference samples before processed sample 0
 HIST_COUNT = accum.HISTORY - 1
+HIST_FIRST = adapt.PROC_REF_START - HIST_COUNT
 
 # Outcomes of a job, in the order of the job steps
 STALE = "stale"
 OTHER_BEAM = "other beam"
+EDGE = "edge"
 LOW_POWER = "low power"
 NO_SPARE = "no spare"
 NO_REFERENCE = "no reference"
@@ -198,7 +200,8 @@ FLOOR_RESET = 0x8000
 
 COUNTERS = ("ROLLBACK_COUNT", "ITER_TIMEOUT_COUNT", "TRIAL_TIMEOUT_COUNT", "PIVOT_FAIL_COUNT",
             "SATURATION_COUNT", "LOW_POWER_COUNT", "DISCARD_COUNT", "DECLINE_COUNT",
-            "TRIAL_COUNT", "ACCEPT_COUNT", "TRIAL_NOREF_COUNT", "NONFINITE_COUNT")
+            "TRIAL_COUNT", "ACCEPT_COUNT", "TRIAL_NOREF_COUNT", "NONFINITE_COUNT",
+            "EDGE_LAG_COUNT", "REFUSED_COUNT")
 COUNTER_ADDRESS = {name: adapt.ADAPT_BASE + 0x080 + 4 * i for i, name in enumerate(COUNTERS)}
 
 PORTS = 4
@@ -508,6 +511,12 @@ class Control:
                 self.count("DECLINE_COUNT")
                 return Outcome(NO_SPARE)
             opened = True
+
+        # decision: an edge capture reaches nothing, so an iteration it opened stays open empty
+        if cap.measurement.edge:
+            self.count("EDGE_LAG_COUNT")
+            return Outcome(EDGE, target=self.iteration.target if self.iteration else None,
+                           opened=opened)
 
         # decision: energy floor
         figures = cap.measurement.quality

@@ -10,7 +10,12 @@ SEARCH_SAMPLES = 1024
 LAGS = 64
 PASS_LAGS = 16
 REFINE_STEPS = (32, 16, 8, 4, 2, 1)
-PROC_REF_START = 8
+EDGE_LAGS = (0, LAGS - 1)
+
+# Processing windows: processed sample i pairs x and u of reference sample 32 + i with the
+# observation at 32 + i + lag, and the apply pass covers the error low-pass's span either side
+PROC_REF_START = 32
+APPLY_MARGIN = 18
 
 GAIN_INV_LOW_SIGNAL = (131071, 0, 127)
 
@@ -29,7 +34,7 @@ def select(values):
 
 
 def correlate(o_i, o_q, u_i, u_q, obs_start, count=SEARCH_SAMPLES):
-    """sum over n < count of o(obs_start + n) * conj(u(8 + n)), exactly."""
+    """sum over n < count of o(obs_start + n) * conj(u(32 + n)), exactly."""
     oi = fixed.as_int(o_i[obs_start:obs_start + count])
     oq = fixed.as_int(o_q[obs_start:obs_start + count])
     ui = fixed.as_int(u_i[PROC_REF_START:PROC_REF_START + count])
@@ -37,9 +42,10 @@ def correlate(o_i, o_q, u_i, u_q, obs_start, count=SEARCH_SAMPLES):
     return int(np.sum(oi * ui + oq * uq)), int(np.sum(oq * ui - oi * uq))
 
 
-def delayed(o_i, o_q, position, count, wide=False):
-    """y(8 + n + floor(q/64), q mod 64) for n < count at Farrow position q, or y4 when wide."""
-    m = PROC_REF_START + np.arange(count) + position // farrow.PHASES
+def delayed(o_i, o_q, position, count, wide=False, first=0):
+    """y(32 + n + floor(q/64), q mod 64) for n = first .. first + count - 1 at Farrow position
+    q, or y4 when wide."""
+    m = PROC_REF_START + first + np.arange(count) + position // farrow.PHASES
     filter_output = farrow.delay4 if wide else farrow.delay
     return filter_output(o_i, o_q, m, position % farrow.PHASES)
 
@@ -59,6 +65,11 @@ class Search:
     integer_lag: int
     correlations: list
     no_peak: bool
+
+    @property
+    def edge(self):
+        """The correlation peak lies at the first or the last lag of the search."""
+        return self.integer_lag in EDGE_LAGS
 
 
 def search(o_i, o_q, u_i, u_q):
@@ -154,10 +165,25 @@ class Alignment:
     g_sum: tuple
     energy: int
 
+    @property
+    def edge(self):
+        return self.search.edge
+
 
 def apply(o_i, o_q, lag, frac, count):
-    """o_d(i) = y(8 + i + lag, frac) for the processed samples i < count."""
+    """o_d(i) = y(32 + i + lag, frac) for the processed samples i < count."""
     return delayed(o_i, o_q, farrow.PHASES * lag + frac, count)
+
+
+def apply_pass(o_i, o_q, lag, frac, count):
+    """o_d(i) of the apply pass's count + 36 beats, i = -18 .. count + 17."""
+    return delayed(o_i, o_q, farrow.PHASES * lag + frac, count + 2 * APPLY_MARGIN,
+                   first=-APPLY_MARGIN)
+
+
+def apply_window(count):
+    """Reference samples of the apply pass's beats, 14 .. count + 49."""
+    return slice(PROC_REF_START - APPLY_MARGIN, PROC_REF_START + count + APPLY_MARGIN)
 
 
 def align(u_i, u_q, o_i, o_q, count):

@@ -21,14 +21,12 @@ ALIGN_AFTER_START = 21
 # Capture reader: beat 0 of a pass 23 clocks after its request is taken
 READER_LATENCY = 23
 
-# Alignment section: with a consumer that takes every beat, apply beat i leaves 3 + R + 13 + i
-# clocks after the apply pulse. Error stage: a sample taken from the alignment in clock a is
-# offered to the accumulator from a+13. Accumulator section: one sample every 27 clocks, done
-# 71 clocks after the last one.
-APPLY_FIRST_BEAT = 3 + READER_LATENCY + 13
-ERROR_TO_ACCUM = 13
+# Adaptation control section: the engine holds the accumulator stream until the alignment's
+# done D, so the accumulator takes its first history beat in D+1, then one beat every 27 clocks,
+# and is done 71 clocks after the last processed sample: R_a = D + 7*27 + 27(N-1) + 71 + 1
 ACCUM_SAMPLE_CLOCKS = 27
 ACCUM_DONE_AFTER_LAST = 71
+HISTORY_BEATS = 7
 
 # Solver section: clocks from start to done at FmaLatency 13
 SOLVE_CLOCKS_BASE = 58_829
@@ -68,8 +66,8 @@ def refinement_sum_d(u_i, u_q, q_i, q_q):
 def search_clocks(count, sum_d, reader=READER_LATENCY):
     """Start to done pulse of the alignment's search and gain phases (alignment section)."""
     correlation = align.LAGS // align.PASS_LAGS * (align.SEARCH_SAMPLES + 15 + reader + 36)
-    refinement = len(align.REFINE_STEPS) * (align.SEARCH_SAMPLES + 3 + reader + 22) + sum_d
-    return correlation + refinement + count + 3 + reader + 50
+    refinement = len(align.REFINE_STEPS) * (align.SEARCH_SAMPLES + 15 + reader + 25) + sum_d
+    return correlation + refinement + count + 15 + reader + 53
 
 
 def capture_sum_d(u, o, eq_taps=obs_model.IDENTITY_TAPS):
@@ -104,7 +102,7 @@ def measurement_start(opens):
 def take_to_accum_done(count, sum_d, opens=True):
     """Clocks from the take T to accum_adapt_done (R_a) of an accumulated capture."""
     align_done = measurement_start(opens) + ALIGN_AFTER_START + search_clocks(count, sum_d)
-    first = align_done + 1 + APPLY_FIRST_BEAT + ERROR_TO_ACCUM
+    first = align_done + 1 + HISTORY_BEATS * ACCUM_SAMPLE_CLOCKS
     return first + ACCUM_SAMPLE_CLOCKS * (count - 1) + ACCUM_DONE_AFTER_LAST
 
 

@@ -1,13 +1,31 @@
 """Equalizer and error stage of the main-lobe observation model, bit for bit."""
 
+from functools import lru_cache
+
 import numpy as np
 
 from . import fixed
+from .params import package_constant
 
 EQ_TAPS = 5
 EQ_CENTRE = 2
 ONE_Q14 = 0x4000
 IDENTITY_TAPS = tuple((ONE_Q14, 0) if k == EQ_CENTRE else (0, 0) for k in range(EQ_TAPS))
+
+LOWPASS_PACKAGE = "adapt/lbg_error_lowpass_pkg.sv"
+LOWPASS_HALF = 18
+LOWPASS_FRAC = 17
+
+
+@lru_cache(maxsize=None)
+def lowpass_coefficients():
+    """c_0 (the centre) to c_18 of the error low-pass in Q1.17, as the package lists them."""
+    half = package_constant(LOWPASS_PACKAGE, "LowpassHalf")[0]
+    coefficients = tuple(reversed(package_constant(LOWPASS_PACKAGE, "LowpassCoeffs")))
+    if half != LOWPASS_HALF or len(coefficients) != LOWPASS_HALF + 1:
+        raise ValueError(f"{LOWPASS_PACKAGE} holds {len(coefficients)} coefficients, "
+                         f"half-length {half}")
+    return coefficients
 
 
 def equalize(o_i, o_q, taps=IDENTITY_TAPS):
@@ -42,16 +60,15 @@ def scale(p, s):
     return fixed.clamp(y, -65536, 65535)
 
 
-def error_stage(x, u, o_d, gain_inv, weight):
-    """ml and e per processed sample.
+def main_lobe(u, o_d, gain_inv, weight):
+    """ml of every beat.
 
-    x, u and o_d are (I, Q) pairs of arrays, gain_inv the lbg_cgain_t of 1/g as
+    u and o_d are (I, Q) pairs of arrays, gain_inv the lbg_cgain_t of 1/g as
     (re, im, exp) and weight (I, Q) in Q2.14.
     """
     m_i, m_q, exponent = gain_inv
     o_i, o_q = (fixed.as_int(v) for v in o_d)
     u_i, u_q = (fixed.as_int(v) for v in u)
-    x_i, x_q = (fixed.as_int(v) for v in x)
     w_i, w_q = weight
     p_i = ((o_i * m_i) >> 2) - ((o_q * m_q) >> 2)
     p_q = ((o_i * m_q) >> 2) + ((o_q * m_i) >> 2)
@@ -62,15 +79,50 @@ def error_stage(x, u, o_d, gain_inv, weight):
     d_q = fixed.clamp(y_q - u_q, -32767, 32767)
     t_i = d_i * w_i - d_q * w_q
     t_q = d_i * w_q + d_q * w_i
-    ml_i = fixed.sat16(u_i + ((t_i + 8192) >> 14))
-    ml_q = fixed.sat16(u_q + ((t_q + 8192) >> 14))
-    e_i = fixed.sat16(ml_i - x_i)
-    e_q = fixed.sat16(ml_q - x_q)
-    return (ml_i, ml_q), (e_i, e_q)
+    return fixed.sat16(u_i + ((t_i + 8192) >> 14)), fixed.sat16(u_q + ((t_q + 8192) >> 14))
+
+
+def lowpass(ml, coefficients=None):
+    """ml_f(i) = clamp(floor((sum_k c_|k| ml(i+k) + 2^16) / 2^17)) for the len - 36 samples
+    whose span of 18 samples either side lies inside ml, an (I, Q) pair."""
+    c = lowpass_coefficients() if coefficients is None else coefficients
+    out = []
+    for v in ml:
+        v = fixed.as_int(v)
+        count = len(v) - 2 * LOWPASS_HALF
+        centre = v[LOWPASS_HALF:LOWPASS_HALF + count]
+        total = c[0] * centre
+        for k in range(1, LOWPASS_HALF + 1):
+            total = total + c[k] * (v[LOWPASS_HALF - k:LOWPASS_HALF - k + count]
+                                    + v[LOWPASS_HALF + k:LOWPASS_HALF + k + count])
+        out.append(fixed.sat16((total + (1 << (LOWPASS_FRAC - 1))) >> LOWPASS_FRAC))
+    return tuple(out)
+
+
+def error_stage(x, u, o_d, gain_inv, weight, coefficients=None):
+    """ml_f and e of the processed samples from the apply pass's beats.
+
+    x, u and o_d are (I, Q) pairs of the N + 36 beats of processed samples -18 to N + 17,
+    and ml_f and e have the N samples 0 to N - 1.
+    """
+    ml_f = lowpass(main_lobe(u, o_d, gain_inv, weight), coefficients)
+    count = len(ml_f[0])
+    x_p = [fixed.as_int(v)[LOWPASS_HALF:LOWPASS_HALF + count] for v in x]
+    return ml_f, tuple(fixed.sat16(f - v) for f, v in zip(ml_f, x_p))
+
+
+def lowpass_response(frequencies, coefficients=None):
+    """Zero-phase response of the error low-pass, F in DPD-rate units."""
+    c = np.asarray(lowpass_coefficients() if coefficients is None else coefficients,
+                   dtype=float) / 2 ** LOWPASS_FRAC
+    frequencies = np.asarray(frequencies, dtype=float)
+    k = np.arange(1, len(c))
+    return c[0] + 2 * np.cos(2 * np.pi * np.outer(frequencies, k)) @ c[1:]
 
 
 def error_float(x, u, o_d, gain, weight):
-    """The same stage in complex floating point: d_p = o_d/g - u, ml = u + w d_p, e = ml - x."""
+    """The stage before the low-pass in complex floating point: d_p = o_d/g - u, ml = u + w d_p,
+    and ml - x."""
     d_p = o_d / gain - u
     ml = u + weight * d_p
     return ml, ml - x

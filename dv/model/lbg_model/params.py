@@ -4,6 +4,7 @@ Every number the model takes from the specification, and every point where the
 specification is silent and the model had to assume something, is kept here.
 """
 
+import re
 from dataclasses import dataclass
 from pathlib import Path
 
@@ -138,3 +139,20 @@ TAP_DECIDE_DELAY = 2
 # the bound below.
 DAC_AFTER_TAP_MIN = 4
 DAC_AFTER_TAP_MAX = 300
+
+# Generated constant tables of rtl/ that the model reads, as the specification allows
+RTL_DIR = REPO_ROOT / "rtl"
+LITERAL = re.compile(r"(-)?\s*(?:\d+'s?([dhb])([0-9a-fA-F_]+)|(\d+))")
+
+
+def package_constant(package, name):
+    """The integer literals of localparam name of a generated package, in source order."""
+    text = (RTL_DIR / package).read_text()
+    match = re.search(rf"\b{name}\s*=(.*?);", text, re.S)
+    if match is None:
+        raise ValueError(f"{package} has no localparam {name}")
+    values = []
+    for sign, base, digits, plain in LITERAL.findall(match.group(1)):
+        value = int(plain) if plain else int(digits.replace("_", ""), {"d": 10, "h": 16, "b": 2}[base])
+        values.append(-value if sign else value)
+    return values
