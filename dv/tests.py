@@ -179,8 +179,10 @@ def _top_run(build, name, case, seed, init_seed):
 TOP_GENERATED = _generated_cases()
 TOP_SCRIPTS = sorted(p.stem for p in (Path(__file__).resolve().parent / "tests" / "cases").glob(
     "*.txt"))
-# The large build runs the switch-commit sweep only on the commit clock and one clock either side
+# The large build runs the switch-commit sweep only on the commit clock and one clock either side,
+# and leaves the low-pass tones, whose filter is the same in both builds, to the small build
 TOP_SMALL_ONLY = [f"loop_switch_commit_{side}{k}" for side in "mp" for k in (2, 3, 4)]
+TOP_SMALL_ONLY += ["adapt_lowpass_tones"]
 TOP_SECOND_INIT = ["regs_reset", "hb_passthrough", "gmp_random", "reset_traffic", "reenable",
                    "loop_iteration", "loop_spares", "loop_disable_compile", "loop_solve_abort_reset",
                    "loop_compile_abort_reset"]

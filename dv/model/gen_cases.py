@@ -1516,7 +1516,7 @@ class Generator:
     # CAP_DELAY = P + k the buffer shift is S = Lanes*k, so a plant delay of
     # lag + S samples puts the true lag at lag.
     def plant_observation(self, u, lag, shift, gain, distortion=0.0, noise_db=None,
-                          coupler=None, rng=None):
+                          coupler=None, rng=None, tone=None):
         u_c = (fixed.as_int(u[0]) + 1j * fixed.as_int(u[1])) / 32768.0
         driven = u_c - distortion * u_c * np.abs(u_c) ** 2
         delayed = stimulus.fractional_delay(driven, lag + shift)
@@ -1524,6 +1524,12 @@ class Generator:
             centre = len(coupler) // 2
             delayed = np.convolve(delayed, coupler)[centre:centre + len(delayed)]
         obs = gain * delayed * 32768.0
+        if tone is not None:
+            # a tone at frequency F of the DPD rate, level_db under the observation's power
+            frequency, level_db = tone
+            rms = np.sqrt(np.mean(np.abs(obs) ** 2))
+            obs = obs + rms * 10 ** (level_db / 20) * np.exp(2j * np.pi * frequency
+                                                             * np.arange(len(obs)))
         if noise_db is not None:
             rms = np.sqrt(np.mean(np.abs(obs) ** 2))
             sigma = rms * 10 ** (noise_db / 20) / np.sqrt(2)
@@ -1585,19 +1591,15 @@ class Generator:
                              settings)
 
     def check_results(self, case, slot, measurement, comment):
-        status = adapt.RES_VALID
-        if measurement.alignment.no_peak:
-            status |= adapt.RES_NO_PEAK
-        if measurement.alignment.no_gain:
-            status |= adapt.RES_NO_GAIN
         case.op(f"poll {adapt.result_reg(slot, adapt.RES_STATUS):05X} {adapt.RES_VALID:08X} "
                 f"{adapt.RES_VALID:08X}", f"measured: {comment}")
-        case.rd(adapt.result_reg(slot, adapt.RES_STATUS), status, 0xF, "valid, idle, flags")
+        case.rd(adapt.result_reg(slot, adapt.RES_STATUS), measurement.status(), 0x1F,
+                "valid, idle, flags")
         for offset, value in measurement.registers():
             case.rd(adapt.result_reg(slot, offset), value, comment=RESULT_NAMES[offset])
 
     def adapt_case(self, name, description, seed, specs, weights, eq=None, checks=None,
-                   readback=False):
+                   readback=False, count=None, identity=False):
         """Captures measured by the engine, each spec (beam, start, lag, plant arguments,
         settings) one window, with the results read back bit for bit."""
         case = Case(name, self.build, description)
@@ -1612,15 +1614,17 @@ class Generator:
             win = self.window(c, spec["beam"], start, settle, delay)
             wins.append(win)
             start = win.t + CAPTURE_SAMPLES + spec.get("gap", 4000)
-        luts = {w.beam: stimulus.pa_inverse_lut(rng) for w in wins}
+        luts = {w.beam: identity_lut() if identity else stimulus.pa_inverse_lut(rng)
+                for w in wins}
         plants = []
         for spec in specs:
             def plant(u, shift, spec=spec):
                 return self.plant_observation(u, spec["lag"], shift, spec["gain"],
                                               spec.get("distortion", 0.0),
-                                              spec.get("noise_db"), spec.get("coupler"), rng)
+                                              spec.get("noise_db"), spec.get("coupler"), rng,
+                                              spec.get("tone"))
             plants.append(plant)
-        self.adapt_begin(case, c, settle, delay, luts, weights, eq)
+        self.adapt_begin(case, c, settle, delay, luts, weights, eq, count)
         stream = self.adapt_stream(case, c, name, wins, plants, luts, rng, port)
         measured = []
         for slot, (win, spec) in enumerate(zip(wins, specs)):
@@ -1631,6 +1635,7 @@ class Generator:
             if "expect_lag" in spec:
                 found = (measurement.alignment.lag, measurement.alignment.frac)
                 assert found == spec["expect_lag"], (name, slot, found)
+                assert not measurement.edge, (name, slot)
             measured.append(measurement)
         for slot, win in enumerate(wins):
             self.wait_complete(case, win)
@@ -1645,7 +1650,7 @@ class Generator:
         case.rd(regmap.CAP_QUEUE, 0, comment="every capture taken by the engine")
         self.capture_counts(case, len(wins))
         if readback:
-            self.full_readback(case, 0, "lag63", wins[0].buffers(stream))
+            self.full_readback(case, 0, name, wins[0].buffers(stream))
         case.wr(regmap.CAP_RELEASE, (1 << len(wins)) - 1, "firmware release")
         for slot in range(len(wins)):
             self.slot_status(case, slot, CAPTURE_STATE_IDLE, 0, False)
@@ -1654,7 +1659,9 @@ class Generator:
         self.save(case, {"triggers": [w.t for w in wins],
                          "results": [[(RESULT_NAMES[o], v) for o, v in m.registers()]
                                      for m in measured],
-                         "nmse_db": [m.quality.nmse * 10 * np.log10(2) / 256 for m in measured]})
+                         "nmse_db": [None if m.edge else adapt_ctrl.nmse_db(m.quality.nmse)
+                                     for m in measured]})
+        return measured
 
     def measuring_checks(self, case, slot, win):
         """While the engine measures: busy everywhere, results not valid, release ignored."""
@@ -1669,11 +1676,13 @@ class Generator:
         case.rd(regmap.cap_slot_status(slot), CAPTURE_STATE_COMPLETE | CAP_SLOT_BUSY,
                 SLOT_STATUS_MASK, "still complete")
 
-    # lag 63 at the largest processed count, buffers read back whole
-    def adapt_lag63(self):
-        specs = [dict(beam=4, lag=63 + 20 / 64, gain=0.55 * np.exp(-0.9j), distortion=0.08,
-                      noise_db=-60.0, expect_lag=(63, 20))]
-        self.adapt_case("adapt_lag63", "lag 63 at N = 8064, measured, buffers read back", 1301,
+    # the largest lag that is processed at the largest count, buffers read back whole: a delay
+    # just under 62.5 samples, so the search puts its peak on lag 62 and the refinement the
+    # fraction near its top
+    def adapt_lag62(self):
+        specs = [dict(beam=4, lag=62 + 28 / 64, gain=0.55 * np.exp(-0.9j), distortion=0.08,
+                      noise_db=-60.0, expect_lag=(62, 28))]
+        self.adapt_case("adapt_lag62", "lag 62 at N = 8064, measured, buffers read back", 1301,
                         specs, {(4, 1): (0x4000, 0)}, checks={0: self.measuring_checks},
                         readback=True)
 
@@ -1719,6 +1728,23 @@ class Generator:
                  dict(beam=6, lag=10.0, gain=2.0 ** -11, noise_db=6.0)]
         self.adapt_case("adapt_low_power", "silent and near-silent observations", 1304, specs,
                         {(6, 1): (0x4000, 0)}, checks={0: self.measuring_checks})
+
+    # the error low-pass on tones added to the observation at an integer lag, where the Farrow
+    # filter is the identity: with identity LUTs and no distortion e holds the tone, which
+    # reaches it whole inside 0.40 of the DPD rate and at least 30 dB down at 0.47
+    def adapt_lowpass_tones(self):
+        level = -6.0
+        specs = [dict(beam=2, lag=21.0, gain=0.7 * np.exp(0.2j), noise_db=-70.0,
+                      tone=(0.35, level), count=adapt.PROC_MIN, expect_lag=(21, 0)),
+                 dict(beam=2, lag=21.0, gain=0.7 * np.exp(0.2j), noise_db=-70.0,
+                      tone=(0.47, level), count=adapt.PROC_MIN, expect_lag=(21, 0))]
+        measured = self.adapt_case("adapt_lowpass_tones", "tones at 0.35 and 0.47 of the DPD rate "
+                                   "in the observation, measured through the error low-pass",
+                                   1305, specs, {(2, 1): (0x4000, 0)}, count=adapt.PROC_MIN,
+                                   identity=True)
+        inside, outside = (adapt_ctrl.nmse_db(m.quality.nmse) for m in measured)
+        assert abs(inside - level) < 1.0, inside
+        assert outside < level - 30.0, outside
 
     # reset values and access rules of the adaptation engine's registers and windows
     def adapt_reset(self):
@@ -2360,7 +2386,7 @@ class Generator:
     def loop_compile_saturation(self):
         a = 1
         cfg = self.loop_config(step=LOOP_SATURATING_STEP)
-        sc = self.loop_scenario("loop_compile_saturation", "a step size of 256 saturates the "
+        sc = self.loop_scenario("loop_compile_saturation", "a step size of 512 saturates the "
                                 "compiled entries, counted and flagged, and the set goes on trial",
                                 1433, cfg, [a], 20000)
         sc.begin()
@@ -2873,6 +2899,45 @@ class Generator:
         sc.check([a], "rolled back")
         sc.finish()
 
+    # loop delays just outside the search put the peak on lag 0 and lag 63, and those captures
+    # are rejected and counted while the open iteration keeps what it holds; a capture at lag
+    # 62 is used and the set is bit exact; a trial capture at lag 0 is not judged (DR-25)
+    def loop_edge_lags(self):
+        a = 1
+        cfg = self.loop_config(captures=2)
+        sc = self.loop_scenario("loop_edge_lags", "captures at lag 0 and lag 63 of the search "
+                                "rejected with EDGE_LAG_COUNT, a capture at lag 62 used, and a "
+                                "trial capture at lag 0 not judged", 1450, cfg, [a], 70000)
+        sc.begin()
+        case, c, control = sc.case, sc.c, sc.control
+        jobs = sc.part([dict(beam=a, plant=dict(lag=-0.4)), dict(beam=a, plant=dict(lag=62.25))])
+        assert [o.kind for _, _, o in jobs] == [adapt_ctrl.EDGE, adapt_ctrl.COLLECTED], jobs
+        assert jobs[0][2].opened and jobs[0][1].alignment.search.integer_lag == 0
+        assert jobs[1][1].alignment.lag == 62 and not jobs[1][1].edge
+        case.op(f"poll {adapt_ctrl.LOOP_STATUS:05X} {control.loop_status():08X} 00001FFF",
+                "the iteration opened by the edge capture holds the capture at lag 62")
+        for slot, (_, measurement, _) in enumerate(jobs):
+            sc.results(slot, measurement, f"capture at lag {measurement.alignment.lag}")
+        sc.check([a], "one capture in the iteration")
+        jobs = sc.part([dict(beam=a, plant=dict(lag=63.5)), dict(beam=a, plant=dict(lag=20.5))])
+        assert [o.kind for _, _, o in jobs] == [adapt_ctrl.EDGE, adapt_ctrl.ON_TRIAL], jobs
+        assert jobs[0][1].alignment.search.integer_lag == 63
+        target = jobs[1][2].target
+        sc.wait_beam(a, "on trial with the sums of the captures at lags 62 and 20")
+        for slot, (_, measurement, _) in enumerate(jobs):
+            sc.results(slot, measurement, f"capture at lag {measurement.alignment.lag}")
+        sc.check([a], "on trial")
+        sc.readback(target, "trial")
+        (_, measurement, outcome), = sc.part([dict(beam=a, plant=dict(lag=-0.4))])
+        assert outcome.kind == adapt_ctrl.EDGE and not outcome.judged
+        sc.wait_counter("EDGE_LAG_COUNT", "the trial capture at lag 0 is not judged")
+        sc.results(0, measurement, "trial capture at lag 0")
+        sc.check([a], "still on trial, nothing counted")
+        case.wr(adapt_ctrl.LOOP_COUNT_CLEAR, 1, "clears every counter")
+        control.counts = dict.fromkeys(adapt_ctrl.COUNTERS, 0)
+        self.loop_counter_checks(case, control)
+        sc.finish()
+
     # captures that reach only the lower half of the LUT, so the compile holds its update
     # above them
     def loop_held_compile(self):
@@ -3024,8 +3089,8 @@ LOOP_OUTSIDE_EDGE = 0.25
 # The model's chain with a random set reaches about -33 dB of NMSE in these captures, so the
 # recorded figures are all moved up by one offset, which leaves every difference between them
 LOOP_PORT_FLOOR = -2700
-# Binary32 256.0 as SOLVE_STEP
-LOOP_SATURATING_STEP = 0x43800000
+# Binary32 512.0 as SOLVE_STEP
+LOOP_SATURATING_STEP = 0x44000000
 # The largest finite binary32, which overflows every column with a shift of 1 or more
 LOOP_HUGE_STEP = 0x7F7FFFFF
 LOOP_PLANT = dict(lag=12 + 19 / 64, gain=0.8 * np.exp(0.4j), distortion=0.05, noise_db=-60.0)
@@ -3161,8 +3226,8 @@ class LoopScenario:
             if self.control.stores[self.c].map[win.beam] != before:
                 changed.add(win.beam)
             outcomes.append((win, measurement, outcome))
-            self.meta["jobs"].append((win.beam, outcome.kind,
-                                      adapt_ctrl.nmse_db(measurement.quality.nmse)))
+            self.meta["jobs"].append((win.beam, outcome.kind, None if measurement.edge
+                                      else adapt_ctrl.nmse_db(measurement.quality.nmse)))
 
         # feed up to shortly before the next part's spacer switch, with remaps in the middle
         # of a capture window
@@ -3294,7 +3359,7 @@ CASES = ["regs_reset", "hb_passthrough", "hb_tones", "cfr_ofdm", "cfr_stress", "
          "capture_reject_miss", "capture_reject_tid", "capture_reject_port", "capture_reject_ovr",
          "capture_reject_fs", "capture_decline", "capture_watchdog_edge", "capture_chains",
          "capture_disable_reset", "capture_same_clock", "capture_dac_outside",
-         "capture_dac_miss", "disable_queued", "adapt_lag63", "adapt_half_sample",
+         "capture_dac_miss", "disable_queued", "adapt_lag62", "adapt_half_sample",
          "adapt_eq_weight", "adapt_low_power", "adapt_reset", "loop_iteration", "loop_rollback",
          "loop_spares", "loop_remap_timeouts", "loop_queued", "loop_trial_timer",
          "loop_disable_compile", "loop_low_power_pivot", "loop_solve_abort_reset", "loop_rejects",
@@ -3305,7 +3370,8 @@ CASES = ["regs_reset", "hb_passthrough", "hb_tones", "cfr_ofdm", "cfr_stress", "
          "loop_compile_abort_reset", "loop_obs_watchdog", "loop_iteration_traffic",
          "loop_measure_abort", "loop_compile_saturation", "loop_trial_counted_timeout",
          "loop_trial_port", "loop_margin_one", "loop_margin_four", "loop_reload_noref",
-         "loop_trial_one_port", "loop_held_compile", "loop_nonfinite", "loop_port_figures"]
+         "loop_trial_one_port", "loop_held_compile", "loop_nonfinite", "loop_port_figures",
+         "adapt_lowpass_tones", "loop_edge_lags"]
 
 
 def main():
