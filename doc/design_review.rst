@@ -2,8 +2,9 @@ Design review
 =============
 
 The plan of the block was reviewed before design work, a second review of the changed plan
-added DR-13 to DR-18, and a review of the per-port trial decision and the compile range added
-DR-19 to DR-23. Each finding below is a failing case worked through the plan, with the
+added DR-13 to DR-18, a review of the per-port trial decision and the compile range added
+DR-19 to DR-23, and a review of the longer Farrow filter and the solver's vector registers
+added DR-24 to DR-27. Each finding below is a failing case worked through the plan, with the
 change made to the plan and the test or run that covers it. Where a part of the check has not
 been run, the row says so.
 
@@ -61,11 +62,13 @@ been run, the row says so.
      - Processing 8,192 samples at lag 63 read about 70 observation and 7 reference addresses
        outside the buffers, and the NMSE stalled near -19.5 dB.
      - high
-     - At most 8,064 samples are processed, from 8 samples into the reference buffer, and the
-       specification states the windows.
-     - top-level cases ``adapt_lag63`` of both builds (lag 63 at N = 8,064, every result
-       register against the model), and ``unit_align``, which checks every read against the
-       buffer bounds
+     - At most 8,064 samples are processed, from 32 samples into the reference buffer (8
+       before the error low-pass of DR-24), and the specification states the windows.
+     - top-level cases ``adapt_lag62`` of both builds (lag 62 with the fraction near its top
+       at N = 8,064, the largest lag that is processed since DR-25, every result register
+       against the model), ``unit_align``, which checks every read against the buffer bounds,
+       and the bound checker of the capture reader (``lbg_adapt_reader_chk``), which checks
+       every pass request of every test against the buffers
    * - DR-6
      - Abort left the predecessors of trial beams HELD, so no spare came back and untested sets stayed
        on air.
@@ -116,13 +119,17 @@ been run, the row says so.
      - A textbook cubic Lagrange Farrow filter has -26.9 dB error at the band edge at half-sample
        delay, which costs about -36 dB of NMSE, most of the -35 dB budget.
      - medium
-     - The Farrow coefficients are a least-squares design over the occupied band (about -47 dB worst
-       case with four taps), and the NMSE budget has a line for it.
-     - ``farrow_coeffs`` (error of every delay over the band), ``unit_align`` (fractions 0,
-       1/64, 1/2 and 63/64) and the top-level cases ``adapt_half_sample`` of both builds. The
-       closed loops of the reference model (``make closed-loop-model``) and of the design
-       (``make closed-loop``) at a half-sample loop delay miss the ACLR target on untapered
-       beams (see the known issues).
+     - The Farrow coefficients are a least-squares design, and the NMSE budget has a line for
+       it. The first design had four taps fitted to the occupied band (about -47 dB worst case),
+       which hid the adjacent-channel distortion from the loop, so the filter now has 16 taps
+       fitted up to 0.40 of the DPD rate (-69 dB band-averaged and -44.5 dB up to 0.30 at the
+       worst delay).
+     - ``farrow_coeffs`` (error of every delay over the band and up to 0.30), the model tests
+       ``farrow_*`` (identity at f = 0, the one-sample shift at f = 64, the package's table
+       against the section's formula), ``unit_align`` (fractions 0, 1/64, 1/2 and 63/64) and
+       the top-level cases ``adapt_half_sample`` of both builds. The closed loops of the
+       reference model (``make closed-loop-model``) and of the design (``make closed-loop``) at
+       a half-sample loop delay bear on the ACLR target (see the known issues).
    * - DR-12
      - The slope of two 16-bit LUT entries needs 17 bits and did not fit the 64-bit working-LUT word,
        so large steps saturated or wrapped.
@@ -238,3 +245,60 @@ been run, the row says so.
      - top-level cases ``loop_trial_one_port`` of both builds (a 2-capture trial on one port
        accepted, then a timeout after one capture and a worse set rolled back on its own two
        captures)
+   * - DR-24
+     - At a half-sample delay every FIR falls to zero at 0.5 of the DPD rate (the 16-tap cubic
+       design is 3 dB down at 0.45 and 10 dB at 0.48). With w other than 1,
+       ``ml = (1 - w) u + w o/g`` mixes an unfiltered and a filtered term near the Nyquist
+       frequency, and on a memory-polynomial model the loop ended 0.7 to 4 dB of ACLR worse
+       than with an ideal delay (w = 0.75, 0.6 at 17 degrees, 1.2 at -23 degrees).
+     - high
+     - ml passes a fixed zero-phase low-pass of 37 taps (within 0.05 dB up to 0.40 of the DPD
+       rate, at least 30 dB down from 0.46) before e and the quality monitor, with x and u
+       delayed to match, and the apply pass delivers the 18 samples either side that it needs.
+       The closed-loop figure is taken against the ideal-delay loop with the same low-pass.
+     - the model tests ``error_lowpass_hand_cases`` and ``error_lowpass_response_and_tones``
+       (the formula on an impulse, a constant, a ramp and full scale, the response of the
+       package's coefficients, tones at 0.05, 0.25, 0.39 and 0.47 of the DPD rate),
+       ``error_lowpass_coeffs`` (the committed table), the top-level case
+       ``adapt_lowpass_tones`` of the small build (a tone at 0.35 of the DPD rate reaches e
+       whole and one at 0.47 is more than 30 dB down, every result register against the
+       model), every ``adapt_`` and ``loop_`` case of both builds, which the low-pass takes
+       part in bit for bit, and the reference model's closed loop at a half-sample delay with w
+       of 0.75 and of 1.2 at -23 degrees against the ideal-delay loop (``make
+       closed-loop-model``)
+   * - DR-25
+     - A loop delay just outside the search (63.5 samples, or under 0) puts the correlation
+       peak on lag 63 or 0, the refinement stops at the end of its grid, and the capture is
+       processed up to half a sample off (about -9 dB of in-band error) with nothing rejecting
+       it, so the solve uses it.
+     - medium
+     - A capture whose search peak lies on the first or the last lag is flagged
+       (``RES_STATUS.EDGE``), has no apply pass, and is rejected and counted
+       (``EDGE_LAG_COUNT``) before anything of it reaches the accumulator, so the open iteration
+       keeps what it holds and a trial capture is not judged.
+     - top-level cases ``loop_edge_lags`` of both builds (loop delays of -0.4 and 63.5 samples
+       rejected and counted, the iteration they left open completed by captures at lags 62 and
+       20 into a set that matches the model bit for bit, a trial capture at lag 0 not judged),
+       ``adapt_lag62`` and ``adapt_low_power`` (a silent capture carries the edge flag) of both
+       builds, and the model tests ``alignment_finds_known_delays``, ``edge_capture_results``
+       and ``ctrl_edge_rejection``
+   * - DR-26
+     - The accumulator holds 82,560 flops of sums, five times the vector registers that moved
+       to RAM.
+     - medium
+     - No change. Each MAC's bank (about 27 entries of 96 bits) is under the 4,096-bit rule and
+       is read and written by its own MAC every 27 clocks, and one wide RAM would need
+       alternating single-port banks or 48 register-file macros for no gain in the fake
+       macros' area. The unit is laid out through its leaves.
+     - none in simulation; the layout of the accumulator's leaves (``make pnr``)
+   * - DR-27
+     - Had the vector-register wrapper packed two lanes in a 64-bit word, a lane written in a
+       clock and its neighbour read in the same clock would meet on one word, which the
+       scoreboard, tracking lanes, allows, and the macro's answer is then undefined.
+     - low
+     - One lane a word, since the macros have no write mask, and the wrapper
+       (``lbg_ram_2r1w``) states its read-during-write behaviour.
+     - ``unit_solver`` and ``unit_solver_seed2``, whose solves read results in the first clock
+       the scoreboard allows through both read ports and as destinations, bit for bit against
+       the model, and the wrapper's assertions ``read_a_meets_write`` and
+       ``read_b_meets_write`` (``lbg_ram_2r1w_chk``) in every test that runs the solver

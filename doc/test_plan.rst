@@ -8,6 +8,43 @@ runs ``lbg_top`` of both builds against vectors from the NumPy reference model, 
 checkers watch every handshake, queue and invariant in all of them. ``dv/tests.py`` lists every
 test that ``make test`` runs, and each top-level case below runs in both builds.
 
+Adaptation engine
+-----------------
+
+The ``adapt_`` cases run with the loop off, so the engine measures every capture and firmware
+reads the figures. The reference model's README lists them all, and the table below gives those
+that bear on a finding.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 54 22
+
+   * - Case
+     - Stimulus and expected outcome
+     - Finding
+   * - ``adapt_lag62``
+     - a loop delay just under 62.5 samples at N = 8,064, the largest lag that is processed
+       now that a search peak on lag 63 is rejected; every result register against the model
+       and every buffer word read back, with the capture reader's bound checker watching each
+       pass
+     - DR-5, DR-25
+   * - ``adapt_half_sample``
+     - half-sample delays at N = 8,064 and N = 1,024
+     - DR-11
+   * - ``adapt_eq_weight``
+     - a coupler filter undone by the equalizer and weights other than one
+     - DR-13
+   * - ``adapt_low_power``
+     - a silent observation, whose correlations are all zero, so it carries the no-peak,
+       no-gain and edge flags with zero figures, and one at about 3 LSB rms
+     - DR-25
+   * - ``adapt_lowpass_tones`` (small build only)
+     - with identity LUTs and no distortion, a tone 6 dB under the observation at 0.35 of the
+       DPD rate reaches e whole, and one at 0.47 comes out more than 30 dB down; both captures
+       sit at an integer lag, where the Farrow filter is the identity, so only the error
+       low-pass acts on the tones
+     - DR-24
+
 Adaptation loop
 ---------------
 
@@ -73,7 +110,7 @@ Adaptation loop
        with its results, the spare is freed and the beam is IDLE with no reference
      -
    * - ``loop_compile_saturation``
-     - a step size of 256 saturates the compiled entries, ``SATURATION_COUNT`` counts it and
+     - a step size of 512 saturates the compiled entries, ``SATURATION_COUNT`` counts it and
        the set still goes on trial, matching the model bit for bit
      -
    * - ``loop_trial_counted_timeout``
@@ -116,9 +153,17 @@ Adaptation loop
        ``NONFINITE_COUNT``, ``LOOP_NONFINITE`` (``irq``) and ``SOLVE_STATUS``, the spare is
        untouched, and the next solve with step 1 clears ``SOLVE_STATUS`` and goes on trial
      -
+   * - ``loop_edge_lags``
+     - loop delays of -0.4 and 63.5 samples put the search peak on lag 0 and lag 63; both
+       captures are rejected and counted in ``EDGE_LAG_COUNT`` with ``RES_STATUS.EDGE`` and
+       zero figures, the one at lag 0 leaves the iteration it opened empty but open, a capture
+       at lag 62 and one at lag 20 complete it, and the set matches the model bit for bit; a
+       trial capture at lag 0 is not judged, and ``LOOP_COUNT_CLEAR`` clears the counters
+     - DR-25
    * - ``loop_trial_regs``
-     - reset values of the trial, compile and solve registers, the beam record layout with
-       ``BEAM_REF`` in its own range, and refused writes: ``LOOP_TRIAL_CAPTURES`` 0, 5 and 7,
+     - reset values of the trial, compile and solve registers and of ``EDGE_LAG_COUNT`` and
+       ``REFUSED_COUNT``, the beam record layout with ``BEAM_REF`` in its own range, and
+       refused writes: ``LOOP_TRIAL_CAPTURES`` 0, 5 and 7,
        ``LOOP_MARGIN`` and ``LOOP_ACP_TOL`` with bit 15 set, ``SOLVE_STEP`` NaN, infinite or
        negative (-0 taken)
      -
@@ -261,7 +306,7 @@ one to four clocks either side, do not hit ``cov_switch_on_commit``.
      - ``top_small_capture_dac_stall``
    * - ``cov_loop_measured_only``
      - a capture is taken with the loop or the beam's adaptation disabled
-     - ``top_small_adapt_lag63``
+     - ``top_small_adapt_lag62``
    * - ``cov_loop_discard``
      - a capture is discarded (stale generation, another iteration open, chain disabled)
      - ``top_small_loop_queued``, ``top_small_loop_stale``

@@ -2,6 +2,7 @@
 """Self-tests of the reference model. Run as python3 dv/model/test_model.py."""
 
 import math
+import re
 import sys
 import traceback
 from pathlib import Path
@@ -12,10 +13,10 @@ from scipy import signal
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 
 from lbg_model import (accum, adapt, adapt_ctrl, align, beam, capture, cfr, chain,  # noqa: E402
-                       compiler, farrow, fixed, fp32, gmp, hb, obs_model, primitives, quality,
-                       regmap, solver, stimulus)
+                       compiler, farrow, fixed, fp32, gmp, hb, job_timing, obs_model, primitives,
+                       quality, regmap, solver, stimulus)
 from lbg_model.beam import Command  # noqa: E402
-from lbg_model.params import BEAM_TX_OFF  # noqa: E402
+from lbg_model.params import BEAM_TX_OFF, REPO_ROOT  # noqa: E402
 
 TESTS = []
 
@@ -963,6 +964,22 @@ def edge_capture_results():
     silent = adapt.measure(u, u, (np.zeros(8192, np.int64), np.zeros(8192, np.int64)))
     assert silent.status() == adapt.RES_VALID | adapt.RES_NO_PEAK | adapt.RES_NO_GAIN | \
         adapt.RES_EDGE
+
+
+@test
+def job_clock_count_matches_the_total():
+    # the sum of the steps against the total that the adaptation control section states
+    text = (REPO_ROOT / "doc" / "spec" / "job_flow.rst").read_text()
+    totals = [tuple(int(v.replace(",", "")) for v in m) for m in
+              re.findall(r"W \+ 27N \+ ([\d,]+) \+ ([\d,]+) \* `*SOLVE_REFINE", text)]
+    assert len(totals) == 2, totals
+    for (base, per_refine), opens in zip(totals, (True, False)):
+        for count, refine, sum_d in ((1024, 0, 1), (8064, 2, 6), (3000, 3, 0)):
+            w = job_timing.search_clocks(count, sum_d)
+            assert job_timing.take_to_commit(count, refine, sum_d, opens=opens) == \
+                w + 27 * count + base + per_refine * refine, (opens, count, refine)
+    # and the alignment section's W for R = 23
+    assert job_timing.search_clocks(8064, 0) == 10 * 1024 + 11 * 23 + 8064 + 512
 
 
 @test

@@ -1,7 +1,10 @@
 """Clocks of a job of the adaptation control, from its take to the MapTrial commit."""
 
+import re
+
 from . import align, farrow, obs_model
 from .compiler import ROUNDS, round_clocks
+from .params import SPEC_DIR
 
 # FMA of this block (FMA section)
 FMA_LATENCY = 13
@@ -28,9 +31,18 @@ ACCUM_SAMPLE_CLOCKS = 27
 ACCUM_DONE_AFTER_LAST = 71
 HISTORY_BEATS = 7
 
-# Solver section: clocks from start to done at FmaLatency 13
-SOLVE_CLOCKS_BASE = 58_829
-SOLVE_CLOCKS_PER_REFINE = 58_092
+
+
+def _solver_clock_count():
+    """The solver section's start-to-done count at FmaLatency 13, base and per refinement."""
+    text = (SPEC_DIR / "solver.rst").read_text()
+    match = re.search(r"done - start = ([\d,]+) \+ ([\d,]+) \* refine_steps", text)
+    if match is None:
+        raise ValueError("the solver section gives no clock count")
+    return tuple(int(v.replace(",", "")) for v in match.groups())
+
+
+SOLVE_CLOCKS_BASE, SOLVE_CLOCKS_PER_REFINE = _solver_clock_count()
 
 # Compiler section: the last Write goes out 23 + FmaLatency clocks after the start of round 319,
 # and the done pulse follows its answer by one clock
