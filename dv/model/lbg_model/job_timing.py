@@ -18,15 +18,16 @@ COMPILER_REQUEST_DELAY = 2
 # Beam store: a Write that arrives in clock a is answered in a+3 with the RAM free
 STORE_WRITE_ANSWER = 3
 
-# Engine section: the alignment starts 21 clocks after the measurement start
-ALIGN_AFTER_START = 21
+# Engine section: the alignment starts one clock after the measurement start
+ALIGN_AFTER_START = 1
 
 # Capture reader: beat 0 of a pass 23 clocks after its request is taken
 READER_LATENCY = 23
 
-# Adaptation control section: the engine holds the accumulator stream until the alignment's
-# done D, so the accumulator takes its first history beat in D+1, then one beat every 27 clocks,
-# and is done 71 clocks after the last processed sample: R_a = D + 7*27 + 27(N-1) + 71 + 1
+# Adaptation control section: the history pass follows the alignment's done D, and the
+# accumulator takes its first history beat in D+27, then one beat every 27 clocks, and is done
+# 71 clocks after the last processed sample, so R_a = D + 27 + 7*27 + 27(N-1) + 71
+FIRST_HISTORY_BEAT = 27
 ACCUM_SAMPLE_CLOCKS = 27
 ACCUM_DONE_AFTER_LAST = 71
 HISTORY_BEATS = 7
@@ -114,7 +115,7 @@ def measurement_start(opens):
 def take_to_accum_done(count, sum_d, opens=True):
     """Clocks from the take T to accum_adapt_done (R_a) of an accumulated capture."""
     align_done = measurement_start(opens) + ALIGN_AFTER_START + search_clocks(count, sum_d)
-    first = align_done + 1 + HISTORY_BEATS * ACCUM_SAMPLE_CLOCKS
+    first = align_done + FIRST_HISTORY_BEAT + HISTORY_BEATS * ACCUM_SAMPLE_CLOCKS
     return first + ACCUM_SAMPLE_CLOCKS * (count - 1) + ACCUM_DONE_AFTER_LAST
 
 
