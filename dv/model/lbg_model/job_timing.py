@@ -33,7 +33,6 @@ ACCUM_DONE_AFTER_LAST = 71
 HISTORY_BEATS = 7
 
 
-
 def _solver_clock_count():
     """The solver section's start-to-done count at FmaLatency 13, base and per refinement."""
     text = (SPEC_DIR / "solver.rst").read_text()

@@ -153,6 +153,7 @@ def package_constant(package, name):
         raise ValueError(f"{package} has no localparam {name}")
     values = []
     for sign, base, digits, plain in LITERAL.findall(match.group(1)):
-        value = int(plain) if plain else int(digits.replace("_", ""), {"d": 10, "h": 16, "b": 2}[base])
+        radix = {"d": 10, "h": 16, "b": 2}.get(base, 10)
+        value = int(plain or digits.replace("_", ""), radix)
         values.append(-value if sign else value)
     return values
