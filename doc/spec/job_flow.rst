@@ -121,10 +121,10 @@ accumulator's rate (27 clocks a sample). With ``quality_adapt_done`` in clock R 
 pass runs after the alignment's done in clock D (engine section), and the accumulator takes the
 first history beat in clock D+27, the six others 27 clocks apart, processed sample 0 in clock
 D+216 (the error stage offers it earlier) and each later sample 27 clocks after the one
-before. By the accumulator section
-R_a = D + 27N + 260, which always comes after R. For a trial capture, whose error stream is
-dropped, the job decides in clock R' = R + 2. For a measured-only capture the error stream is
-dropped too, which keeps the timing of the engine section.
+before. By the accumulator section R_a = D + 27N + 260, which always comes after R. For a trial
+capture, whose error stream is dropped, the job decides in clock R' = R + 2. For a
+measured-only capture the error stream is dropped too, which keeps the timing of the engine
+section.
 
 An edge capture (the alignment's edge flag set) ends its measurement in R = D with neither the
 history pass nor the apply pass, as the engine section says. Nothing of it reaches the
@@ -134,9 +134,9 @@ accumulator, so its job decides in clock R' = R + 2 whatever the capture is used
 ``RES_ENERGY``) are written in R as the engine section says, and the control uses the same
 values.
 
-1. A capture whose generation is no longer current is discarded and counted as above. Its
-   error stream has already entered the accumulator, so the iteration that holds it is dropped
-   (Free of the reservation, beam IDLE). A beam on TRIAL stays on TRIAL. A capture that was
+1. A capture whose generation is no longer current is discarded and counted as above, also
+   when its edge flag is set. Its error stream may already have entered the accumulator, so the
+   iteration that holds it is dropped (Free of the reservation, beam IDLE). A beam on TRIAL stays on TRIAL. A capture that was
    classified as a trial capture is discarded the same way when its beam is no longer on TRIAL,
    which happens only when a FORCE accept executed in the store in clock T, before the control
    followed it.
@@ -281,7 +281,7 @@ above and those of the engine, accumulator, solver and compiler sections give:
    * - R' = R_a + 2
      - decision, the solver starts in R'+1
    * - R'+1+S
-     - solver done, with S = 58,829 + 58,092 * ``SOLVE_REFINE`` clocks (solver section)
+     - solver done, with S = 59,533 + 58,126 * ``SOLVE_REFINE`` clocks (solver section)
    * - R'+2+S
      - compiler start
    * - R'+2+S+P
@@ -290,17 +290,20 @@ above and those of the engine, accumulator, solver and compiler sections give:
    * - C
      - MapTrial executed, 4 clocks after the compiler's done clock
 
-Altogether, with the FMA of this block (``FmaLatency`` = 13, ``RoundClocks`` = 16),
+Altogether, with the FMA of this block (``FmaLatency`` = 13, ``RoundClocks`` = 16) and
+W = 11,005 + N + sum of d (engine section),
 
 .. code-block:: text
 
    C - T = W + 27N + 276 + S + 319 * RoundClocks + FmaLatency + 29
-         = W + 27N + 64,251 + 58,092 * SOLVE_REFINE
+         = 75,960 + 28N + 58,126 * SOLVE_REFINE + sum of d
 
-where W depends on N and on the sum of d over the six refinement steps (alignment section),
-which is 0 to 6 and depends on the capture. With an integer lag of 1 or more the first
-step always has d = 1. A capture that joins the iteration (the last of 2 to 4) starts its
-measurement in T+2, five clocks earlier, and gives W + 27N + 64,246 + 58,092 * ``SOLVE_REFINE``.
+where the sum of d over the six refinement steps (alignment section) is 0 to 6 and depends on
+the capture. With an integer lag of 1 or more the first step always has d = 1. A capture that
+joins the iteration (the last of 2 to 4) starts its measurement in T+2, five clocks earlier,
+and gives 75,955 + 28N + 58,126 * ``SOLVE_REFINE`` + sum of d. For example N = 1,024 with no
+refinement step and a sum of d of 1 gives 104,633 clocks (213 us), and N = 8,064 with 2 steps
+gives 418,004 to 418,010 clocks (850 us).
 
 The count holds while
 
