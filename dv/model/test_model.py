@@ -970,14 +970,13 @@ def edge_capture_results():
 def job_clock_count_matches_the_total():
     # the sum of the steps against the total that the adaptation control section states
     text = (REPO_ROOT / "doc" / "spec" / "job_flow.rst").read_text()
-    totals = [tuple(int(v.replace(",", "")) for v in m) for m in
-              re.findall(r"W \+ 27N \+ ([\d,]+) \+ ([\d,]+) \* `*SOLVE_REFINE", text)]
+    pattern = r"([\d,]+) \+ 28N \+ ([\d,]+) \* `*SOLVE_REFINE`* \+ sum of d"
+    totals = [tuple(int(v.replace(",", "")) for v in m) for m in re.findall(pattern, text)]
     assert len(totals) == 2, totals
     for (base, per_refine), opens in zip(totals, (True, False)):
         for count, refine, sum_d in ((1024, 0, 1), (8064, 2, 6), (3000, 3, 0)):
-            w = job_timing.search_clocks(count, sum_d)
             assert job_timing.take_to_commit(count, refine, sum_d, opens=opens) == \
-                w + 27 * count + base + per_refine * refine, (opens, count, refine)
+                base + 28 * count + per_refine * refine + sum_d, (opens, count, refine)
     # and the alignment section's W for R = 23
     assert job_timing.search_clocks(8064, 0) == 10 * 1024 + 11 * 23 + 8064 + 512
 
