@@ -259,7 +259,9 @@ been run, the row says so.
      - the model tests ``error_lowpass_hand_cases`` and ``error_lowpass_response_and_tones``
        (the formula on an impulse, a constant, a ramp and full scale, the response of the
        package's coefficients, tones at 0.05, 0.25, 0.39 and 0.47 of the DPD rate),
-       ``error_lowpass_coeffs`` (the committed table), the top-level case
+       ``error_lowpass_coeffs`` (the committed table), ``unit_obs_model`` and
+       ``unit_obs_model_seed2`` (the error stage against its formulas, tones through the
+       low-pass), the top-level case
        ``adapt_lowpass_tones`` of the small build (a tone at 0.35 of the DPD rate reaches e
        whole and one at 0.47 is more than 30 dB down, every result register against the
        model), every ``adapt_`` and ``loop_`` case of both builds, which the low-pass takes
