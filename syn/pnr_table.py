@@ -19,6 +19,8 @@ OPEN = re.compile(r"detailed route: (\d+) unrouted nets$")
 DRC = re.compile(r"detailed route: (\d+) DRC violations$")
 NO_DRC = re.compile(r"detailed route: no DRC report$")
 PARAMS = re.compile(r"export VERILOG_TOP_PARAMS = (.*)$")
+LOGS = "logs/asap7/lbg/base"
+ELAPSED = re.compile(r"^Elapsed time: (?:(\d+):)?(\d+):([\d.]+)\[h:\]min:sec\.", re.M)
 
 
 def parse(run):
@@ -52,7 +54,26 @@ def parse(run):
         for line in sources.read_text().splitlines():
             if match := PARAMS.match(line):
                 result["params"] = match[1].strip()
+    result["minutes"] = flow_minutes(run)
     return result
+
+
+def flow_minutes(run):
+    """Wall time of the flow steps, added up from the step logs, or None without them."""
+    seconds = 0.0
+    steps = 0
+    for log in sorted((run / LOGS).glob("*.log")):
+        for hours, minutes, secs in ELAPSED.findall(log.read_text(errors="replace")):
+            seconds += int(hours or 0) * 3600 + int(minutes) * 60 + float(secs)
+            steps += 1
+    return seconds / 60 if steps else None
+
+
+def duration(minutes):
+    if minutes is None:
+        return "not recorded"
+    hours, rest = divmod(round(minutes), 60)
+    return f"{hours} h {rest} min" if hours else f"{rest} min"
 
 
 def status(result):
@@ -94,11 +115,12 @@ def row(result):
     if result["open"]:
         violations.append(f"{result['open']} unrouted")
     return [f"``make pnr-{result['unit']}``", f"``{unit}``", cells] + [
-        slack(result, c, k) for c, k in CHECKS] + [", ".join(violations), status(result)]
+        slack(result, c, k) for c, k in CHECKS] + [
+        ", ".join(violations), duration(result["minutes"]), status(result)]
 
 
 HEADER = ["Target", "Unit", "Cells", "WC setup (ps)", "WC hold (ps)", "BC setup (ps)",
-          "BC hold (ps)", "Route violations", "Status"]
+          "BC hold (ps)", "Route violations", "Flow time", "Status"]
 
 
 def main():
