@@ -279,7 +279,68 @@ synthesis of the large build spends about 70 minutes in ABC, about half of it on
      - BC setup (ps)
      - BC hold (ps)
      - Route violations
+     - Flow time
      - Status
+   * - ``make pnr-lbg_regs``
+     - ``lbg_regs``
+     - 4,161
+     - +1,135.3
+     - +68.8
+     - +1,435.9
+     - +30.2
+     - 0
+     - 56 min
+     - passed
+   * - ``make pnr-lbg_magnitude``
+     - ``lbg_magnitude``
+     - 7,029
+     - +575.9
+     - +102.3
+     - +1,288.2
+     - +50.2
+     - 0
+     - 1 h 3 min
+     - passed
+   * - ``make pnr-lbg_gmp_branch``
+     - ``lbg_gmp_branch``
+     - 10,526 and 2 macros
+     - +382.1
+     - +50.8
+     - +1,262.2
+     - +20.5
+     - 0
+     - 1 h 13 min
+     - passed
+   * - ``make pnr-lbg_align_mac``
+     - ``lbg_align_mac``
+     - 10,055
+     - +394.8
+     - +104.0
+     - +1,256.9
+     - +49.1
+     - 0
+     - 53 min
+     - passed
+   * - ``make pnr-lbg_solver_conv``
+     - ``lbg_solver_conv``
+     - 1,786
+     - +1,349.6
+     - +58.8
+     - +1,492.1
+     - +29.4
+     - 0
+     - 22 min
+     - passed
+   * - ``make pnr-lbg_adapt_store_arb``
+     - ``lbg_adapt_store_arb``
+     - 2,362
+     - +1,020.4
+     - +71.4
+     - +1,131.0
+     - +31.7
+     - 0
+     - 36 min
+     - passed
    * - ``make pnr-lbg_fp32_fma``
      - ``lbg_fp32_fma``
      - 12,798
@@ -288,6 +349,7 @@ synthesis of the large build spends about 70 minutes in ABC, about half of it on
      - +1,434.8
      - +36.1
      - 0
+     - not recorded
      - passed
    * - ``make pnr-lbg_cfr_cpg``
      - ``lbg_cfr_cpg``
@@ -297,26 +359,53 @@ synthesis of the large build spends about 70 minutes in ABC, about half of it on
      - +1,272.0
      - +23.0
      - 0
+     - not recorded
      - passed
 
-``syn/pnr_table.py`` writes this table from the run folders (``make pnr-table``). No unit
-has an unrouted net. The ``lbg_cfr_cpg`` layout was made under the earlier constraints, which
-put a false path on ``rst_n`` and no input delay, and its routed design was then timed again
-with ``syn/sta.tcl`` under the present ones (the port budget on ``rst_n`` in place of the false
-path). Its figures above are from that second timing. The worst path of the FMA is the 12x12
-partial products of ``lbg_fp32_fma_sum`` (22 cells deep), and that of the CPG its pulse
-products (30 cells deep). The worst hold path of the FMA runs between two adjacent flops,
-and that of the CPG from a flop into the pulse macro's read enable. The reset tree, timed from
-the port, keeps at least +1,624 ps for recovery and +229 ps for removal in both units. Each
-layout took between 1.5 and 2 hours on the shared machine, most of it in detailed routing.
+``syn/pnr_table.py`` writes this table from the run folders (``make pnr-table``). Its flow
+time adds up the wall time of the flow's steps from their logs, without the final timing by
+``syn/sta.tcl``. The rows above the last two are runs of ``make pnr-<unit> NUM_CORES=2`` on
+the present RTL and constraints, up to three at a time on the shared 8-core machine, so their
+times were taken under load. Most of each run is detailed routing, and the largest process of
+a run peaked at 1.7 GB (``lbg_solver_conv``) to 4.5 GB (``lbg_gmp_branch``). The last two
+rows come from earlier runs whose step logs were not kept, so their flow time is not recorded;
+each of them took between 1.5 and 2 hours. No unit in the table has an unrouted net or a
+router violation, and no endpoint fails at either corner.
 
-Two earlier layouts, under the earlier constraints and with setup checked at the slow corner
-and hold at the fast corner only, passed with ``lbg_regs`` (3,941 cells, +1,177.4 ps setup,
-+28.9 ps hold) and ``lbg_gmp_branch`` (10,526 cells and 2 macros, +382.1 ps, +20.5 ps). They
-have not been repeated under the present constraints yet. A layout of ``lbg_adapt_reader``
-(28,257 cells) was stopped by the machine running out of memory in detailed routing, where it
-had reached 8 GB, and has not been repeated. Every other unit of ``PNR_UNITS`` has not been
-laid out yet.
+The ``lbg_cfr_cpg`` layout was made under the earlier constraints, which put a false path on
+``rst_n`` and no input delay, and its routed design was then timed again with ``syn/sta.tcl``
+under the present ones (the port budget on ``rst_n`` in place of the false path). Its figures
+above are from that second timing, and its layout has not been repeated.
+
+In the units with a multiplier the worst setup path at the slow corner is a multiplier stage:
+the gain products of ``lbg_gmp_branch`` (``gain_s28`` to ``product_s29``, 30 cells deep), the
+correlation products of ``lbg_align_mac`` (``b_i_s1`` to ``product_ii_s2``, 30 cells deep),
+the squares of ``lbg_magnitude`` (``in_data_q1`` to ``square_q_q2``, 25 cells deep), the
+12x12 partial products of ``lbg_fp32_fma_sum`` (22 cells deep) and the pulse products of the
+CPG (30 cells deep). In ``lbg_regs`` it is the read multiplexer into ``prdata`` (10 cells
+deep). In ``lbg_solver_conv`` it is a flop driving an output port, and in
+``lbg_adapt_store_arb`` the path from the input ``ctrl_arb_op`` through 4 cells to the output
+``arb_ctrl_taken``, which carries both port budgets. The worst hold paths run between two
+flops with at most two cells between them, except in the CPG, where it runs from a flop into
+the pulse macro's read enable. The reset tree, timed from the port, is part of these checks.
+
+The following units of ``PNR_UNITS`` have no layout on the present RTL.
+
+- ``lbg_farrow``, ``lbg_obs_model``, ``lbg_adapt_reader``, ``lbg_adapt_ctrl``,
+  ``lbg_adapt_ctrl_regs``, ``lbg_adapt_regs``, ``lbg_solver_decode`` and ``lbg_solver_seq``
+  were not laid out, because the 16-tap Farrow filter, the error low-pass, the processing
+  windows, the edge-lag rejection and the solver's vector register files change their RTL. An
+  earlier layout of ``lbg_adapt_reader`` was stopped by the machine running out of memory in
+  detailed routing, at 8 GB.
+- ``lbg_neq_basis`` (63,220 cells) was not laid out, because a layout of its size needs about
+  19 GB, more than the shared machine leaves free.
+- ``lbg_align_select``, ``lbg_cfr_detect``, ``lbg_recip``, ``lbg_align_gain``,
+  ``lbg_hb_interp``, ``lbg_beam_switcher``, ``lbg_neq_mac``, ``lbg_lut_compiler``,
+  ``lbg_beam_store``, ``lbg_capture`` and ``lbg_quality`` (``Taps = 2``) have no finished
+  layout yet.
+
+``lbg_solver_issue`` is not in ``PNR_UNITS`` (see above), so the solver's issue stage has no
+layout either.
 
 .. list-table:: Adaptation units alone, slow corner setup and fast corner hold, before placement
    :header-rows: 1
@@ -397,7 +486,12 @@ the RTL hierarchy.
 
 Verilator would run the top-level testbench itself, but building the 29,000-cell netlist of
 ``lbg_capture`` already took 9 minutes on the shared machine, so the whole small build would
-take many hours. Icarus compiles the netlist in minutes and runs it at a few clocks a second.
+take many hours. Neither target has completed on the netlist of the present small build, of
+about 2.0 million cells: Icarus stopped when the machine ran out of memory, at 17 GB. With
+the PDK's cell models Icarus takes about 13 kB per cell instance to compile a netlist and
+5.7 kB to run it (1.0 GB and 0.44 GB for twenty copies of the netlist of
+``make pnr-lbg_regs``, 78,360 cells, compiled with ``iverilog -g2012`` and loaded by
+``vvp -n``), so the small build's netlist needs about 25 GB to compile.
 
 Caveats
 -------
