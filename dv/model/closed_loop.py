@@ -79,6 +79,21 @@ def aclr_db(frequency, power, carrier, build):
     return 10 * np.log10(max(sides) / inside)
 
 
+def adjacent_parts(frequency, power, signal_power, distortion_power, carrier, build, nyquist):
+    """On the worse adjacent channel, relative to the carrier: the power of x itself and of the
+    distortion below and beyond half the DPD rate, in dB."""
+    width = carrier.subcarriers * carrier.spacing
+    offset = CHANNEL_BANDWIDTH[build]
+    inside = np.sum(power[np.abs(frequency) <= width / 2])
+    side = max((-offset, offset),
+               key=lambda f: np.sum(power[np.abs(frequency - f) <= width / 2]))
+    band = np.abs(frequency - side) <= width / 2
+    below = band & (np.abs(frequency) <= nyquist)
+    return tuple(10 * np.log10(np.sum(part) / inside)
+                 for part in (signal_power[band], distortion_power[below],
+                              distortion_power[band & ~below]))
+
+
 def measured(length):
     """Largest 5-smooth length up to length, which keeps the FFTs of the delay search fast."""
     best = 1
@@ -171,6 +186,8 @@ class Loop:
         self.pulse = stimulus.cfr_pulse(CFR_EDGE)
         self.thresholds = tuple(threshold_code(db) for db in CFR_THRESHOLD_DB)
         self.floats = set(args.float)
+        self.x_delay = tuple(args.x_delay)
+        self.mag_delay = tuple(args.mag_delay)
         needed = FIRST_START + CAPTURE_POSITIONS * CAPTURE_SPACING + 8192 + STREAM_TAIL
         symbol = 2 * (self.carrier.fft_size + self.carrier.cp_length)
         self.symbols = -(-needed // symbol)
@@ -202,11 +219,13 @@ class Loop:
         config = chain.ChainConfig(build=self.args.build, hb_coeffs=self.coeffs,
                                    pulse=self.pulse, cfr_threshold=self.thresholds,
                                    cfr_enable=(True, True), luts={target.beam: lut},
+                                   x_delay=self.x_delay, mag_delay=self.mag_delay,
                                    commands=commands)
         result = chain.run(x_i, x_q, config)
         x_parts = result.c2
         if "actuator" in self.floats:
-            u_float = gmp.actuate_float(x_parts[0] + 1j * x_parts[1], lut)
+            u_float = gmp.actuate_float(x_parts[0] + 1j * x_parts[1], lut, self.x_delay,
+                                        self.mag_delay)
             u_parts = (np.clip(np.round(u_float.real), -32768, 32767).astype(np.int64),
                        np.clip(np.round(u_float.imag), -32768, 32767).astype(np.int64))
         else:
@@ -230,21 +249,22 @@ class Loop:
 
     # What the user receives
 
-    def figures(self, stream):
-        """Main-lobe NMSE against x after its best delay and gain, and the worse ACLR side."""
-        error, frequency, power = self.main_lobe_figures(stream)
-        return 10 * np.log10(error), aclr_db(frequency, power, self.carrier, self.args.build)
-
     def main_lobe_figures(self, stream):
-        """Normalized main-lobe error and the main lobe's power spectrum of one stream."""
+        """Normalized main-lobe error of one stream, and the power spectra of its main lobe, of
+        x on the main lobe's gain and delay, and of what the main lobe holds beyond that."""
         inner = slice(FIRST_START, FIRST_START + measured(len(stream.x) - FIRST_START
                                                           - STREAM_TAIL))
-        _, _, error = plant.best_delay(stream.x[inner], stream.sent.main_lobe_dpd[inner])
+        delay, gain, error = plant.best_delay(stream.x[inner], stream.sent.main_lobe_dpd[inner])
         rate = plant.OVERSAMPLE * self.build.dpd_rate
-        main_lobe = stream.sent.main_lobe[plant.OVERSAMPLE * inner.start:
-                                          plant.OVERSAMPLE * inner.stop]
-        frequency, power = spectrum(main_lobe, rate)
-        return error, frequency, power
+        plant_rate = slice(plant.OVERSAMPLE * inner.start, plant.OVERSAMPLE * inner.stop)
+        frequency, power = spectrum(stream.sent.main_lobe[plant_rate], rate)
+
+        # x and the distortion at the plant rate, on the main lobe's delay and gain
+        wanted = gain * plant.interpolate(stream.x)
+        moved = plant.shift(stream.sent.main_lobe, plant.OVERSAMPLE * delay)
+        _, signal_power = spectrum(wanted[plant_rate], rate)
+        _, distortion_power = spectrum((moved - wanted)[plant_rate], rate)
+        return error, frequency, power, signal_power, distortion_power
 
     def dwell(self, target, lut, tag):
         """The capture stream of a set and the set's main-lobe NMSE and ACLR over the
@@ -264,9 +284,17 @@ class Loop:
             pool.close()
             pool.join()
         frequency = results[0][1]
-        power = np.mean([result[2] for result in results], axis=0)
+        power, signal_power, distortion_power = (
+            np.mean([result[k] for result in results], axis=0) for k in (2, 3, 4))
         nmse = 10 * np.log10(np.mean([result[0] for result in results]))
+        self.parts = adjacent_parts(frequency, power, signal_power, distortion_power,
+                                    self.carrier, self.args.build, self.build.dpd_rate / 2)
         return first, nmse, aclr_db(frequency, power, self.carrier, self.args.build)
+
+    def parts_note(self):
+        """The last measured set's adjacent-channel power split by origin."""
+        return ("adjacent channel: x itself {:.1f}, distortion below half the DPD rate {:.1f}, "
+                "beyond it {:.1f} dBc".format(*self.parts))
 
     def aligned_main_lobe(self, target, stream):
         """ML(n + d) / G with d and G the main lobe's best delay and gain against u, and d."""
@@ -402,6 +430,18 @@ class Loop:
     def shifts_for_peak(self, peak):
         return [max(0, min(15, int(np.floor(p * np.log2(32767 / peak))))) for p in range(1, 6)]
 
+    def shift_rule(self):
+        if self.args.shifts:
+            return ", ".join(map(str, self.args.shifts))
+        offset = f" {self.args.shift_offset:+d}" if self.args.shift_offset else ""
+        return f"from the capture peak{offset}"
+
+    def column_shifts(self, peak):
+        """ACCUM_SHIFT per order: given, or the accumulator section's rule plus an offset."""
+        if self.args.shifts:
+            return list(self.args.shifts)
+        return [max(0, min(15, s + self.args.shift_offset)) for s in self.shifts_for_peak(peak)]
+
     def error_float(self, target, stream, number, x, u, o, port, aligned):
         """Stand-in error in float: the plant's own main lobe (oracle), or the front end with
         the float equalizer, the best delay and gain by least squares and the float weight."""
@@ -461,7 +501,7 @@ class Loop:
         numbers = range(COLLECT_FIRST, COLLECT_FIRST + args.captures)
         peak = max(np.max(np.abs(stream.x[t:t + capture.CAPTURE_SAMPLES]))
                    for t in (stream.triggers[number] for number in numbers))
-        shifts = self.shifts_for_peak(peak)
+        shifts = self.column_shifts(peak)
         float_sums = "accum" in self.floats
         aligned = self.aligned_main_lobe(target, stream)[0] if "oracle" in self.floats else None
         accumulator = accum.Accumulator()
@@ -527,12 +567,12 @@ class Loop:
         x_i, x_q = (np.asarray(v) for v in x)
         e_i, e_q = (np.asarray(v) for v in e)
         for n in range(1, adapt.PROC_REF_START):
-            accumulator.beat((int(x_i[n]), int(x_q[n])), (0, 0), True, GMP_RESET_X_DELAY,
-                             GMP_RESET_MAG_DELAY, shifts)
+            accumulator.beat((int(x_i[n]), int(x_q[n])), (0, 0), True, self.x_delay,
+                             self.mag_delay, shifts)
         for i in range(self.args.count):
             n = adapt.PROC_REF_START + i
             accumulator.beat((int(x_i[n]), int(x_q[n])), (int(e_i[i]), int(e_q[i])), False,
-                             GMP_RESET_X_DELAY, GMP_RESET_MAG_DELAY, shifts)
+                             self.x_delay, self.mag_delay, shifts)
 
     def solve_float(self, accumulator, rows, shifts, lam):
         """Stand-in normal equations (float64 basis) and solve, or only the solve."""
@@ -547,8 +587,8 @@ class Loop:
                 columns = []
                 for b in range(gmp.NUM_BRANCHES):
                     for p in range(1, 6):
-                        columns.append(x_c[n - GMP_RESET_X_DELAY[b]]
-                                       * magnitude[n - GMP_RESET_MAG_DELAY[b]] ** (p - 1)
+                        columns.append(x_c[n - self.x_delay[b]]
+                                       * magnitude[n - self.mag_delay[b]] ** (p - 1)
                                        * 2.0 ** shifts[p - 1])
                 blocks.append(np.stack(columns, axis=1))
                 errors.append(np.asarray(e))
@@ -580,7 +620,9 @@ class Loop:
         print(f"Engine: N = {args.count}, captures an iteration {args.captures} on ports "
               f"{', '.join(str(n % plant.PORTS) for n in range(args.captures))}, SOLVE_STEP "
               f"{args.step}, SOLVE_REGULARIZATION {args.regularization:g} of the order-1 "
-              f"diagonal, SOLVE_REFINE {args.refine}, shifts from the capture peak")
+              f"diagonal, SOLVE_REFINE {args.refine}, ACCUM_SHIFT {self.shift_rule()}")
+        print("Branches (GMP_X_DELAY, GMP_MAG_DELAY): "
+              + ", ".join(f"({d}, {e})" for d, e in zip(self.x_delay, self.mag_delay)))
         length = measured(self.symbols * 2 * (self.carrier.fft_size + self.carrier.cp_length)
                           - FIRST_START - STREAM_TAIL)
         print(f"Trial: {TRIAL_CAPTURES} captures on ports 0 to 3 against the references of "
@@ -622,12 +664,14 @@ class Loop:
               "figures of the iteration's captures by port, trial differences, solve")
         tag = 0
         stream, nmse, aclr = self.dwell(target, target.lut, tag)
-        print(f"  {0:4d}  {'':10s}  {'':10s}  {'':9s}  {nmse:11.2f}  {aclr:11.2f}  identity set")
+        print(f"  {0:4d}  {'':10s}  {'':10s}  {'':9s}  {nmse:11.2f}  {aclr:11.2f}  identity set; "
+              + self.parts_note())
         met_at = 0 if nmse <= TARGET_NMSE_DB and aclr <= TARGET_ACLR_DB else None
         for iteration in range(1, args.iterations + 1):
             lut, engine, rejected, shifts, note = self.iterate(target, stream)
-            for nmse, acp, port in engine:
-                self.recorded.append((target.chain, target.beam, iteration, port, nmse, acp))
+            for engine_nmse, engine_acp, port in engine:
+                self.recorded.append((target.chain, target.beam, iteration, port, engine_nmse,
+                                      engine_acp))
             notes = ["NMSE " + "/".join(f"{log_db(v[0]):.1f}" for v in engine),
                      "ACP " + "/".join(f"{log_db(v[1]):.1f}" for v in engine)]
             if rejected:
@@ -639,6 +683,7 @@ class Loop:
             references = {port: (n, a) for n, a, port in engine}
             tag += CAPTURE_POSITIONS
             trial_stream, trial_nmse, trial_aclr = self.dwell(target, lut, tag)
+            trial_parts = "trial set's " + self.parts_note()
             differences, skipped, accepted = self.judge(target, trial_stream, references)
             notes.append("trial dNMSE " + "/".join(f"{log_db(v[0]):+.1f}" for v in differences)
                          + f" sum {log_db(sum(v[0] for v in differences)):+.2f}")
@@ -648,6 +693,7 @@ class Loop:
             notes.append(f"shifts {shifts}")
             if note:
                 notes.append(note)
+            notes.append(trial_parts)
             if accepted:
                 target.lut = lut
                 stream, nmse, aclr = trial_stream, trial_nmse, trial_aclr
@@ -708,6 +754,21 @@ def _measure_stream(work, loop=None):
     return loop.main_lobe_figures(loop.stream(target, tag, lut, 0))
 
 
+def integers(text, count, low, high):
+    values = tuple(int(v) for v in text.split(","))
+    if len(values) != count or not all(low <= v <= high for v in values):
+        raise argparse.ArgumentTypeError(f"{count} integers from {low} to {high}")
+    return values
+
+
+def delays(text):
+    return integers(text, 8, 0, 7)
+
+
+def order_shifts(text):
+    return integers(text, 5, 0, 15)
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--build", choices=sorted(BUILDS), default="large")
@@ -724,6 +785,14 @@ def main():
     parser.add_argument("--regularization", type=float, default=1e-6,
                         help="SOLVE_REGULARIZATION as a fraction of the order-1 diagonal")
     parser.add_argument("--refine", type=int, default=2, help="SOLVE_REFINE")
+    parser.add_argument("--x-delay", type=delays, default=GMP_RESET_X_DELAY,
+                        help="GMP_X_DELAY of branches 0 to 7, comma separated")
+    parser.add_argument("--mag-delay", type=delays, default=GMP_RESET_MAG_DELAY,
+                        help="GMP_MAG_DELAY of branches 0 to 7, comma separated")
+    parser.add_argument("--shifts", type=order_shifts,
+                        help="ACCUM_SHIFT of orders 1 to 5, comma separated, instead of the rule")
+    parser.add_argument("--shift-offset", type=int, default=0,
+                        help="added to every order's shift of the rule")
     parser.add_argument("--record", help="write the engine figures of every capture to this "
                         "file (CSV)")
     parser.add_argument("--eq-farrow", type=float, metavar="BAND",
