@@ -36,15 +36,15 @@ start (adaptation control section), with the settings still taken in T+1.
      - the engine takes its settings, as listed below; ``adapt_capture_busy[s]`` is high from
        T+1
    * - T+2
-     - the history pass is requested and the reader takes it in T+2
-   * - T+22
-     - ``lbg_align`` is started with slot s and the processed sample count N, in the clock
-       after the reader has taken in the last history sample (T+21)
+     - ``lbg_align`` is started with slot s and the processed sample count N
    * - D
-     - ``lbg_align`` reports done with lag, fractional delay, g, g_inv and its two low-signal
-       flags
+     - ``lbg_align`` reports done with lag, fractional delay, g, g_inv, its two low-signal
+       flags and its edge flag
    * - D+1
-     - ``lbg_align`` is told to run its apply pass, whose beats go through the error stage into
+     - the history pass is requested and the reader takes it in D+1
+   * - D+21
+     - ``lbg_align`` is told to run its apply pass, in the clock after the reader has taken in
+       the last history sample (D+20); the apply beats go through the error stage into
        ``lbg_quality``
    * - R
      - ``lbg_quality`` reports done; the results of slot s are written and ``RES_STATUS.VALID``
@@ -53,17 +53,30 @@ start (adaptation control section), with the settings still taken in T+1.
 The engine is idle again from R+1 and can take the next head in R+1. While it measures, the
 capture engine ignores firmware releases of slot s, so the buffers cannot change underneath it.
 
+The edge flag (``align_adapt_edge``) is set when the integer lag of the correlation search,
+before the fractional refinement, is 0 or 63. The true delay may then lie outside the search,
+where the refinement cannot follow it, and a capture processed there can be up to half a sample
+off. So on a done with the edge flag set the engine runs neither the history pass nor the apply
+pass and ends the measurement at once. The results of slot s are written in clock D with
+``RES_STATUS.EDGE`` set, and ``adapt_capture_busy[s]`` falls (low from D+1), so R = D. This
+holds for every capture, also one that is measured only. Firmware moves the loop delay back into
+the search with ``CAP_DELAY``.
+
 Settings taken in clock T+1 are used for the whole measurement: the processed sample count N
 (``ADAPT_COUNT``), the equalizer taps of the capture's chain and port, the weight of its chain,
 beam and port, and the 32 channel-filter coefficients. Each is taken with every window write
 whose request arrived in clock T or earlier, so a write that arrives later, while the capture is
 measured, is used from the next capture on.
 
-The history pass reads x of reference samples 1 to 7 (a pass with reference and observation
-start 1 and count 7). Its beats go to the observation model instead of ``lbg_align``. We start
-the alignment only when the reader is free again, so every alignment pass finds the reader idle
-and the alignment's own timing holds. The history feeds the normal-equation accumulator only,
-so it changes no figure of the measurement.
+The history pass reads x of reference samples 25 to 31, the seven samples before processed
+sample 0 (a pass with reference and observation start 25 and count 7). Its beats go to the
+observation model instead of ``lbg_align``, and the model sends them to the accumulator stream
+ahead of the processed samples. The history feeds the normal-equation accumulator only, so it
+changes no figure of the measurement. We run it after the alignment's done, because nothing of
+an edge capture may reach the error stage or the accumulator, not even its history, whose first
+beat would sample the column shifts and branch delays of an iteration that the capture opened.
+The apply pass starts only when the reader is free again, so it finds the reader idle and the
+alignment's own timing holds.
 
 Results
 ~~~~~~~
@@ -83,6 +96,10 @@ Releasing a slot does not change its results.
    * - no peak, no gain
      - low-signal flags of ``lbg_align``
      - set when every correlation was zero, or when the gain fit found E or G zero
+   * - edge
+     - edge flag of ``lbg_align``
+     - set when the integer lag was 0 or 63; the apply pass was skipped, and NMSE, ACP and
+       reference energy read 0
    * - lag
      - integer delay found by ``lbg_align``
      - 0 to 63, observation samples beyond the coarse delay
@@ -106,6 +123,10 @@ answers with ``count`` beats (``lbg_pass_beat_t``), valid and ready, where beat 
 of reference sample ``ref_first + i`` and the equalized observation ``q(obs_first + i)``, with
 ``first`` on beat 0 and ``last`` on beat ``count - 1``. Every sample index outside 0 to 8191 reads
 as zero, for x, u and the observation alike, including the neighbours that the equalizer needs.
+The engine's own passes never use that rule: the history pass and every pass of the alignment
+section lie inside the buffers with the equalizer's neighbours, and a checker bound to the
+reader asserts it on every request, as it asserts that a pass reads each word of its span once,
+in order, and no other.
 
 The reader fetches whole words through the capture engine's read port, four samples of x and u a
 transmit word and eight observation samples a word. It keeps at most four words of each buffer
@@ -139,21 +160,23 @@ the identity (``h_2 = 0x4000``, the others zero), for which ``q(n) = o(n)`` exac
 Error stage
 ~~~~~~~~~~~
 
-The apply pass of ``lbg_align`` gives, for processed sample i = 0 to N-1, x and u of reference
-sample 8+i and the equalized observation delayed onto that sample, ``o_d``. The error stage
-removes the gain of the coupler path with ``g_inv = 1/g``, keeps only the distortion against u,
-weights it onto the main lobe with the weight w of the capture's chain, beam and port, and
-compares the main lobe with x:
+The apply pass of ``lbg_align`` gives N + 36 beats, for processed samples i = -18 to N+17 in
+this order, with ``first`` on i = -18 and ``last`` on i = N+17. Beat i carries x and u of
+reference sample 32+i and the equalized observation delayed onto that sample, ``o_d``. For every
+beat the error stage removes the gain of the coupler path with ``g_inv = 1/g``, keeps only the
+distortion against u and weights it onto the main lobe with the weight w of the capture's chain,
+beam and port. The main-lobe estimate then passes a fixed low-pass before it is compared with x:
 
 .. code-block:: text
 
-   d_p = o_d * g_inv - u
-   ml  = u + w * d_p
-   e   = ml - x
+   d_p  = o_d * g_inv - u
+   ml   = u + w * d_p
+   ml_f = lowpass(ml)
+   e    = ml_f - x
 
 No second gain fit is made on ml. The distortion ``d_p`` is orthogonal to u, so e keeps the
 actuator's own linear gain at one. Exactly in integers and per component, with ``m`` the
-mantissas and ``E`` the exponent of ``g_inv`` (``lbg_cgain_t``) and w in Q2.14:
+mantissas and ``E`` the exponent of ``g_inv`` (``lbg_cgain_t``) and w in Q2.14, every beat gives
 
 .. code-block:: text
 
@@ -167,64 +190,164 @@ mantissas and ``E`` the exponent of ``g_inv`` (``lbg_cgain_t``) and w in Q2.14:
    t.i = d.i * w.i - d.q * w.q
    t.q = d.i * w.q + d.q * w.i
    ml  = clamp(u + floor((t + 8192) / 16384), -32768, 32767)
-   e   = clamp(ml - x, -32768, 32767)
 
 The distortion saturates symmetrically at 32767, so every sum of two weight products fits 32
 bits. For example a gain of exactly one gives ``g_inv`` mantissas (65536, 0) with E = -16, so
 s = 14, y = o_d and d = o_d - u.
 
-The stage sends every sample to ``lbg_quality`` as an ``lbg_ml_beat_t`` (x, ml and e, first and
-last marked), never stalled, 11 clocks after it takes the beat from ``lbg_align``. It also sends
-an ``lbg_xe_beat_t`` stream, valid and ready, toward the normal-equation accumulator: the seven
-history beats (``hist`` set, x of reference samples 1 to 7, e zero) and then one beat per
-processed sample with x and e, ``last`` on sample N-1. For a capture that the control
+The low-pass is a zero-phase symmetric FIR of 37 taps at the DPD rate with the coefficients
+c_k (k = -18 to 18, ``c_-k = c_k``) in Q1.17. For processed samples i = 0 to N-1 and per
+component,
+
+.. code-block:: text
+
+   S(i)    = sum over k = -18..18 of c_|k| * ml(i+k)
+   ml_f(i) = clamp(floor((S(i) + 65536) / 131072), -32768, 32767)
+   e(i)    = clamp(ml_f(i) - x(i), -32768, 32767)
+
+so ml_f is the filtered ml rounded to whole units (halves upward) and saturated. Every ml(i+k)
+comes from a beat of the same pass, which is why the pass runs 18 samples beyond the processed
+ones at either end. The reference x is delayed to the centre of the filter and never filtered.
+The filter sees ml only after u has been added, so u needs no delay of its own. The basis
+functions of the accumulator are not filtered either. The coefficients c_0 to c_18 are
+
+.. code-block:: text
+
+   113543, 16946, -15277, 12747, -9689, 6478, -3478, 979, 842, -1929,
+   2342, -2228, 1779, -1186, 612, -163, -114, 224, -421
+
+They are the equiripple design of ``rtl/adapt/gen_error_lowpass.py`` (passband to 0.40 of the
+DPD rate weighted 5, stopband from 0.46), kept in ``lbg_error_lowpass_pkg``. Quantized, the
+gain lies within -0.040 to +0.040 dB of one up to 0.40 of the DPD rate and at -32.8 dB or
+below from 0.46 to 0.50, against the required +-0.05 dB and -30 dB, as ``python3
+rtl/adapt/gen_error_lowpass.py --check`` measures. The absolute values of the coefficients add
+up to 2.048, so S needs 35 bits and a sum near full scale can saturate ml_f.
+
+The stage numbers the beats it takes from each ``first`` beat on, so beat b of a pass (b = 0 to
+N+35) carries processed sample b-18, and the beat that completes the filter span of processed
+sample i is beat i+36. Beats 0 to 35 give no output, and every later beat gives the output of
+processed sample b-36, so a pass gives exactly N outputs. A ``first`` beat restarts the count,
+also in the middle of a pass. The outputs go to ``lbg_quality`` as ``lbg_ml_beat_t`` beats (x(i),
+ml_f(i) and e(i), ``first`` on i = 0 and ``last`` on i = N-1), never stalled. The stage also
+sends an ``lbg_xe_beat_t`` stream, valid and ready, toward the normal-equation accumulator: the
+seven history beats (``hist`` set, x of reference samples 25 to 31, e zero) and then one beat per
+processed sample with x(i) and e(i), ``last`` on i = N-1. For a capture that the control
 accumulates the stream goes to ``lbg_neq_accum`` with the active ``GMP_X_DELAY`` and
 ``GMP_MAG_DELAY`` of the capture's chain, and otherwise its ready is held high and the beats are
-dropped. The stage takes a beat from ``lbg_align`` only when its 16-entry accumulator queue has
-room for it, so the accumulator (27 clocks a sample) slows the apply pass and loses nothing.
-A processed sample that the stage takes from ``lbg_align`` in clock a is offered to the
-accumulator from clock a+13, or from the clock after the sample before it was taken if that is
-later. So with an accumulator that is ready, the first processed sample of a pass whose beat 0
-leaves ``lbg_align`` at once is taken 13 clocks after it, and every later one 27 clocks after
-the one before.
+dropped.
+
+The stage takes a beat from ``lbg_align`` only when its 32-entry accumulator queue has room for
+the output that the beat will produce. The credit count includes every output beat in the
+pipeline and in the queue, and beats 0 to 35 of a pass take no credit, so the accumulator
+(27 clocks a sample) slows the apply pass and nothing is lost. With the accumulator stream's
+ready held high the queue never fills and every beat is taken in the clock it is offered.
+
+The timing of the stage is fixed from the clock in which it takes a beat. Processed sample i is
+sent to ``lbg_quality`` 19 clocks after the stage takes beat i+36 (the beat of processed sample
+i+18), and it is offered to the accumulator from 22 clocks after that take, or from the clock
+after the accumulator took the beat before it (sample i-1, or the last history beat for i = 0)
+if that is later. So with an accumulator that is ready and a pass whose beats leave
+``lbg_align`` at once, one a clock from beat 0, processed sample 0 is taken by the accumulator
+58 clocks after beat 0, and every later sample 27 clocks after the one before. The main-lobe
+beat of the last processed sample comes 19 clocks after the stage takes the last beat of the
+pass.
+
+The low-pass is its own unit, ``lbg_obs_lowpass``. Its window of 37 samples and a delay line of
+x move only on beats that the stage takes, so a stalled accumulator changes the timing of the
+outputs but never their values. It adds each symmetric pair of ml, multiplies the 19 sums per
+component by the constant coefficients in 17x18-bit products, and adds the products in a tree
+of one level a clock. Each product is split into its low 17 bits and the rest, and the two parts
+are summed in separate trees of at most 23 bits, because ``floor((S + 2^16) / 2^17)`` is the sum
+of the high parts plus ``floor((sum of the low parts + 2^16) / 2^17)``. The whole filter takes
+eight clocks and e one more.
+
+The unit testbench (``dv/unit/obs_model``, run by ``dv/unit/obs_model/run_obs_model.py``) plays
+37 apply passes through ``lbg_obs_model`` and checks every main-lobe and accumulator beat, and
+the clock it comes in, against a model of this section. The passes cover every exponent range
+of ``g_inv``, random gaps in the apply pass, an accumulator side that stalls at random or takes
+a beat every 27 clocks, full-scale samples that saturate ml_f, passes of 1, 2 and 8,064
+samples, a pass cut short and restarted by the next first beat, and resets in mid-pass and
+within the first 36 beats. Complex tones of amplitude 20,000 through a unit gain and weight
+(so ml is the tone) give the gains of ml_f below, with seed 1 (``unit_obs_model``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Tone (of the DPD rate)
+     - Gain of the coefficients (dB)
+     - Measured on ml_f (dB)
+   * - 0.10
+     - -0.017
+     - -0.017
+   * - -0.25
+     - +0.036
+     - +0.036
+   * - 0.30
+     - +0.040
+     - +0.040
+   * - 0.39
+     - +0.034
+     - +0.034
+   * - 0.47 and -0.47
+     - -33.30
+     - -33.30
+   * - 0.49
+     - -38.94
+     - -38.94
+
+The test requires a passband tone within 0.002 dB of the coefficients' gain and within 0.05 dB
+of one, with no phase shift, and a stopband tone 30 dB down or more.
 
 Clock count
 ~~~~~~~~~~~
 
 One measurement takes R - T clocks, with the capture read port always ready. The alignment
-starts in T+22. Its search and gain phases take, by the formula of the alignment section with
-the reader's R = 23 clocks from a taken request to its beat 0,
+starts in T+2 and reports done in D = T + 2 + W, where W is the time of its search and gain
+phases by the formula of the alignment section, with the reader's 23 clocks from a taken
+request to its beat 0. W depends on N and, through the sum of d over the six refinement steps
+(0 to 6), on the capture. A capture whose done has the edge flag set ends in D:
 
 .. code-block:: text
 
-   D - (T+22) = 4 * (1024 + 15 + 23 + 36) + sum over six steps of (1024 + 3 + d + 23 + 22)
-                + N + 3 + 23 + 50
-              = 10,900 + N + sum of d                      (sum of d is 0 to 6)
+   R - T = 2 + W                                          (edge capture)
 
-The apply pulse follows in D+1, and the apply pass sends its last beat N + 3 + 23 + 12 clocks
-later. The error stage takes that beat at once and gives its main-lobe beat 11 clocks later,
-and the quality monitor is done 25 clocks after that, in R. Altogether
+Otherwise the apply pulse follows in D+21, and the apply pass sends its last beat P_a clocks
+after the clock of the pulse, with P_a from the alignment section for its N + 36 beats. The
+error stage takes that beat at once and gives the main-lobe beat of processed sample N - 1 L
+clocks later, with L from the error stage section. The quality monitor is done 25 clocks after
+that beat, in R. Altogether
 
 .. code-block:: text
 
-   R - T = 22 + (10,900 + N + sum of d) + 1 + (N + 38) + 11 + 25 = 10,997 + 2N + sum of d
+   R - T = 2 + W + 21 + P_a + L + 25 = 48 + W + P_a + L      (measured capture)
+
+With the reader's 23 clocks, W = 11,005 + N + sum of d, P_a = N + 89 and L = 19, so
+
+.. code-block:: text
+
+   R - T = 11,007 + N + sum of d                          (edge capture)
+   R - T = 11,161 + 2N + sum of d                         (measured capture)
 
 .. list-table::
    :header-rows: 1
 
    * - N
-     - R - T (clocks)
+     - R - T, measured capture (clocks)
      - at 491.52 MHz
+     - R - T, edge capture (clocks)
    * - 8,064
-     - 27,125 to 27,131
-     - 55.2 us
+     - 27,289 to 27,295
+     - 55.5 us
+     - 19,071 to 19,077
    * - 1,024
-     - 13,045 to 13,051
-     - 26.5 us
+     - 13,209 to 13,215
+     - 26.9 us
+     - 12,031 to 12,037
 
 The search works on 1,024 samples whatever N, so a short capture costs more than half of a long
-one. A low ``capture_adapt_rd_ready`` (a firmware buffer read) adds about one clock for every
-clock it is low while a pass is being read.
+one, and an edge capture costs about as much as the search of a long one. A low
+``capture_adapt_rd_ready`` (a firmware buffer read) adds about one clock for every clock it is
+low while a pass is being read.
 
 Registers and windows
 ~~~~~~~~~~~~~~~~~~~~~
@@ -291,7 +414,7 @@ read as zero.
      - ``RES_STATUS``
      - RO
      - ``0``
-     - 0 valid, 1 busy, 2 no peak, 3 no gain
+     - 0 valid, 1 busy, 2 no peak, 3 no gain, 4 edge
    * - ``0x104 + 0x20*s``
      - ``RES_ALIGN``
      - RO

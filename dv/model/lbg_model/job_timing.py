@@ -1,7 +1,10 @@
 """Clocks of a job of the adaptation control, from its take to the MapTrial commit."""
 
+import re
+
 from . import align, farrow, obs_model
 from .compiler import ROUNDS, round_clocks
+from .params import SPEC_DIR
 
 # FMA of this block (FMA section)
 FMA_LATENCY = 13
@@ -15,24 +18,31 @@ COMPILER_REQUEST_DELAY = 2
 # Beam store: a Write that arrives in clock a is answered in a+3 with the RAM free
 STORE_WRITE_ANSWER = 3
 
-# Engine section: the alignment starts 21 clocks after the measurement start
-ALIGN_AFTER_START = 21
+# Engine section: the alignment starts one clock after the measurement start
+ALIGN_AFTER_START = 1
 
 # Capture reader: beat 0 of a pass 23 clocks after its request is taken
 READER_LATENCY = 23
 
-# Alignment section: with a consumer that takes every beat, apply beat i leaves 3 + R + 13 + i
-# clocks after the apply pulse. Error stage: a sample taken from the alignment in clock a is
-# offered to the accumulator from a+13. Accumulator section: one sample every 27 clocks, done
-# 71 clocks after the last one.
-APPLY_FIRST_BEAT = 3 + READER_LATENCY + 13
-ERROR_TO_ACCUM = 13
+# Adaptation control section: the history pass follows the alignment's done D, and the
+# accumulator takes its first history beat in D+27, then one beat every 27 clocks, and is done
+# 71 clocks after the last processed sample, so R_a = D + 27 + 7*27 + 27(N-1) + 71
+FIRST_HISTORY_BEAT = 27
 ACCUM_SAMPLE_CLOCKS = 27
 ACCUM_DONE_AFTER_LAST = 71
+HISTORY_BEATS = 7
 
-# Solver section: clocks from start to done at FmaLatency 13
-SOLVE_CLOCKS_BASE = 58_829
-SOLVE_CLOCKS_PER_REFINE = 58_092
+
+def _solver_clock_count():
+    """The solver section's start-to-done count at FmaLatency 13, base and per refinement."""
+    text = (SPEC_DIR / "solver.rst").read_text()
+    match = re.search(r"done - start = ([\d,]+) \+ ([\d,]+) \* refine_steps", text)
+    if match is None:
+        raise ValueError("the solver section gives no clock count")
+    return tuple(int(v.replace(",", "")) for v in match.groups())
+
+
+SOLVE_CLOCKS_BASE, SOLVE_CLOCKS_PER_REFINE = _solver_clock_count()
 
 # Compiler section: the last Write goes out 23 + FmaLatency clocks after the start of round 319,
 # and the done pulse follows its answer by one clock
@@ -68,8 +78,8 @@ def refinement_sum_d(u_i, u_q, q_i, q_q):
 def search_clocks(count, sum_d, reader=READER_LATENCY):
     """Start to done pulse of the alignment's search and gain phases (alignment section)."""
     correlation = align.LAGS // align.PASS_LAGS * (align.SEARCH_SAMPLES + 15 + reader + 36)
-    refinement = len(align.REFINE_STEPS) * (align.SEARCH_SAMPLES + 3 + reader + 22) + sum_d
-    return correlation + refinement + count + 3 + reader + 50
+    refinement = len(align.REFINE_STEPS) * (align.SEARCH_SAMPLES + 15 + reader + 25) + sum_d
+    return correlation + refinement + count + 15 + reader + 53
 
 
 def capture_sum_d(u, o, eq_taps=obs_model.IDENTITY_TAPS):
@@ -104,7 +114,7 @@ def measurement_start(opens):
 def take_to_accum_done(count, sum_d, opens=True):
     """Clocks from the take T to accum_adapt_done (R_a) of an accumulated capture."""
     align_done = measurement_start(opens) + ALIGN_AFTER_START + search_clocks(count, sum_d)
-    first = align_done + 1 + APPLY_FIRST_BEAT + ERROR_TO_ACCUM
+    first = align_done + FIRST_HISTORY_BEAT + HISTORY_BEATS * ACCUM_SAMPLE_CLOCKS
     return first + ACCUM_SAMPLE_CLOCKS * (count - 1) + ACCUM_DONE_AFTER_LAST
 
 
