@@ -9,7 +9,7 @@ import argparse
 import multiprocessing
 import sys
 import time
-from dataclasses import dataclass, field
+from dataclasses import dataclass, field, replace
 from pathlib import Path
 
 import numpy as np
@@ -118,27 +118,52 @@ def threshold_code(above_db):
     return int(round(32768 * 10 ** ((RMS_DBFS + above_db) / 20)))
 
 
-def measure_ideal_delay(x, u, o, settings):
-    """adapt.measure with the apply pass and gain fit on an ideal fractional delay instead of
-    the 4-tap Farrow filter, the lag search left bit-exact."""
+# The error low-pass replaced by the identity (a diagnosis of what it gains)
+LOWPASS_BYPASS = (1 << obs_model.LOWPASS_FRAC,) + (0,) * obs_model.LOWPASS_HALF
+
+
+def error_and_quality(x, u, o_d, alignment, settings, lowpass):
+    """The error stage and the quality monitor on the apply pass's observation o_d, with the
+    given low-pass coefficients (None for the engine's own)."""
+    window = align.apply_window(settings.count)
+    processed = slice(adapt.PROC_REF_START, adapt.PROC_REF_START + settings.count)
+    gain_inv = (alignment.gain_inv.re, alignment.gain_inv.im, alignment.gain_inv.exp)
+    ml, e = obs_model.error_stage((x[0][window], x[1][window]), (u[0][window], u[1][window]),
+                                  o_d, gain_inv, settings.weight, lowpass)
+    figures = quality.measure((x[0][processed], x[1][processed]), ml, e, settings.filter_taps)
+    return adapt.Measurement(alignment, figures, ml, e, o_d)
+
+
+def measure_ideal_delay(x, u, o, settings, lowpass=None):
+    """adapt.measure with the apply pass and the gain fit on an ideal fractional delay at the
+    position the engine found instead of the Farrow filter, the lag search left bit-exact."""
     count = settings.count
     q = obs_model.equalize(*o, settings.eq_taps)
     found = align.align(*u, *q, count)
-    position = found.lag + found.frac / 64
+    if found.edge:
+        return adapt.Measurement(found, None, None, None, None)
+    position = found.lag + found.frac / farrow.PHASES
     moved = stimulus.fractional_delay(q[0] + 1j * q[1], -position, half_width=64)
+    window = align.apply_window(count)
+    o_d = tuple(np.clip(np.round(part[window]), -32768, 32767).astype(np.int64)
+                for part in (moved.real, moved.imag))
+    inner = slice(align.APPLY_MARGIN, align.APPLY_MARGIN + count)
     processed = slice(adapt.PROC_REF_START, adapt.PROC_REF_START + count)
-    o_d = tuple(np.clip(np.round(part), -32768, 32767).astype(np.int64)
-                for part in (moved.real[processed], moved.imag[processed]))
+    o_p = (o_d[0][inner], o_d[1][inner])
     u_p = (u[0][processed], u[1][processed])
-    x_p = (x[0][processed], x[1][processed])
-    g_sum = (int(np.sum(o_d[0] * u_p[0] + o_d[1] * u_p[1])),
-             int(np.sum(o_d[1] * u_p[0] - o_d[0] * u_p[1])))
+    g_sum = (int(np.sum(o_p[0] * u_p[0] + o_p[1] * u_p[1])),
+             int(np.sum(o_p[1] * u_p[0] - o_p[0] * u_p[1])))
     energy = int(np.sum(u_p[0] ** 2 + u_p[1] ** 2))
-    _, gain_inv, _ = align.gain_fit(g_sum, energy)
-    ml, e = obs_model.error_stage(x_p, u_p, o_d, (gain_inv.re, gain_inv.im, gain_inv.exp),
-                                  settings.weight)
-    return adapt.Measurement(found, quality.measure(x_p, ml, e, settings.filter_taps), ml, e,
-                             o_d)
+    gain, gain_inv, no_gain = align.gain_fit(g_sum, energy)
+    fitted = replace(found, gain=gain, gain_inv=gain_inv, no_gain=no_gain, g_sum=g_sum,
+                     energy=energy)
+    return error_and_quality(x, u, o_d, fitted, settings, lowpass)
+
+
+def processed_part(o_d, count):
+    """The processed samples 0 to count - 1 of the apply pass's beats, as complex values."""
+    inner = slice(align.APPLY_MARGIN, align.APPLY_MARGIN + count)
+    return o_d[0][inner] + 1j * o_d[1][inner]
 
 
 def farrow_compensated(taps, frac, band, points=961, inside=30.0):
@@ -151,7 +176,7 @@ def farrow_compensated(taps, frac, band, points=961, inside=30.0):
     shifts = obs_model.EQ_CENTRE - np.arange(obs_model.EQ_TAPS)
     basis = np.exp(2j * np.pi * np.outer(grid, shifts))
     phase = np.asarray(farrow.phase_taps()[frac], dtype=float) / 65536.0
-    farrow_response = np.exp(2j * np.pi * np.outer(grid, np.arange(farrow.TAPS) - 1)) @ phase
+    farrow_response = np.exp(2j * np.pi * np.outer(grid, farrow.OFFSETS)) @ phase
     wanted = (basis @ np.asarray(taps)) * np.exp(2j * np.pi * grid * frac / farrow.PHASES)
     compensated, *_ = np.linalg.lstsq(weight * basis * farrow_response[:, None],
                                       weight[:, 0] * wanted, rcond=None)
@@ -186,6 +211,7 @@ class Loop:
         self.pulse = stimulus.cfr_pulse(CFR_EDGE)
         self.thresholds = tuple(threshold_code(db) for db in CFR_THRESHOLD_DB)
         self.floats = set(args.float)
+        self.lowpass = LOWPASS_BYPASS if args.lowpass_bypass else None
         self.x_delay = tuple(args.x_delay)
         self.mag_delay = tuple(args.mag_delay)
         needed = FIRST_START + CAPTURE_POSITIONS * CAPTURE_SPACING + 8192 + STREAM_TAIL
@@ -382,7 +408,7 @@ class Loop:
                 found = adapt.measure(x, u, o, settings)
                 processed = slice(adapt.PROC_REF_START, adapt.PROC_REF_START + self.args.count)
                 u_p = u[0][processed] + 1j * u[1][processed]
-                o_d = found.o_d[0] + 1j * found.o_d[1]
+                o_d = processed_part(found.o_d, self.args.count)
                 d_p = o_d * found.alignment.gain_inv.value - u_p
                 t = stream.triggers[number]
                 d_ml = aligned[t + processed.start:t + processed.stop] - u_p
@@ -397,11 +423,12 @@ class Loop:
                       f"frac {found.alignment.frac}, port at {level:.1f} dBFS")
         for (chain_index, port), taps in sorted(self.eq.items()):
             print(f"  chain {chain_index} port {port}: equalizer {taps}")
-        if self.args.unit_weight:
-            print("  every weight replaced by 1.0 (0x4000)")
-            for key in self.weight:
-                self.weight[key] = (obs_model.ONE_Q14, 0)
-                self.weight_float[key] = 1.0
+        if self.args.weight is not None:
+            self.weight_float = dict.fromkeys(self.weight_float, self.args.weight)
+            self.weight = dict.fromkeys(self.weight, plant.quantize_q14(self.args.weight))
+            print(f"  every weight replaced by {abs(self.args.weight):.3f} at "
+                  f"{np.degrees(np.angle(self.args.weight)):+.1f} deg (Q2.14 "
+                  f"{plant.quantize_q14(self.args.weight)})")
 
     def fit_through_farrow(self, o, alignment, aligned, t):
         """Equalizer taps whose output, delayed by the alignment's Farrow filter at the found
@@ -450,29 +477,40 @@ class Loop:
         if aligned is not None:
             t = stream.triggers[number]
             return aligned[t + processed.start:t + processed.stop] - x_p
-        u_p = u[0][processed] + 1j * u[1][processed]
+        window = align.apply_window(self.args.count)
+        u_a = u[0][window] + 1j * u[1][window]
         taps = np.array([complex(*tap) for tap in self.eq[target.chain, port]]) / 2 ** 14
         o_c = o[0] + 1j * o[1]
         padded = np.concatenate((np.zeros(2), o_c, np.zeros(2)))
         equalized = sum(taps[k] * padded[4 - k:4 - k + len(o_c)] for k in range(5))
         delay, gain, _ = plant.best_delay(u[0] + 1j * u[1], equalized, margin=64, span=70)
-        o_d = plant.shift(equalized, delay)[processed]
-        ml = u_p + self.weight_float[target.beam, port] * (o_d / gain - u_p)
-        return ml - x_p
+        o_d = plant.shift(equalized, delay)[window]
+        ml = u_a + self.weight_float[target.beam, port] * (o_d / gain - u_a)
+        half = np.asarray(self.lowpass or obs_model.lowpass_coefficients(), dtype=float)
+        taps = np.concatenate((half[:0:-1], half)) / 2 ** obs_model.LOWPASS_FRAC
+        return np.convolve(ml, taps, mode="valid") - x_p
 
     def measure_capture(self, target, stream, number):
-        """Engine measurement of capture number of a stream, on port number mod 4."""
+        """Engine measurement of capture number of a stream, on port number mod 4, or None
+        and the reason for which the capture is rejected."""
         port = number % plant.PORTS
         x, u, o, over = self.buffers(target, stream, number, port)
         if over:
-            return None, port, (x, u, o)
+            return None, port, (x, u, o), "over range"
         settings = adapt.Settings(count=self.args.count, eq_taps=self.eq[target.chain, port],
                                   weight=self.weight[target.beam, port])
         if "weights" in self.floats:
             settings = self.exact_settings(target, stream, number, x, u, o, settings)
-        found = (measure_ideal_delay(x, u, o, settings) if "farrow" in self.floats
-                 else adapt.measure(x, u, o, settings))
-        return found, port, (x, u, o)
+        if "farrow" in self.floats:
+            found = measure_ideal_delay(x, u, o, settings, self.lowpass)
+        else:
+            found = adapt.measure(x, u, o, settings)
+            if self.lowpass is not None and not found.edge:
+                found = error_and_quality(x, u, found.o_d, found.alignment, settings,
+                                          self.lowpass)
+        if found.edge:
+            return None, port, (x, u, o), f"edge lag {found.alignment.search.integer_lag}"
+        return found, port, (x, u, o), None
 
     def exact_settings(self, target, stream, number, x, u, o, settings):
         """Equalizer and weight of this capture fitted against the plant's own main lobe, the
@@ -488,7 +526,7 @@ class Loop:
         found = adapt.measure(x, u, o, adapt.Settings(count=self.args.count, eq_taps=eq))
         processed = slice(adapt.PROC_REF_START, adapt.PROC_REF_START + self.args.count)
         u_p = u[0][processed] + 1j * u[1][processed]
-        d_p = (found.o_d[0] + 1j * found.o_d[1]) * found.alignment.gain_inv.value - u_p
+        d_p = processed_part(found.o_d, self.args.count) * found.alignment.gain_inv.value - u_p
         d_ml = stream.aligned[t + processed.start:t + processed.stop] - u_p
         weight, _ = plant.fit_weight(d_p, d_ml)
         return adapt.Settings(count=self.args.count, eq_taps=eq,
@@ -507,12 +545,12 @@ class Loop:
         accumulator = accum.Accumulator()
         rows = []
         engine = []
-        rejected = 0
+        rejected = []
         k_max = 0
         for number in numbers:
-            found, port, (x, u, o) = self.measure_capture(target, stream, number)
+            found, port, (x, u, o), reason = self.measure_capture(target, stream, number)
             if found is None:
-                rejected += 1
+                rejected.append(f"port {port} {reason}")
                 continue
             engine.append((found.quality.nmse, found.quality.acp, port))
             if self.floats & {"front", "oracle"}:
@@ -564,15 +602,8 @@ class Loop:
 
     def feed(self, accumulator, x, e, shifts):
         """The seven history beats and the processed samples of one capture."""
-        x_i, x_q = (np.asarray(v) for v in x)
-        e_i, e_q = (np.asarray(v) for v in e)
-        for n in range(1, adapt.PROC_REF_START):
-            accumulator.beat((int(x_i[n]), int(x_q[n])), (0, 0), True, self.x_delay,
-                             self.mag_delay, shifts)
-        for i in range(self.args.count):
-            n = adapt.PROC_REF_START + i
-            accumulator.beat((int(x_i[n]), int(x_q[n])), (int(e_i[i]), int(e_q[i])), False,
-                             self.x_delay, self.mag_delay, shifts)
+        for x_beat, e_beat, history in adapt_ctrl.xe_beats(x, e, self.args.count):
+            accumulator.beat(x_beat, e_beat, history, self.x_delay, self.mag_delay, shifts)
 
     def solve_float(self, accumulator, rows, shifts, lam):
         """Stand-in normal equations (float64 basis) and solve, or only the solve."""
@@ -621,6 +652,8 @@ class Loop:
               f"{', '.join(str(n % plant.PORTS) for n in range(args.captures))}, SOLVE_STEP "
               f"{args.step}, SOLVE_REGULARIZATION {args.regularization:g} of the order-1 "
               f"diagonal, SOLVE_REFINE {args.refine}, ACCUM_SHIFT {self.shift_rule()}")
+        lowpass = "bypassed" if self.lowpass else f"{2 * obs_model.LOWPASS_HALF + 1} taps"
+        print(f"Error low-pass: {lowpass}")
         print("Branches (GMP_X_DELAY, GMP_MAG_DELAY): "
               + ", ".join(f"({d}, {e})" for d, e in zip(self.x_delay, self.mag_delay)))
         length = measured(self.symbols * 2 * (self.carrier.fft_size + self.carrier.cp_length)
@@ -638,9 +671,9 @@ class Loop:
         differences = []
         skipped = []
         for number in range(TRIAL_CAPTURES):
-            found, port, _ = self.measure_capture(target, stream, number)
+            found, port, _, reason = self.measure_capture(target, stream, number)
             if found is None:
-                skipped.append(f"port {port} over range")
+                skipped.append(f"port {port} {reason}")
             elif port not in references:
                 skipped.append(f"port {port} without reference")
             else:
@@ -675,7 +708,7 @@ class Loop:
             notes = ["NMSE " + "/".join(f"{log_db(v[0]):.1f}" for v in engine),
                      "ACP " + "/".join(f"{log_db(v[1]):.1f}" for v in engine)]
             if rejected:
-                notes.append(f"{rejected} captures rejected")
+                notes.append("rejected " + ", ".join(rejected))
             if lut is None:
                 print(f"  ERROR: no set from iteration {iteration} ({note}); "
                       + "; ".join(notes))
@@ -761,6 +794,13 @@ def integers(text, count, low, high):
     return values
 
 
+def polar(text):
+    parts = [float(v) for v in text.split(",")]
+    if not 1 <= len(parts) <= 2:
+        raise argparse.ArgumentTypeError("MAG or MAG,DEG")
+    return parts[0] * np.exp(1j * np.deg2rad(parts[1] if len(parts) == 2 else 0.0))
+
+
 def delays(text):
     return integers(text, 8, 0, 7)
 
@@ -809,8 +849,12 @@ def main():
     parser.add_argument("--loop-delay", type=float,
                         help="loop delay from the DAC to the ADC in samples (default "
                         + ", ".join(f"{v} {k}" for k, v in LOOP_DELAY.items()) + ")")
-    parser.add_argument("--unit-weight", action="store_true",
+    parser.add_argument("--unit-weight", dest="weight", action="store_const", const=1.0,
                         help="load w = 1 instead of the calibrated weights (diagnosis)")
+    parser.add_argument("--weight", type=polar,
+                        help="load w = MAG or MAG,DEG instead of the calibrated weights")
+    parser.add_argument("--lowpass-bypass", action="store_true",
+                        help="replace the error low-pass by the identity (diagnosis)")
     parser.add_argument("--float", action="append", default=[],
                         choices=FLOAT_STAGES,
                         help="replace a bit-exact stage by a float stand-in (diagnosis)")
