@@ -35,7 +35,7 @@ class lbg_tb_firmware;
   localparam int unsigned LoopCounters = 12;
   localparam int unsigned CapBufferU = 1;
   localparam int unsigned CapBufferObs = 2;
-  localparam int unsigned ProcessedFirst = 8;
+  localparam int unsigned ProcessedFirst = 32;
   localparam real OneQ14 = 16384.0;
   localparam real FullScale = 32768.0;
   localparam real PortLevelDbfs = -15.0;
