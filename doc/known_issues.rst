@@ -188,9 +188,10 @@ tests as known failures without failing the run.
        once the loop has converged.
    * - adaptation engine area
      - weakness
-     - The accumulator holds about 83,000 flops of sums, the solver's register file 16,640
-       flops with two 520-way read ports (about 170,000 cells in all), and the quality monitor
-       64 multipliers, because each runs at the throughput that the architecture gives it.
+     - The accumulator holds about 83,000 flops of sums, the quality monitor 64 multipliers, the
+       two 16-tap Farrow filters 64 and the error low-pass 38 constant multipliers, because each
+       runs at the throughput that the architecture gives it. ``lbg_obs_model`` with its
+       low-pass synthesizes to about 102,600 generic cells, against 63,700 without it.
    * - capture read port
      - weakness
      - ``capture_adapt_rd_ready`` is low for every firmware buffer read, also of the other
@@ -198,13 +199,33 @@ tests as known failures without failing the run.
    * - adaptation control size
      - weakness
      - ``lbg_adapt_ctrl`` keeps one table op in flight for all chains, and the engine stays busy
-       through the solve and the compile, so no other capture is measured then. A MapTrial that
-       the store refuses is handled by a Free, but no test makes the store refuse it. By
-       reasoning it cannot happen: the TARGET slot is moved back only by the control's own Free,
-       the store sets a beam on trial only on the control's MapTrial, and REMAP and FORCE are
-       refused while the job runs. A FORCE executed in the take clock of a trial capture is the
-       one race, and that capture is discarded at the decision. This is not proven, so the
-       path stays.
+       through the solve and the compile, so no other capture is measured then. A MapTrial or
+       compile write that the store refuses is handled by a Free and counted in
+       ``REFUSED_COUNT``. By reasoning it cannot happen: the TARGET slot is moved back only by
+       the control's own Free, the store sets a beam on trial only on the control's MapTrial,
+       and REMAP and FORCE are refused while the job runs. This is not proven, so the path
+       stays, and no test makes the store refuse.
+   * - edge lags
+     - weakness
+     - A capture whose integer lag lies on lag 0 or 63 of the search is rejected, so a true
+       loop delay within about half a sample of either end of the search is rejected too.
+       Firmware keeps the loop delay between about 0.5 and 62.5 samples of the search with
+       ``CAP_DELAY``. A capture whose correlations are all zero ends on lag 0 and so carries the
+       edge flag together with the no-peak flag.
+   * - error low-pass ripple
+     - weakness
+     - The reference x is delayed but not filtered, so the low-pass ripple of about 0.04 dB
+       appears in e. On a distortion-free observation it limits the error to about -50 dB of
+       the signal in the small build (-64 dB without the filter), and the loop fits that ripple
+       into the memory taps. The model's test of a distortion-free plant
+       (``ctrl_distortion_free_plant_gives_no_update``) allows 96 LSB of update for it.
+   * - apply-pass end in the engine
+     - weakness
+     - The alignment section puts the last apply beat N + 51 + R + 15 clocks after the apply
+       pulse, which is N + 89 with the engine's reader, while the engine's clock count, taken
+       from the design, has it N + 88 clocks after the clock of the pulse. No top-level test
+       checks the end of the apply pass, so the one-clock difference in the two sections'
+       counting is not settled.
    * - test-only model repair
      - weakness
      - The reference model has no operation for an abort during a measurement. Its interrupted
