@@ -11,8 +11,9 @@ accumulates the normal equations, solves them on a binary32 FMA, compiles a new 
 into a spare slot and puts it on trial against its predecessor. Every iteration is checked
 against the reference model bit for bit. The testbench closes the loop on its own model of the
 64-element subarray, the far-field combiner and the coupler network, calibrated through APB as
-firmware would, and there the untapered beam still misses the ACLR target by about 0.9 dB (see
-[known issues](doc/known_issues.rst)).
+firmware would. There the small build's loop meets the NMSE and ACLR targets on both its beams,
+the untapered one by 0.2 dB of ACLR, while the large build's four-chain loop has not been run
+(see [known issues](doc/known_issues.rst)).
 
 ```
                  +----------------------------- lbg_chain x NumChains ------------------------------+
@@ -104,12 +105,11 @@ list.
 | Farrow filter, worst band-averaged error in the occupied band over the 64 delays | -46.0 dB or less (alignment section) | -69.4 dB | -69.4 dB | `make test` (`farrow_coeffs`) |
 | Farrow filter, worst error at any frequency up to 0.30 of the DPD rate over the 64 delays | -40.0 dB or less (alignment section) | -44.5 dB (-32.8 dB at 0.40) | the same filter | `make test` (`farrow_coeffs`) |
 | error low-pass, gain up to 0.40 of the DPD rate and from 0.46 to 0.50 | within ±0.05 dB, 30 dB down or more (error stage section) | -0.040 to +0.040 dB, -32.8 dB | the same filter | `make test` (`error_lowpass_coeffs`; `unit_obs_model` on tones: +0.040 dB at 0.30, -33.3 dB at 0.47) |
-| closed-loop main-lobe NMSE and ACLR within 6 iterations, design's own loop on the testbench plant, N = 8,064, trials of four captures, beams 0 (untapered) and 1 (tapered) of every chain on back-to-back schedules, set on air after the sixth iteration, over one feed period | -35 dB, -40 dBc | not run (four chains in one simulation of several hours) | -39.3 dB, -39.1 dBc (missed); -43.5 dB, -42.7 dBc | `make closed-loop` |
+| closed-loop main-lobe NMSE and ACLR within 6 iterations, design's own loop on the testbench plant, N = 8,064, trials of four captures, beams 0 (untapered) and 1 (tapered) of every chain on back-to-back schedules, set on air after the sixth iteration, over one feed period | -35 dB, -40 dBc | not run (four chains in one simulation of many hours) | -42.4 dB, -40.2 dBc; -47.2 dB, -43.1 dBc | `make closed-loop` (small half) |
 | the same, reference model with the engine's formats bit for bit on the testbench plant, N = 8,064, four captures an iteration, trials judged per port over four captures, every set measured on the same eight streams of 76,800 samples, beam 0 (untapered) and beam 1 (tapered) | -35 dB, -40 dBc | -39.6 dB, -39.5 dBc (missed); -44.6 dB, -44.4 dBc | -39.4 dB, -38.8 dBc (missed); -44.4 dB, -42.8 dBc | `make closed-loop-model` |
 | worst setup slack at 491.52 MHz, slow corner, before placement | 0 or more | +334.9 ps (4.43 M cells) | +592.2 ps (0.43 M cells, before the capture and adaptation RTL) | `make synth`, `make synth BUILD=small` |
 | planted one-line RTL faults caught | 30, at most 2 waived | 28 killed, 2 waived | the same run | `make mutants` |
-| routed unit `lbg_fp32_fma`, worst setup and hold slack over both corners, route violations | 0 or more, none | not run | +702.9 ps, +36.1 ps, none | `make pnr-lbg_fp32_fma` |
-| routed unit `lbg_cfr_cpg`, the same | 0 or more, none | not run | +423.5 ps, +23.0 ps, none | `make pnr-lbg_cfr_cpg` (laid out under the earlier constraints, timed under the present ones) |
+| routed units of the small build, worst setup and hold slack over both corners, route violations | 0 or more, none | not run | 8 units routed, all pass: worst +382.1 ps setup and +20.5 ps hold (both `lbg_gmp_branch`), none | `make pnr-<unit>` for `lbg_regs`, `lbg_magnitude`, `lbg_gmp_branch`, `lbg_align_mac`, `lbg_solver_conv`, `lbg_adapt_store_arb`, `lbg_fp32_fma` and `lbg_cfr_cpg` (the last laid out under the earlier constraints, timed under the present ones); `make pnr-table` |
 
 The CFR figures come from the design's DAC output in simulation, on 15 OFDM symbols (large) and
 31 (small) of the team's own generated signals. The solver figure comes from the solver's unit
