@@ -301,6 +301,16 @@ synthesis of the large build spends about 70 minutes in ABC, about half of it on
      - 0
      - 1 h 3 min
      - passed
+   * - ``make pnr-lbg_recip``
+     - ``lbg_recip``
+     - 8,095
+     - +374.4
+     - +100.1
+     - +1,245.9
+     - +49.5
+     - 0
+     - 1 h 14 min
+     - passed
    * - ``make pnr-lbg_gmp_branch``
      - ``lbg_gmp_branch``
      - 10,526 and 2 macros
@@ -380,7 +390,8 @@ above are from that second timing, and its layout has not been repeated.
 In the units with a multiplier the worst setup path at the slow corner is a multiplier stage:
 the gain products of ``lbg_gmp_branch`` (``gain_s28`` to ``product_s29``, 30 cells deep), the
 correlation products of ``lbg_align_mac`` (``b_i_s1`` to ``product_ii_s2``, 30 cells deep),
-the squares of ``lbg_magnitude`` (``in_data_q1`` to ``square_q_q2``, 25 cells deep), the
+the squares of ``lbg_magnitude`` (``in_data_q1`` to ``square_q_q2``, 25 cells deep) and of
+the seed in ``lbg_recip`` (``seed_q5`` to ``square_q6``, 28 cells deep), the
 12x12 partial products of ``lbg_fp32_fma_sum`` (22 cells deep) and the pulse products of the
 CPG (30 cells deep). In ``lbg_regs`` it is the read multiplexer into ``prdata`` (10 cells
 deep). In ``lbg_solver_conv`` it is a flop driving an output port, and in
@@ -399,7 +410,7 @@ The following units of ``PNR_UNITS`` have no layout on the present RTL.
   detailed routing, at 8 GB.
 - ``lbg_neq_basis`` (63,220 cells) was not laid out, because a layout of its size needs about
   19 GB, more than the shared machine leaves free.
-- ``lbg_align_select``, ``lbg_cfr_detect``, ``lbg_recip``, ``lbg_align_gain``,
+- ``lbg_align_select``, ``lbg_cfr_detect``, ``lbg_align_gain``,
   ``lbg_hb_interp``, ``lbg_beam_switcher``, ``lbg_neq_mac``, ``lbg_lut_compiler``,
   ``lbg_beam_store``, ``lbg_capture`` and ``lbg_quality`` (``Taps = 2``) have no finished
   layout yet.
