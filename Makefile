@@ -129,7 +129,7 @@ PNR_DATAPATH = lbg_regs lbg_hb_interp lbg_cfr_detect lbg_cfr_cpg lbg_magnitude l
 PNR_CAPTURE = lbg_capture
 PNR_ADAPT = lbg_adapt_reader lbg_farrow lbg_align_mac lbg_align_gain \
 	lbg_align_select lbg_obs_model lbg_quality lbg_neq_basis lbg_neq_mac lbg_fp32_fma \
-	lbg_solver_conv lbg_solver_decode lbg_solver_seq lbg_lut_compiler \
+	lbg_solver_conv lbg_solver_decode lbg_solver_seq lbg_solver_issue lbg_lut_compiler \
 	lbg_adapt_ctrl lbg_adapt_ctrl_regs lbg_adapt_regs \
 	lbg_adapt_store_arb
 PNR_UNITS ?= $(PNR_DATAPATH) $(PNR_CAPTURE) $(PNR_ADAPT)

@@ -143,21 +143,29 @@ tests as known failures without failing the run.
      - partly run
      - ``make pnr`` lays out the units of ``PNR_UNITS`` one by one (``doc/synthesis.rst`` gives
        the list and which large units go through their leaves or at a reduced size). Of them
-       ``lbg_fp32_fma`` has been routed under the present constraints and passes, and
-       ``lbg_cfr_cpg`` was routed under the earlier ones and passes when timed under the present
-       ones. The layout of ``lbg_adapt_reader`` was stopped when the shared machine ran out of
-       memory in detailed routing. The other units have not been laid out yet, and ``lbg_regs``
-       and ``lbg_gmp_branch`` have passed under the earlier constraints only. ``lbg_obs_model``
-       (64,573 cells) and ``lbg_neq_basis`` (63,220) have no leaf modules and no size
-       parameter, so they are laid out whole, which needs about 19 GB each. The solver's issue
-       unit ``lbg_solver_issue`` has 125,216 cells, with its register file in flops,
-       and neither leaves nor a size parameter, so it is left out of ``PNR_UNITS`` and has no
-       layout. Neither build has been laid out whole, because both are far past the
-       size the flow routes in reasonable time.
+       ``lbg_regs``, ``lbg_magnitude``, ``lbg_recip``, ``lbg_gmp_branch``, ``lbg_align_mac``,
+       ``lbg_solver_conv``, ``lbg_adapt_store_arb`` and ``lbg_fp32_fma`` have been routed under
+       the present constraints and pass at both corners, and ``lbg_cfr_cpg`` was routed under the
+       earlier ones and passes when timed under the present ones. ``lbg_farrow``,
+       ``lbg_obs_model``, ``lbg_adapt_reader``, ``lbg_adapt_ctrl``, ``lbg_adapt_ctrl_regs``,
+       ``lbg_adapt_regs``, ``lbg_solver_decode``, ``lbg_solver_seq`` and ``lbg_solver_issue``
+       have no layout on their present RTL. The first layout of ``lbg_solver_issue`` (17,701
+       cells and ten register-file macros, ``make synth BUILD=small SYN_TOP=lbg_solver_issue``
+       gives +287.0 ps of setup slack) was ended by the machine running out of memory in
+       detailed routing at 8 GB. ``lbg_align_select``, ``lbg_cfr_detect``, ``lbg_align_gain``,
+       ``lbg_hb_interp``, ``lbg_beam_switcher``, ``lbg_neq_mac``, ``lbg_lut_compiler``,
+       ``lbg_beam_store``, ``lbg_capture`` and ``lbg_quality`` have no finished layout yet.
+       ``lbg_neq_basis`` (63,220 cells) has no leaf modules and no size parameter, so it is laid
+       out whole, which needs about 19 GB, and ``lbg_obs_model`` with its error low-pass (about
+       102,600 generic cells) is past what the flow routes in reasonable time whole, while its
+       low-pass ``lbg_obs_lowpass`` (about 35,300) is a leaf of its own. Neither build has been
+       laid out whole, because both are far past the size the flow routes in reasonable time.
    * - netlist runs
      - not run
      - ``make netlist-x`` and ``make netlist-test`` have not completed on the netlist of
-       ``make synth BUILD=small``. Until the netlist test passes, nothing confirms that the
+       ``make synth BUILD=small``. Icarus needs about 13 kB per cell instance to compile with
+       the PDK's cell models, so the 2.0 million-cell netlist needs about 25 GB
+       (``doc/synthesis.rst``). Until the netlist test passes, nothing confirms that the
        synthesis frontend's instance caching changes nothing.
    * - CPG area
      - weakness
