@@ -189,9 +189,10 @@ gives the choice for every unit of the unit list.
      - ``lbg_neq_basis`` (whole, as one of the last runs) and one ``lbg_neq_mac``
      - 837,224 (``lbg_neq_basis`` 63,220, one ``lbg_neq_mac`` 23,750)
    * - ``lbg_solver``
-     - ``lbg_solver_conv``, ``lbg_solver_decode``, ``lbg_solver_seq`` and ``lbg_fp32_fma``
-       (``lbg_solver_issue`` is not laid out, see below)
-     - 169,922 (``lbg_solver_issue`` 125,216, the other three 1,134 to 2,310)
+     - ``lbg_solver_conv``, ``lbg_solver_decode``, ``lbg_solver_seq``, ``lbg_solver_issue``
+       and ``lbg_fp32_fma``
+     - 61,940 (``lbg_solver_issue`` 17,701 and ten register-file macros, the other three 1,134
+       to 2,310)
    * - ``lbg_adapt_ctrl`` (with its table and background leaves), ``lbg_adapt_ctrl_regs``,
        ``lbg_adapt_regs``, ``lbg_adapt_store_arb``
      - whole
@@ -200,9 +201,7 @@ gives the choice for every unit of the unit list.
 The logic that a parent keeps between its children is not laid out on its own. That is the
 case for ``lbg_top``, ``lbg_chain``, ``lbg_cfr``, ``lbg_cfr_stage``, ``lbg_gmp_actuator``,
 ``lbg_adapt``, ``lbg_align``, ``lbg_align_corr``, ``lbg_neq_accum`` and ``lbg_solver``.
-``lbg_solver_issue``, whose register file sits in flops, has 125,216 cells and neither leaves
-nor a size parameter, so it is not in ``PNR_UNITS`` and has not been laid out. Note
-that ``Taps`` of ``lbg_quality`` only sets the length of the channel filter
+Note that ``Taps`` of ``lbg_quality`` only sets the length of the channel filter
 (``2 * Taps - 1`` taps), so the energy sums, the logarithms and their pipeline are laid out
 at full size.
 
@@ -424,8 +423,10 @@ The following units of ``PNR_UNITS`` have no layout on the present RTL.
   ``lbg_beam_store``, ``lbg_capture`` and ``lbg_quality`` (``Taps = 2``) have no finished
   layout yet.
 
-``lbg_solver_issue`` is not in ``PNR_UNITS`` (see above), so the solver's issue stage has no
-layout either.
+The first layout of ``lbg_solver_issue`` (``make pnr-lbg_solver_issue``), whose vector
+registers now sit in ten ``fakeregfile_128x64`` macros, was ended by the machine running out of
+memory in detailed routing, where it had reached 8 GB beside the other runs, so it has no
+result yet.
 
 .. list-table:: Adaptation units alone, slow corner setup and fast corner hold, before placement
    :header-rows: 1
