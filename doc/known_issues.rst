@@ -144,7 +144,8 @@ tests as known failures without failing the run.
      - ``make pnr`` lays out the units of ``PNR_UNITS`` one by one (``doc/synthesis.rst`` gives
        the list and which large units go through their leaves or at a reduced size). Of them
        ``lbg_regs``, ``lbg_magnitude``, ``lbg_recip``, ``lbg_gmp_branch``, ``lbg_align_mac``,
-       ``lbg_solver_conv``, ``lbg_adapt_store_arb`` and ``lbg_fp32_fma`` have been routed under
+       ``lbg_align_select``, ``lbg_solver_conv``, ``lbg_adapt_store_arb`` and ``lbg_fp32_fma``
+       have been routed under
        the present constraints and pass at both corners, and ``lbg_cfr_cpg`` was routed under the
        earlier ones and passes when timed under the present ones. ``lbg_farrow``,
        ``lbg_obs_model``, ``lbg_adapt_reader``, ``lbg_adapt_ctrl``, ``lbg_adapt_ctrl_regs``,
@@ -152,7 +153,7 @@ tests as known failures without failing the run.
        have no layout on their present RTL. The first layout of ``lbg_solver_issue`` (17,701
        cells and ten register-file macros, ``make synth BUILD=small SYN_TOP=lbg_solver_issue``
        gives +287.0 ps of setup slack) was ended by the machine running out of memory in
-       detailed routing at 8 GB. ``lbg_align_select``, ``lbg_cfr_detect``, ``lbg_align_gain``,
+       detailed routing at 8 GB. ``lbg_cfr_detect``, ``lbg_align_gain``,
        ``lbg_hb_interp``, ``lbg_beam_switcher``, ``lbg_neq_mac``, ``lbg_lut_compiler``,
        ``lbg_beam_store``, ``lbg_capture`` and ``lbg_quality`` have no finished layout yet.
        ``lbg_neq_basis`` (63,220 cells) has no leaf modules and no size parameter, so it is laid

@@ -359,6 +359,16 @@ synthesis of the large build spends about 70 minutes in ABC, about half of it on
      - 0
      - 36 min
      - passed
+   * - ``make pnr-lbg_align_select``
+     - ``lbg_align_select``
+     - 12,366
+     - +366.1
+     - +64.1
+     - +1,264.1
+     - +27.8
+     - 0
+     - 1 h 38 min
+     - passed
    * - ``make pnr-lbg_fp32_fma``
      - ``lbg_fp32_fma``
      - 12,798
@@ -418,7 +428,7 @@ The following units of ``PNR_UNITS`` have no layout on the present RTL.
   detailed routing, at 8 GB.
 - ``lbg_neq_basis`` (63,220 cells) was not laid out, because a layout of its size needs about
   19 GB, more than the shared machine leaves free.
-- ``lbg_align_select``, ``lbg_cfr_detect``, ``lbg_align_gain``,
+- ``lbg_cfr_detect``, ``lbg_align_gain``,
   ``lbg_hb_interp``, ``lbg_beam_switcher``, ``lbg_neq_mac``, ``lbg_lut_compiler``,
   ``lbg_beam_store``, ``lbg_capture`` and ``lbg_quality`` (``Taps = 2``) have no finished
   layout yet.

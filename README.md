@@ -109,7 +109,7 @@ list.
 | the same, reference model with the engine's formats bit for bit on the testbench plant, N = 8,064, four captures an iteration, trials judged per port over four captures, every set measured on the same eight streams of 76,800 samples, beam 0 (untapered) and beam 1 (tapered) | -35 dB, -40 dBc | -39.6 dB, -39.5 dBc (missed); -44.6 dB, -44.4 dBc | -39.4 dB, -38.8 dBc (missed); -44.4 dB, -42.8 dBc | `make closed-loop-model` |
 | worst setup slack at 491.52 MHz, slow corner, before placement | 0 or more | +334.9 ps (4.43 M cells) | +592.2 ps (0.43 M cells, before the capture and adaptation RTL) | `make synth`, `make synth BUILD=small` |
 | planted one-line RTL faults caught | 30, at most 2 waived | 28 killed, 2 waived | the same run | `make mutants` |
-| routed units of the small build, worst setup and hold slack over both corners, route violations | 0 or more, none | not run | 9 units routed, all pass: worst +374.4 ps setup (`lbg_recip`) and +20.5 ps hold (`lbg_gmp_branch`), none | `make pnr-<unit>` for `lbg_regs`, `lbg_magnitude`, `lbg_recip`, `lbg_gmp_branch`, `lbg_align_mac`, `lbg_solver_conv`, `lbg_adapt_store_arb`, `lbg_fp32_fma` and `lbg_cfr_cpg` (the last laid out under the earlier constraints, timed under the present ones); `make pnr-table` |
+| routed units of the small build, worst setup and hold slack over both corners, route violations | 0 or more, none | not run | 10 units routed, all pass: worst +366.1 ps setup (`lbg_align_select`) and +20.5 ps hold (`lbg_gmp_branch`), none | `make pnr-<unit>` for `lbg_regs`, `lbg_magnitude`, `lbg_recip`, `lbg_gmp_branch`, `lbg_align_mac`, `lbg_align_select`, `lbg_solver_conv`, `lbg_adapt_store_arb`, `lbg_fp32_fma` and `lbg_cfr_cpg` (the last laid out under the earlier constraints, timed under the present ones); `make pnr-table` |
 
 The CFR figures come from the design's DAC output in simulation, on 15 OFDM symbols (large) and
 31 (small) of the team's own generated signals. The solver figure comes from the solver's unit
@@ -129,9 +129,9 @@ them `lbg_solver_issue` (17,701 cells, its vector registers in ten register-file
 `lbg_fp32_fma`. `lbg_quality`, which has no leaves, is laid out with 2 of its 32 filter
 coefficients (`Taps = 2`), and `lbg_obs_model` whole, which with the error low-pass is about
 102,600 generic cells. So far `lbg_regs`, `lbg_magnitude`, `lbg_recip`, `lbg_gmp_branch`,
-`lbg_align_mac`, `lbg_solver_conv`, `lbg_adapt_store_arb` and `lbg_fp32_fma` have been routed
-under the present constraints and pass, `lbg_cfr_cpg` passes when its earlier layout is timed
-under them, and the other units have no layout on the present RTL yet
+`lbg_align_mac`, `lbg_align_select`, `lbg_solver_conv`, `lbg_adapt_store_arb` and `lbg_fp32_fma`
+have been routed under the present constraints and pass, `lbg_cfr_cpg` passes when its earlier
+layout is timed under them, and the other units have no layout on the present RTL yet
 (`doc/known_issues.rst`). `doc/synthesis.rst` gives the flow, the constraints and every figure.
 
 ## Running
