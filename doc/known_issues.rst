@@ -12,67 +12,24 @@ tests as known failures without failing the run.
    * - Item
      - Kind
      - Reason
-   * - closed-loop ACLR
-     - missed target
-     - In the design's closed loop on the testbench plant (``make closed-loop``, N = 8,064,
-       trials of four captures, small build) the untapered beam 0 ends at -39.12 dBc after six
-       iterations against -40 dBc, while its NMSE meets -35 dB (-39.29 dB) and the tapered beam
-       1 meets both targets (-43.49 dB, -42.72 dBc). Beam 0's ACLR stays within 0.1 dB of
-       -39.15 dBc over its last three iterations, and its sixth set rolled back. The large
-       build's four-chain run has not been made. The reference model's loop
-       (``make closed-loop-model``: N = 8,064, four captures an iteration, trials judged per port
-       over four captures, every set measured on the same eight streams) misses the same way.
-       Beam 0 ends at -39.52 dBc (large) and -38.81 dBc (small) with NMSE of -39.60 dB and
-       -39.42 dB, and beam 1 meets both targets (-44.44 dBc and -42.79 dBc). From the third
-       iteration on, beam 0's ACLR stays within 0.2 dB (-39.50 to -39.65 dBc large, -38.81 to
-       -39.01 dBc small).
-
-       Most of the loss is the Farrow filter. The loop delay of the plant (227.5 and 139.5
-       samples) leaves the alignment near half a sample (fractions 32 to 37 of 64), where the
-       four taps are accurate in the occupied band but err by -15 dB at 0.30 and -6 dB at 0.40 of
-       the DPD rate, which is where the adjacent channel lies. The engine therefore sees the
-       adjacent-channel distortion filtered and corrects it too little. We swapped one piece of
-       the observation path at a time for its ideal on the large build's beam 0
-       (``dv/model/closed_loop.py --build large --beams 1 --measure-streams 4 --jobs 2``, seed
-       1, each set measured over four streams). The engine as it is ends at -39.56 dBc.
-       An ideal fractional delay at the engine's own 1/64 position (``--float farrow``) ends at
-       -40.79 dBc and -41.41 dB and meets both targets from the second iteration. The float
-       front end with a least-squares delay off the grid (``--float front``) gave the same
-       figures within 0.15 dB for the four iterations it ran, so neither the 1/64 grid nor
-       the lag search costs anything. The observation without ADC noise (``--float noise``)
-       followed the engine within 0.02 dB for three iterations, and per-capture equalizers and
-       weights fitted against the plant's main lobe (``--float weights``) followed it within
-       0.25 dB for the four iterations they ran (-39.67 dBc after the fourth, against -39.69
-       dBc). The trial decision was not swapped. The engine's decisions of that run
-       accepted every set but the sixth, and the best set it measured was -39.69 dBc, so a
-       decision on the main lobe could have gained 0.15 dB at most. With the plant's own
-       main-lobe error as the observation (``--float oracle``) the loop ends at -40.95 dBc
-       (large) and -40.2 dBc (small), the floor of the actuator and plant. Running the large
-       build's plant at four times the DPD rate moves that loop's figures by 0.02 dB at most
-       (``dv/tb/README.rst``, plant section), so aliasing in the plant is not the cause.
-
-       Firmware can recover the Farrow filter's loss with the equalizer, which it calibrates
-       anyway. ``--eq-farrow 0.4`` refits each port's five taps so that the equalizer followed
-       by the Farrow filter at the port's calibrated fraction matches the plain equalizer
-       followed by an ideal delay, in least squares up to 0.4 of the DPD rate with the occupied
-       band weighted by 30. ``--eq-through-farrow`` fits the taps on the calibration capture
-       through the engine's Farrow filter instead. For a unit equalizer the first keeps the
-       occupied band below the Farrow filter's own error and cuts the error at 0.30 of the DPD
-       rate from -15 dB to -47 dB. With eight streams a set (``--beams 1 --jobs 2``, seed 1),
-       ``--eq-farrow 0.4`` ends beam 0 at -40.64 dBc and -41.81 dB (large, met from the third
-       iteration) and at -39.72 dBc and -41.58 dB (small, best set -39.86 dBc), and
-       ``--eq-through-farrow`` at -40.40 dBc and -41.71 dB (large, met from the third
-       iteration) and -39.55 dBc and -41.47 dB (small). So the large build meets the target,
-       and the small build still misses it by 0.3 to 0.45 dB, within 0.5 dB of its oracle
-       floor. None of the firmware settings tried closes that gap. SOLVE_STEP
-       0.7 with ``--eq-farrow 0.4`` converged more slowly on the small build (-39.26 dBc after
-       three iterations against -39.77 dBc) and was stopped. The regularization,
-       fewer captures, LOOP_MARGIN and LOOP_ACP_TOL, the branch delays and the column shifts
-       were not tried. The ACLR of a converged set varies by 0.24 to 0.41 dB rms from one
-       stream of 77,376 samples to the next. Two dwells of eight such streams on different
-       signals agreed within 0.04 dB (small) and 0.01 dB (large), one pair each, while dwells
-       of four streams differed by up to 0.18 dB, so the model's loop measures every set over
-       eight streams and the four-stream figures above compare pieces on the same streams only.
+   * - closed-loop targets of the large build
+     - not run
+     - The design's closed loop (``make closed-loop``, N = 8,064, trials of four captures) has
+       been run on the small build only, where after six iterations the untapered beam 0 ends
+       at -42.41 dB and -40.21 dBc and the tapered beam 1 at -47.16 dB and -43.14 dBc, both
+       inside the targets, beam 0 by 0.21 dB of ACLR. That run took the firmware's weight fit
+       from reference sample 8, which the firmware now takes from sample 32, the engine's
+       processing offset. The large build's run, all four chains in one simulation through the
+       one observation receiver, was estimated at 10 to 15 hours at the testbench's speed and
+       has not been made, not even with one adapted beam a chain. The reference model's loop
+       (``make closed-loop-model``, the engine's formats bit for bit) meets both targets on both
+       builds: beam 0 -42.38 dB and -41.21 dBc (large) and -42.21 dB and -40.13 dBc (small),
+       beam 1 -48.16 dB and -44.55 dBc (large) and -47.95 dB and -43.23 dBc (small). The same
+       loop with an ideal fractional delay at the engine's 1/64 position and the same low-pass
+       ends within 0.08 dB of ACLR of it (-41.29 and -40.13 dBc for beam 0). With the plant's
+       own main-lobe error as the observation the loop ends at -41.01 dBc (large) and -40.06
+       dBc (small), so the small build's untapered beam sits on the floor of its actuator and
+       plant, with about 0.1 to 0.2 dB of margin. The runs are listed in ``dv/model/README.rst``.
    * - trial decision noise
      - weakness
      - A trial is judged over one capture per port, each against the same port's capture of its
