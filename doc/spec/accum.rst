@@ -24,9 +24,9 @@ Input beats and history
 Beats arrive on ``adapt_accum_xe`` (``lbg_xe_beat_t``) and are taken in a clock in which
 ``valid`` and ``accum_adapt_xe_ready`` are both high. A beat with ``hist`` set only enters the
 history. A beat with ``hist`` clear is a sample: it enters the history and its products are
-accumulated with its own ``e``. A capture sends seven history beats (x of reference samples 1 to
-7) and then its processed samples (x of reference sample 8 + i with e of processed sample i),
-``last`` marking the final sample.
+accumulated with its own ``e``. A capture sends seven history beats (x of reference samples 25
+to 31) and then its processed samples (x of reference sample 32 + i with e of processed sample
+i), ``last`` marking the final sample.
 
 The history holds x and the magnitude powers of the eight latest beats, so x(n - k) for k = 0 to
 7 is the beat taken k beats before sample n, whatever its kind. A clear and a reset set the
