@@ -29,7 +29,15 @@ tests as known failures without failing the run.
        ends within 0.08 dB of ACLR of it (-41.29 and -40.13 dBc for beam 0). With the plant's
        own main-lobe error as the observation the loop ends at -41.01 dBc (large) and -40.06
        dBc (small), so the small build's untapered beam sits on the floor of its actuator and
-       plant, with about 0.1 to 0.2 dB of margin. The runs are listed in ``dv/model/README.rst``.
+       plant, with about 0.1 to 0.2 dB of margin. At a half-sample loop delay with the weight
+       forced to 0.75 (large build, beam 0, four measure streams) the loop ends at -35.89 dB and
+       -40.28 dBc, against -40.33 dBc with the ideal delay. Forced to 1.2 at -23 degrees, a
+       weight the main lobe does not have, it settles at -32.6 dBc with either delay. The model
+       runs were ``dv/model/closed_loop.py --build B --beams 2 --iterations 6 --seed 1``, with
+       ``--float farrow`` for the ideal delay and ``--float oracle`` (one beam) for the floor,
+       and ``--build large --beams 1 --measure-streams 4 --loop-delay 227.5 --weight 0.75`` or
+       ``--weight 1.2,-23`` for the weights. The loop with the low-pass bypassed had not ended
+       when these figures were written.
    * - trial decision noise
      - weakness
      - A trial is judged over one capture per port, each against the same port's capture of its
