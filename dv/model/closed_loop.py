@@ -490,10 +490,10 @@ class Loop:
         taps = np.concatenate((half[:0:-1], half)) / 2 ** obs_model.LOWPASS_FRAC
         return np.convolve(ml, taps, mode="valid") - x_p
 
-    def measure_capture(self, target, stream, number):
-        """Engine measurement of capture number of a stream, on port number mod 4, or None
-        and the reason for which the capture is rejected."""
-        port = number % plant.PORTS
+    def measure_capture(self, target, stream, number, port=None):
+        """Engine measurement of capture number of a stream, on the given port or port number
+        mod 4, or None and the reason for which the capture is rejected."""
+        port = number % plant.PORTS if port is None else port
         x, u, o, over = self.buffers(target, stream, number, port)
         if over:
             return None, port, (x, u, o), "over range"
@@ -658,8 +658,8 @@ class Loop:
               + ", ".join(f"({d}, {e})" for d, e in zip(self.x_delay, self.mag_delay)))
         length = measured(self.symbols * 2 * (self.carrier.fft_size + self.carrier.cp_length)
                           - FIRST_START - STREAM_TAIL)
-        print(f"Trial: {TRIAL_CAPTURES} captures on ports 0 to 3 against the references of "
-              f"their ports, LOOP_MARGIN {TRIAL_MARGIN_Q88}, LOOP_ACP_TOL "
+        print(f"Trial: {TRIAL_CAPTURES} captures on the ports with a reference, each against its "
+              f"port's, LOOP_MARGIN {TRIAL_MARGIN_Q88}, LOOP_ACP_TOL "
               f"{TRIAL_ACP_TOLERANCE_Q88}; every set measured on the main lobe over the same "
               f"{args.measure_streams} streams of {length} samples")
         print(f"Float stand-ins: {stand_ins}; every other stage of the engine and the chain "
@@ -671,7 +671,8 @@ class Loop:
         differences = []
         skipped = []
         for number in range(TRIAL_CAPTURES):
-            found, port, _, reason = self.measure_capture(target, stream, number)
+            port = trial_port(number, references)
+            found, port, _, reason = self.measure_capture(target, stream, number, port)
             if found is None:
                 skipped.append(f"port {port} {reason}")
             elif port not in references:
@@ -785,6 +786,16 @@ def _measure_stream(work, loop=None):
     target, tag, lut = work
     loop = _WORKER_LOOP if loop is None else loop
     return loop.main_lobe_figures(loop.stream(target, tag, lut, 0))
+
+
+def trial_port(number, references):
+    """Port of trial capture number: the first from port number on, in turn, that has a
+    reference, as the testbench firmware asks for them."""
+    for k in range(plant.PORTS):
+        port = (number + k) % plant.PORTS
+        if port in references:
+            return port
+    return number % plant.PORTS
 
 
 def integers(text, count, low, high):
