@@ -32,12 +32,21 @@ tests as known failures without failing the run.
        plant, with about 0.1 to 0.2 dB of margin. At a half-sample loop delay with the weight
        forced to 0.75 (large build, beam 0, four measure streams) the loop ends at -35.89 dB and
        -40.28 dBc, against -40.33 dBc with the ideal delay. Forced to 1.2 at -23 degrees, a
-       weight the main lobe does not have, it settles at -32.6 dBc with either delay. The model
+       weight far from the calibrated ones, every trial after the first rolls back and the set
+       on air stays at -34.38 dBc, against -34.40 dBc with the ideal delay. The model
        runs were ``dv/model/closed_loop.py --build B --beams 2 --iterations 6 --seed 1``, with
        ``--float farrow`` for the ideal delay and ``--float oracle`` (one beam) for the floor,
        and ``--build large --beams 1 --measure-streams 4 --loop-delay 227.5 --weight 0.75`` or
-       ``--weight 1.2,-23`` for the weights. The loop with the low-pass bypassed had not ended
-       when these figures were written.
+       ``--weight 1.2,-23`` for the weights. With the low-pass bypassed (``--build large
+       --beams 1 --seed 1 --lowpass-bypass``) beam 0 ends at -41.14 dBc against -41.21 dBc with
+       it, so the low-pass gains 0.07 dB at the end, while the first three sets without it are
+       0.1 to 0.5 dB better. The floor splits into three parts of about the same size: the
+       transmit signal's own leakage (-47.4 dBc large, -44.6 dBc small, because the
+       unwindowed 200 MHz carrier has half the subcarriers), the distortion below half the DPD
+       rate and the distortion beyond it, which the loop can neither observe nor drive. Other
+       branch delays, column shifts, a regularization of 1e-4, two captures an iteration and a
+       step of 0.7 moved the small build's oracle floor by 0.11 dB at most, so the firmware
+       defaults stay (``dv/model/README.rst``, closed-loop section).
    * - trial decision noise
      - weakness
      - A trial is judged over one capture per port, each against the same port's capture of its

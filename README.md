@@ -158,8 +158,8 @@ while the DAC is ready, and the simulation of their concurrent forms. `make muta
 `dv/mutants/mutants.rst`, drawn by unit of `rtl/` with a seeded `shuf`, in copies, runs each
 against its test and prints the counts of each unit. It all needs Verilator 5, slang, Yosys with `read_slang`,
 SymbiYosys, Python 3 with NumPy, SciPy and softfloatpy. `make solver-accuracy` runs the full
-solver accuracy sweep, `make closed-loop-model` the reference model's closed loop, and
-builds, 16 to 25 minutes each with `JOBS=3`), and `make closed-loop` the design's closed loop
+solver accuracy sweep, `make closed-loop-model` the reference model's closed loop (about an
+hour of one core per build), and `make closed-loop` the design's closed loop on both builds.
 
 ## Layout
 
