@@ -453,10 +453,10 @@ def drawn_lines(mutant):
     return result.stdout.split("\n")
 
 
-def drawn_occurrence(mutant):
-    """Which occurrence of the old text the stated line holds at the drawn commit, and how many
-    there are, or None. Edits after the draw can move a line whose text occurs more than once."""
-    lines = drawn_lines(mutant)
+def drawn_occurrence(mutant, lines):
+    """Which occurrence of the old text the stated line holds in the drawn commit's lines, and
+    how many there are, or None. Edits after the draw can move a line whose text occurs more
+    than once."""
     if lines is None:
         return None
     hits = [i for i, text in enumerate(lines) if mutant.old in text]
@@ -465,10 +465,9 @@ def drawn_occurrence(mutant):
     return hits.index(mutant.line - 1), len(hits)
 
 
-def same_statement(mutant, lines, hits):
+def same_statement(mutant, drawn, lines, hits):
     """The hits whose whole line reads as the stated line of the drawn commit, for a row whose
     text now occurs a different number of times."""
-    drawn = drawn_lines(mutant)
     if drawn is None or not 0 < mutant.line <= len(drawn):
         return []
     statement = drawn[mutant.line - 1].strip()
@@ -484,12 +483,13 @@ def plant(mutant, copy):
     lines = path.read_text().split("\n")
     hits = [i for i, text in enumerate(lines) if mutant.old in text]
     total = sum(text.count(mutant.old) for text in lines)
-    drawn = drawn_occurrence(mutant)
+    drawn_text = drawn_lines(mutant)
+    drawn = drawn_occurrence(mutant, drawn_text)
     if total == 1:
         index = hits[0]
     elif drawn is not None and drawn[1] == len(hits) == total:
         index = hits[drawn[0]]
-    elif len(same := same_statement(mutant, lines, hits)) == 1:
+    elif len(same := same_statement(mutant, drawn_text, lines, hits)) == 1:
         index = same[0]
     elif 0 < mutant.line <= len(lines) and lines[mutant.line - 1].count(mutant.old) == 1:
         index = mutant.line - 1
