@@ -271,8 +271,9 @@ closed-loop:
 	exit $$status
 
 # Planted one-line RTL faults of dv/mutants/mutants.rst, each built and run against its test in
-# its own copy under BUILD_DIR/mutants. It fails when a mutant survives that the table does not
-# waive or prove equivalent, or when a mutant cannot be built or run.
+# its own copy under BUILD_DIR/mutants, or proved equivalent again where the table says so. It
+# fails when a mutant survives that the table does not waive or prove equivalent, when a proof
+# fails, or when a mutant cannot be built or run.
 .PHONY: mutants
 mutants:
 	$(PYTHON) dv/mutants.py --work $(BUILD_DIR)/mutants -j $(JOBS)

@@ -508,7 +508,7 @@ def plant(mutant, copy):
     return index + 1
 
 
-EQUIV_READ = """read_slang --top {top} -f rtl/lbg_small.f {macros} {blackboxes}
+EQUIV_READ = """read_slang --top {top} -f rtl/lbg_{build}.f {macros} {blackboxes}
 hierarchy -top {top}
 proc
 {expose}
@@ -521,8 +521,8 @@ write_rtlil {out}
 """
 
 # Every register but the kept ones is cut as a module instance is, its reset value among the
-# compared outputs. The memories become registers first, and the asynchronous loads of constant
-# values asynchronous resets.
+# compared outputs. The memories become registers first, and opt_dff turns the asynchronous
+# loads of a constant that read_slang gives into asynchronous resets, which expose can cut.
 EQUIV_REGISTER_CUT = """memory_map
 opt_dff -nodffe -nosdff
 autoname
@@ -551,15 +551,18 @@ write_aiger -zinit {out}
 
 
 def prove_equivalent(mutant, copy, timeout=PROOF_TIMEOUT):
-    """Proves with a miter of the original and the mutant module that no input sequence, resets
-    included, tells them apart from the same all-zero initial state (ABC dprove). RAM macros are
-    cut out, so both sides share their read data and their inputs are compared. An outcome that
-    names a module (in ``lbg_cfr``) compares that enclosing module instead, and one that says
-    "with the RAM models" keeps the behavioural models of the macros inside the miter. One that
-    says "cutting" and names modules (cutting ``lbg_farrow`` and ``lbg_align_gain``) cuts their
-    instances out as the macros are: both sides share the outputs of every such instance, and
-    its inputs are compared. Equal inputs from the same start state give equal outputs of the
-    same module, so the free shared outputs cover whatever the module could answer."""
+    """Proves with a miter of the original and the mutant module, in the small and then the large
+    build, that no input sequence, resets included, tells them apart from the same all-zero
+    initial state (ABC dprove). RAM macros are cut out, so both sides share their read data and
+    their inputs are compared. An outcome that names a module (in ``lbg_cfr``) compares that
+    enclosing module instead, and one that says "with the RAM models" keeps the behavioural
+    models of the macros inside the miter. One that says "cutting" and names modules (cutting
+    ``lbg_farrow`` and ``lbg_align_gain``) cuts their instances out as the macros are: both
+    sides share the outputs of every such instance, and its inputs are compared. Equal inputs
+    from the same start state give equal outputs of the same module, so the free shared outputs
+    cover whatever the module could answer. One that says "keeping only the registers" and
+    names them (wildcards allowed) cuts every other register in the same way, its reset value
+    among the compared outputs."""
     enclosing = re.search(r"\bin ``(\w+)``", mutant.outcome)
     top = enclosing.group(1) if enclosing else Path(mutant.file).stem
     cuts_text = re.search(r"\bcutting ((``\w+``(,\s*|\s+and\s+)?)+)", mutant.outcome)
@@ -580,43 +583,47 @@ def prove_equivalent(mutant, copy, timeout=PROOF_TIMEOUT):
         checks="\n".join(f"select -assert-min 1 w:{name} %ci1 t:$adff t:$dff %u %i"
                          for name in kept),
         kept=" ".join(f"w:{name}" for name in kept) + " %u" * (len(kept) - 1)) if kept else ""
-    work = (copy / "equiv").resolve()
-    if work.exists():
-        shutil.rmtree(work)
-    work.mkdir()
+    equiv = (copy / "equiv").resolve()
+    if equiv.exists():
+        shutil.rmtree(equiv)
     env = dict(os.environ, TMPDIR="/tmp")
     start = time.monotonic()
 
     def left():
         return max(1, int(timeout - (time.monotonic() - start)))
 
-    for name, tree in (("gold", ROOT), ("gate", copy)):
-        script = work / f"{name}.ys"
-        script.write_text(EQUIV_READ.format(top=top, name=name, out=work / f"{name}.il",
-                                            macros=macros, blackboxes=blackboxes,
-                                            expose=expose, registers=registers))
-        status = run(f"yosys -q -l {work}/{name}.log -s {script}", tree, work / f"{name}.out",
-                     left(), env)
+    for build in ("small", "large"):
+        work = equiv / build
+        work.mkdir(parents=True)
+        for name, tree in (("gold", ROOT), ("gate", copy)):
+            script = work / f"{name}.ys"
+            script.write_text(EQUIV_READ.format(top=top, build=build, name=name,
+                                                out=work / f"{name}.il", macros=macros,
+                                                blackboxes=blackboxes, expose=expose,
+                                                registers=registers))
+            status = run(f"yosys -q -l {work}/{name}.log -s {script}", tree,
+                         work / f"{name}.out", left(), env)
+            if status != 0:
+                reason = "timed out reading" if status is None else "could not read"
+                return False, f"yosys {reason} the {name} design (see {work}/{name}.log)"
+        (work / "miter.ys").write_text(EQUIV_MITER.format(gold=work / "gold.il",
+                                                          gate=work / "gate.il",
+                                                          out=work / "miter.aig"))
+        status = run(f"yosys -q -s {work}/miter.ys", work, work / "miter.out", left(), env)
         if status != 0:
-            reason = "timed out reading" if status is None else "could not read"
-            return False, f"yosys {reason} the {name} design (see {work}/{name}.log)"
-    (work / "miter.ys").write_text(EQUIV_MITER.format(gold=work / "gold.il", gate=work / "gate.il",
-                                                      out=work / "miter.aig"))
-    status = run(f"yosys -q -s {work}/miter.ys", work, work / "miter.out", left(), env)
-    if status != 0:
-        reason = "timed out building" if status is None else "could not build"
-        return False, f"yosys {reason} the miter (see {work}/miter.out)"
-    status = run(f'yosys-abc -c "read_aiger miter.aig; strash; scorr; dprove -T {left()}"', work,
-                 work / "abc.log", left(), env)
+            reason = "timed out building" if status is None else "could not build"
+            return False, f"yosys {reason} the miter (see {work}/miter.out)"
+        status = run(f'yosys-abc -c "read_aiger miter.aig; strash; scorr; dprove -T {left()}"',
+                     work, work / "abc.log", left(), env)
+        text = (work / "abc.log").read_text(errors="replace")
+        # With every register merged, dprove is left with a combinational miter for CEC
+        no_latches = "The network has no latches" in text and "UNSATISFIABLE" in text
+        if status != 0 or not ("Networks are equivalent" in text or no_latches):
+            timed_out = status is None or time.monotonic() - start >= timeout
+            reason = f"timed out after {timeout} s" if timed_out else "not proved"
+            return False, f"equivalence {reason} in the {build} build (see {work}/abc.log)"
     seconds = time.monotonic() - start
-    text = (work / "abc.log").read_text(errors="replace")
-    # With every register merged, dprove is left with a combinational miter for CEC
-    no_latches = "The network has no latches" in text and "UNSATISFIABLE" in text
-    if status == 0 and ("Networks are equivalent" in text or no_latches):
-        return True, f"equivalent to the original ({top}, ABC dprove, {seconds:.0f} s)"
-    reason = f"timed out after {timeout} s" if status is None or seconds >= timeout else \
-        "not proved"
-    return False, f"equivalence {reason} (see {work}/abc.log)"
+    return True, f"equivalent to the original ({top}, both builds, ABC dprove, {seconds:.0f} s)"
 
 
 def run(command, cwd, log_path, timeout, env):
