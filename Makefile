@@ -156,36 +156,54 @@ pnr-%: flow-check
 PNR_ARGS = WORK_HOME=$(abspath $(BUILD_DIR)/pnr/$(PNR_BUILD)_$(1)) LBG_TOP=$(1) \
 	LBG_SOURCES=$(abspath $(BUILD_DIR)/pnr/$(PNR_BUILD)_$(1))/sources.mk LBG_RESET_TIMED=1
 
-# Simulation of the synthesized small build in Icarus, outside CI, on the netlist of make synth
-# BUILD=small with the PDK's cell models and our macro models. netlist-x starts it from unknown
-# state and checks every control output through reset and one APB read. netlist-test plays
-# top-level cases on it with the script operations that need no testbench class, against the
-# model's vectors. The bound checkers reach into the RTL hierarchy and are left out. Verilator
-# is not used here, because it needs hours to build a netlist of this size.
-NETLIST ?= $(abspath $(BUILD_DIR)/synth/small_lbg_top/results/asap7/lbg/base/1_2_yosys.v)
+# Simulation of a synthesized netlist of the small build in Icarus, outside CI. NETLIST_TOP
+# picks the top (lbg_top, or lbg_regs for the unit run of netlist-x) and NETLIST its netlist.
+# dv/netlist/lean_cells.py inlines lean models of the PDK's cells into a copy of the netlist,
+# because the PDK's own models need more memory than our machines have for the whole build.
+# netlist-x starts the netlist from unknown state and checks every control output from reset on.
+# netlist-test plays top-level cases on lbg_top with the script operations that need no
+# testbench class, against the model's vectors. netlist-cells-check compares every lean cell
+# with the PDK's model, and netlist-compare runs lbg_regs on both and compares its outputs. The
+# bound checkers reach into the RTL hierarchy and are left out. Verilator is not used here,
+# because it needs hours to build a netlist of this size.
+NETLIST_TOP ?= lbg_top
+NETLIST ?= $(abspath $(BUILD_DIR)/synth/small_$(NETLIST_TOP)/results/asap7/lbg/base/1_2_yosys.v)
 NETLIST_CELLS = $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*.v))
 NETLIST_MACROS = $(shell grep -v '^//' $(MODELS))
+NETLIST_PACKAGES = rtl/common/lbg_pkg.sv rtl/regs/lbg_reg_pkg.sv
+NETLIST_LEAN = $(BUILD_DIR)/netlist/$(NETLIST_TOP)_lean.v
+NETLIST_X_TB_lbg_top = lbg_netlist_x_tb
+NETLIST_X_TB_lbg_regs = lbg_netlist_regs_tb
+NETLIST_X_TB = $(NETLIST_X_TB_$(NETLIST_TOP))
 NETLIST_CASES ?= tx_off_edges
+NETLIST_SEED ?= 1
+NETLIST_TRANSFERS ?= 2000
 IVERILOG ?= iverilog
 VVP ?= vvp
+NETLIST_COMPILE = $(IVERILOG) -g2012 -DLBG_SMALL $(NETLIST_PACKAGES) $(NETLIST_MACROS)
 
-.PHONY: netlist-check netlist-x netlist-test
+.PHONY: netlist-check netlist-lean netlist-x netlist-test netlist-cells-check netlist-compare
 netlist-check: flow-check
-	@test -f $(NETLIST) || { echo "no netlist $(NETLIST), run make synth BUILD=small"; exit 1; }
+	@test -f $(NETLIST) || { echo "no netlist $(NETLIST), run make synth BUILD=small" \
+	  "SYN_TOP=$(NETLIST_TOP)"; exit 1; }
+	@test -n "$(NETLIST_CELLS)" || { echo "no ASAP7 cell models in $(FLOW_HOME)"; exit 1; }
 
-netlist-x: netlist-check
+netlist-lean: netlist-check
+	$(PYTHON) dv/netlist/lean_cells.py $(NETLIST_CELLS) --netlist $(NETLIST) --out $(NETLIST_LEAN)
+
+netlist-x: netlist-lean
+	@test -n "$(NETLIST_X_TB)" || { echo "no netlist-x testbench for $(NETLIST_TOP)"; exit 1; }
 	@mkdir -p $(BUILD_DIR)/netlist_x
-	$(IVERILOG) -g2012 -DLBG_SMALL -s lbg_netlist_x_tb -o $(BUILD_DIR)/netlist_x/sim \
-	  rtl/common/lbg_pkg.sv $(NETLIST_CELLS) $(NETLIST_MACROS) $(NETLIST) \
-	  dv/netlist/lbg_netlist_x_tb.sv
-	$(VVP) -n $(BUILD_DIR)/netlist_x/sim | tee $(BUILD_DIR)/netlist_x/run.log
-	@grep -q '^PASS' $(BUILD_DIR)/netlist_x/run.log
+	$(NETLIST_COMPILE) -s $(NETLIST_X_TB) -o $(BUILD_DIR)/netlist_x/$(NETLIST_TOP)_sim \
+	  $(NETLIST_LEAN) dv/netlist/$(NETLIST_X_TB).sv
+	$(VVP) -n $(BUILD_DIR)/netlist_x/$(NETLIST_TOP)_sim | tee $(BUILD_DIR)/netlist_x/$(NETLIST_TOP).log
+	@grep -q '^PASS' $(BUILD_DIR)/netlist_x/$(NETLIST_TOP).log
 
-netlist-test: netlist-check
+netlist-test: netlist-lean
+	@test "$(NETLIST_TOP)" = lbg_top || { echo "netlist-test plays lbg_top cases only"; exit 1; }
 	@mkdir -p $(BUILD_DIR)/netlist_test
-	$(IVERILOG) -g2012 -DLBG_SMALL -s lbg_netlist_tb -o $(BUILD_DIR)/netlist_test/sim \
-	  rtl/common/lbg_pkg.sv $(NETLIST_CELLS) $(NETLIST_MACROS) $(NETLIST) \
-	  dv/netlist/lbg_netlist_tb.sv
+	$(NETLIST_COMPILE) -s lbg_netlist_tb -o $(BUILD_DIR)/netlist_test/sim \
+	  $(NETLIST_LEAN) dv/netlist/lbg_netlist_tb.sv
 	$(PYTHON) dv/model/gen_cases.py --build small --out $(BUILD_DIR)/cases \
 	  $(addprefix --case ,$(NETLIST_CASES))
 	for c in $(NETLIST_CASES); do \
@@ -193,6 +211,31 @@ netlist-test: netlist-check
 	    | tee $(BUILD_DIR)/netlist_test/$$c.log; \
 	  grep -q '^PASS' $(BUILD_DIR)/netlist_test/$$c.log || exit 1; \
 	done
+
+netlist-cells-check: flow-check
+	@mkdir -p $(BUILD_DIR)/netlist
+	$(PYTHON) dv/netlist/lean_cells.py $(NETLIST_CELLS) --suffix _lean \
+	  --cells $(BUILD_DIR)/netlist/cells_lean.v --check $(BUILD_DIR)/netlist/cells_check.sv
+	$(IVERILOG) -g2012 -s lean_cells_check -o $(BUILD_DIR)/netlist/cells_check \
+	  $(NETLIST_CELLS) $(BUILD_DIR)/netlist/cells_lean.v $(BUILD_DIR)/netlist/cells_check.sv
+	$(VVP) -n $(BUILD_DIR)/netlist/cells_check | tee $(BUILD_DIR)/netlist/cells_check.log
+	@grep -q '^PASS' $(BUILD_DIR)/netlist/cells_check.log
+
+netlist-compare: netlist-lean
+	@test "$(NETLIST_TOP)" = lbg_regs || { echo "netlist-compare runs lbg_regs only"; exit 1; }
+	$(NETLIST_COMPILE) -s lbg_netlist_regs_tb -o $(BUILD_DIR)/netlist/compare_pdk \
+	  $(NETLIST_CELLS) $(NETLIST) dv/netlist/lbg_netlist_regs_tb.sv
+	$(NETLIST_COMPILE) -s lbg_netlist_regs_tb -o $(BUILD_DIR)/netlist/compare_lean \
+	  $(NETLIST_LEAN) dv/netlist/lbg_netlist_regs_tb.sv
+	for models in pdk lean; do \
+	  $(VVP) -n $(BUILD_DIR)/netlist/compare_$$models +seed=$(NETLIST_SEED) \
+	    +transfers=$(NETLIST_TRANSFERS) +trace=$(BUILD_DIR)/netlist/compare_$$models.trace \
+	    | tee $(BUILD_DIR)/netlist/compare_$$models.log; \
+	  grep -q '^PASS' $(BUILD_DIR)/netlist/compare_$$models.log || exit 1; \
+	done
+	cmp $(BUILD_DIR)/netlist/compare_pdk.trace $(BUILD_DIR)/netlist/compare_lean.trace
+	@echo "netlist-compare: lean and PDK models give the same outputs of $(NETLIST_TOP)" \
+	  "in $$(wc -l < $(BUILD_DIR)/netlist/compare_lean.trace) clocks"
 
 # Line and branch coverage of rtl/ on coverage builds of the unit testbenches and the top-level
 # testbench, from the tests of dv/tests.py. It fails under 90% of lines or branches and when a
