@@ -174,6 +174,7 @@ NETLIST_PACKAGES = rtl/common/lbg_pkg.sv rtl/regs/lbg_reg_pkg.sv
 NETLIST_LEAN = $(BUILD_DIR)/netlist/$(NETLIST_TOP)_lean.v
 NETLIST_X_TB_lbg_top = lbg_netlist_x_tb
 NETLIST_X_TB_lbg_regs = lbg_netlist_regs_tb
+NETLIST_X_TB_lbg_chain = lbg_netlist_chain_tb
 NETLIST_X_TB = $(NETLIST_X_TB_$(NETLIST_TOP))
 NETLIST_CASES ?= tx_off_edges
 NETLIST_SEED ?= 1

@@ -20,14 +20,14 @@ module lbg_netlist_regs_tb;
 
   logic                         clk;
   logic                         rst_n;
-  logic [ ApbAddrWidth-1:0]     paddr;
+  logic [     ApbAddrWidth-1:0] paddr;
   logic                         psel;
   logic                         penable;
   logic                         pwrite;
-  logic [ ApbDataWidth-1:0]     pwdata;
-  logic [              3:0]     pstrb;
-  logic [              2:0]     pprot;
-  logic [ ApbDataWidth-1:0]     prdata;
+  logic [     ApbDataWidth-1:0] pwdata;
+  logic [                  3:0] pstrb;
+  logic [                  2:0] pprot;
+  logic [     ApbDataWidth-1:0] prdata;
   logic                         pready;
   logic                         pslverr;
   logic                         irq;
@@ -75,15 +75,15 @@ module lbg_netlist_regs_tb;
   initial clk = 1'b0;
   always #(ClockHalfPeriod) clk = ~clk;
 
-  int unsigned errors;
-  int unsigned clocks;
-  int unsigned seed;
-  int unsigned transfers;
-  int          trace;
-  logic        checking;
+  int unsigned       errors;
+  int unsigned       clocks;
+  int unsigned       seed;
+  int unsigned       transfers;
+  int                trace;
+  logic              checking;
 
   // Icarus gives a wrong $isunknown of a concatenation, so it tests a vector
-  logic [2:0] control_outputs;
+  logic        [2:0] control_outputs;
   assign control_outputs = {pready, pslverr, irq};
 
   // Every control output is checked on every falling edge from the end of reset on
@@ -102,15 +102,20 @@ module lbg_netlist_regs_tb;
     clocks++;
   end
 
+  // Icarus advances a seed variable only through its argument
+  function automatic int unsigned random_word();
+    return $urandom(seed);
+  endfunction
+
   // Status, events and window responses change at random on the falling edge
   task automatic drive_inputs();
-    chain_regs_status = {$urandom(seed), $urandom, $urandom};
-    chain_regs_event = $urandom % 8 == 0 ? $urandom : '0;
-    capture_regs_event = $urandom % 8 == 0 ? $urandom : '0;
-    adapt_regs_irq = $urandom % 8 == 0 ? $urandom : '0;
-    chain_regs_win_rsp = {$urandom % 4 == 0, $urandom % 16 == 0, $urandom};
-    capture_regs_win_rsp = {$urandom % 4 == 0, $urandom % 16 == 0, $urandom};
-    adapt_regs_win_rsp = {$urandom % 4 == 0, $urandom % 16 == 0, $urandom};
+    chain_regs_status = {random_word(), random_word(), random_word()};
+    chain_regs_event = random_word() % 8 == 0 ? random_word() : '0;
+    capture_regs_event = random_word() % 8 == 0 ? random_word() : '0;
+    adapt_regs_irq = random_word() % 8 == 0 ? random_word() : '0;
+    chain_regs_win_rsp = {random_word() % 4 == 0, random_word() % 16 == 0, random_word()};
+    capture_regs_win_rsp = {random_word() % 4 == 0, random_word() % 16 == 0, random_word()};
+    adapt_regs_win_rsp = {random_word() % 4 == 0, random_word() % 16 == 0, random_word()};
   endtask
 
   // Addresses near the bases of the map, and now and then anywhere
@@ -123,19 +128,19 @@ module lbg_netlist_regs_tb;
         lbg_reg_pkg::ChainBase + lbg_reg_pkg::PulseWinOffset,
         lbg_reg_pkg::SlotWinBase,
         lbg_reg_pkg::CaptureBufBase,
-        ApbAddrWidth'($urandom)
+        ApbAddrWidth'(random_word())
     };
-    return (bases[$urandom % 8] + ($urandom % 64) * 4) & ~ApbAddrWidth'(3);
+    return (bases[random_word()%8] + (random_word() % 64) * 4) & ~ApbAddrWidth'(3);
   endfunction
 
   // APB transfer from a falling edge, ended after ApbMaxWait clocks without pready
   task automatic apb_transfer();
     int unsigned waited;
     paddr   = pick_address();
-    pwrite  = $urandom % 2;
-    pwdata  = $urandom;
-    pstrb   = $urandom % 4 == 0 ? 4'($urandom) : 4'hf;
-    pprot   = $urandom % 8 == 0 ? 3'($urandom) : 3'b000;
+    pwrite  = random_word() % 2;
+    pwdata  = random_word();
+    pstrb   = random_word() % 4 == 0 ? 4'(random_word()) : 4'hf;
+    pprot   = random_word() % 8 == 0 ? 3'(random_word()) : 3'b000;
     psel    = 1'b1;
     penable = 1'b0;
     @(negedge clk);
@@ -158,8 +163,8 @@ module lbg_netlist_regs_tb;
   initial begin
     string trace_name;
 
-    errors = 0;
-    clocks = 0;
+    errors   = 0;
+    clocks   = 0;
     checking = 1'b0;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("transfers=%d", transfers)) transfers = 200;
@@ -192,7 +197,7 @@ module lbg_netlist_regs_tb;
 
     repeat (transfers) begin
       apb_transfer();
-      repeat ($urandom % 3) begin
+      repeat (random_word() % 3) begin
         @(negedge clk);
         drive_inputs();
       end
