@@ -157,10 +157,11 @@ PNR_ARGS = WORK_HOME=$(abspath $(BUILD_DIR)/pnr/$(PNR_BUILD)_$(1)) LBG_TOP=$(1) 
 	LBG_SOURCES=$(abspath $(BUILD_DIR)/pnr/$(PNR_BUILD)_$(1))/sources.mk LBG_RESET_TIMED=1
 
 # Simulation of a synthesized netlist of the small build in Icarus, outside CI. NETLIST_TOP
-# picks the top (lbg_top, or lbg_regs for the unit run of netlist-x) and NETLIST its netlist.
-# dv/netlist/lean_cells.py inlines lean models of the PDK's cells into a copy of the netlist,
-# because the PDK's own models need more memory than our machines have for the whole build.
-# netlist-x starts the netlist from unknown state and checks every control output from reset on.
+# picks the top (lbg_top, or lbg_regs or lbg_chain for the unit runs of netlist-x) and NETLIST
+# its netlist. dv/netlist/lean_cells.py inlines lean models of the PDK's cells into a copy of
+# the netlist, because the PDK's own models need more memory than our machine has for the
+# whole build. netlist-x starts the netlist from unknown state and checks every control output
+# from reset on.
 # netlist-test plays top-level cases on lbg_top with the script operations that need no
 # testbench class, against the model's vectors. netlist-cells-check compares every lean cell
 # with the PDK's model, and netlist-compare runs lbg_regs on both and compares its outputs. The
@@ -234,6 +235,7 @@ netlist-compare: netlist-lean
 	    | tee $(BUILD_DIR)/netlist/compare_$$models.log; \
 	  grep -q '^PASS' $(BUILD_DIR)/netlist/compare_$$models.log || exit 1; \
 	done
+	test -s $(BUILD_DIR)/netlist/compare_pdk.trace
 	cmp $(BUILD_DIR)/netlist/compare_pdk.trace $(BUILD_DIR)/netlist/compare_lean.trace
 	@echo "netlist-compare: lean and PDK models give the same outputs of $(NETLIST_TOP)" \
 	  "in $$(wc -l < $(BUILD_DIR)/netlist/compare_lean.trace) clocks"

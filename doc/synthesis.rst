@@ -502,27 +502,142 @@ their read multiplexers.
 Netlist simulation
 ------------------
 
-``make netlist-x`` and ``make netlist-test`` simulate the netlist that ``make synth BUILD=small``
-writes (``1_2_yosys.v``, or any other through ``NETLIST``) in Icarus, with the ASAP7 cell
-models of the flow's platform folder and the macro models of ``rtl/macro_models``. Icarus
-starts every flop and macro output at X, which is what ``make netlist-x`` relies on. It holds
-every input idle and known, applies reset for 8 clocks and fails when any ``tvalid``,
-``tready``, ``pready``, ``pslverr`` or ``irq`` is unknown at the end of reset, in the 64
-clocks after it, or in any clock of one APB read. ``make netlist-test`` plays the generated
-case ``tx_off_edges`` (``NETLIST_CASES``), which loads the LUTs of two beams through APB, runs
-2,000 input samples through the chain across five switches between TX off and two beams, and
+``make netlist-x`` and ``make netlist-test`` simulate a netlist of ``make synth BUILD=small``
+(``1_2_yosys.v``) in Icarus. ``NETLIST_TOP`` names its top, ``lbg_top`` by default, and the
+netlist is read from ``build/synth/small_<top>`` unless ``NETLIST`` points to another. The
+standard cells are simulated with lean models made from the PDK's own (see below) and the
+macros with the models of ``rtl/macro_models``. Icarus starts every flop and macro output at
+X, which is what ``make netlist-x`` relies on. On ``lbg_top`` it holds every input idle and
+known, applies reset for 8 clocks and fails when any ``tvalid``, ``tready``, ``pready``,
+``pslverr`` or ``irq`` is unknown at the end of reset, in the 64 clocks after it, or in any
+clock of one APB read. ``make netlist-test`` plays the generated case ``tx_off_edges``
+(``NETLIST_CASES``) on ``lbg_top``, which loads the LUTs of two beams through APB, runs 2,000
+input samples through the chain across five switches between TX off and two beams, and
 compares all 4,000 DAC beats and the chain counters with the reference model. The player is
 described in ``dv/tb/README.rst``. The bound checkers are left out, because they reach into
 the RTL hierarchy.
 
+Two units have a ``make netlist-x`` testbench of their own, so that the flow can be run on
+netlists that synthesize in minutes. ``NETLIST_TOP=lbg_regs`` drives the register block with
+200 random APB transfers near the bases of the register map, under random status, events and
+window responses, and fails when ``pready``, ``pslverr`` or ``irq`` is unknown in any clock
+from the end of reset on. ``NETLIST_TOP=lbg_chain`` resets the chain with idle inputs and
+checks its ``s_axis_tx_tready``, ``s_axis_beam_tready`` and ``m_axis_dac_tvalid`` as on
+``lbg_top``. Note that Icarus 13 gives a wrong ``$isunknown`` of a concatenation, so the
+testbenches test a vector that holds the control outputs.
+
 Verilator would run the top-level testbench itself, but building the 29,000-cell netlist of
 ``lbg_capture`` already took 9 minutes on the shared machine, so the whole small build would
-take many hours. Neither target has completed on the netlist of the present small build, of
-about 2.0 million cells: Icarus stopped when the machine ran out of memory, at 17 GB. With
-the PDK's cell models Icarus takes about 13 kB per cell instance to compile a netlist and
-5.7 kB to run it (1.0 GB and 0.44 GB for twenty copies of the netlist of
-``make pnr-lbg_regs``, 78,360 cells, compiled with ``iverilog -g2012`` and loaded by
-``vvp -n``), so the small build's netlist needs about 25 GB to compile.
+take many hours.
+
+Cell models
+~~~~~~~~~~~
+
+The PDK's Verilog models of the cells (``asap7sc7p5t_*.v`` in the flow's platform folder) give
+every cell a specify block, a notifier register and a set of gates that only compute the
+conditions of its timing checks, and each cell instance is a module scope of its own. With
+them Icarus needs far more memory than our machine has for the small build, so
+``dv/netlist/lean_cells.py`` makes lean models from the function part of the same files and
+drops the rest.
+
+- Each combinational output becomes a UDP whose table is the PDK's gate network evaluated for
+  every combination of 0, 1 and x at its inputs. It therefore gives the PDK's result for
+  unknown inputs too, pessimism included.
+- Each flop and latch keeps the PDK's own UDP tables. The inverters on their inputs are folded
+  into the table columns, and the notifier column is dropped, because without timing checks
+  the notifier never changes. A flop starts at X and holds it until its reset or a known
+  value is clocked in, as with the PDK's models.
+- Each cell instance of the netlist is replaced by the UDP instances of its model, in a copy
+  of the netlist (``build/netlist/<top>_lean.v``, made by ``make netlist-lean``, which the
+  other targets call). The synthesized netlist is left as it is.
+
+Nothing that the script writes is committed. Two targets check the lean models against the
+PDK's, and both fail on any difference (``!==``).
+
+- ``make netlist-cells-check`` simulates each of the 202 cells of the PDK's files in both
+  versions side by side. A combinational cell gets every input combination of 0, 1, x and z,
+  and a cell with state 20,000 random changes of one input, a quarter of them to x or z.
+- ``make netlist-compare NETLIST_TOP=lbg_regs`` runs the ``lbg_regs`` testbench on the
+  synthesized netlist with the PDK's models and on the lean copy, with 2,000 transfers
+  (``NETLIST_TRANSFERS``, seed ``NETLIST_SEED``), and compares every output in every clock.
+
+Memory
+~~~~~~
+
+The table gives the peak memory of ``iverilog -g2012`` (compile) and ``vvp -n`` (run) per
+cell instance, measured with ``/usr/bin/time`` on a top that instantiates the netlist of
+``make synth BUILD=small SYN_TOP=lbg_regs`` (3,918 cells) twenty times, less the figures of
+one copy.
+
+.. list-table:: Icarus memory per cell instance, ``lbg_regs`` netlist
+   :header-rows: 1
+
+   * - Cell models
+     - Compile (kB)
+     - Run (kB)
+   * - PDK's models
+     - 12.7
+     - 5.5
+   * - PDK's models without their specify blocks and timing-check gates
+     - 10.2
+     - 4.5
+   * - a module with the cell's ports and no contents
+     - 6.2
+     - 2.3
+   * - lean models as one module a cell
+     - 7.0
+     - 2.8
+   * - lean models inlined into the netlist (``make netlist-x``)
+     - 2.7
+     - 0.95
+
+The second and third rows are copies of the models cut down for this measurement only.
+Icarus ignores specify blocks unless ``-gspecify`` is given, so removing them alone saves
+nothing. The timing-check gates cost about 15 kB a flop (``DFFASRHQNx1``, the flop with
+asynchronous reset, has eleven of them), and the module scope of a cell instance with its port
+nets costs 6.2 kB on its own, which is why the lean models are inlined. The number of cell
+types does not matter (46 in ``lbg_regs``, 58 in ``lbg_chain``), because each type is compiled
+once.
+
+Results
+~~~~~~~
+
+The runs below were made on the shared machine under load. The time of a ``make netlist-x``
+run includes making the lean copy of the netlist and compiling it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Netlist
+     - Time
+     - Result
+   * - ``make netlist-cells-check``
+     - the 202 cells of the PDK's files
+     - 3 min 27 s
+     - passed
+   * - ``make netlist-compare NETLIST_TOP=lbg_regs``
+     - ``lbg_regs``, 3,918 cells
+     - 2 min 48 s
+     - passed, the same outputs in 11,636 clocks
+   * - ``make netlist-x NETLIST_TOP=lbg_regs``
+     - ``lbg_regs``, 3,918 cells
+     - 4 s
+     - passed, 1,247 clocks
+   * - ``make netlist-x NETLIST_TOP=lbg_chain``
+     - ``lbg_chain``, 403,823 cells and 37 macros
+     - 1 min 23 s
+     - passed, 64 clocks after reset
+
+On the netlist of ``make synth BUILD=small SYN_TOP=lbg_chain`` the PDK's models take 4.03 GB
+to compile and 1.63 GB to run the chain's testbench, and the lean models 1.03 GB and 0.32 GB,
+which is 2.5 kB and 0.8 kB per cell. The netlist of the present small build, of about
+2.0 million cells, should therefore compile in about 5.5 GB and run in about 2 GB, well within
+the machine's 23 GB. Neither ``make netlist-x`` nor ``make netlist-test`` has been run on it
+yet, because its synthesis (``make synth BUILD=small``) takes about 3.5 hours and has not been
+repeated since the lean models were added. With samples flowing the chain's netlist runs at about
+0.22 s a clock, and ``tx_off_edges`` needs roughly 8,000 clocks (1,026 APB writes and 4,000
+DAC beats), so the case should take one to a few hours on the whole build.
 
 Caveats
 -------
