@@ -521,7 +521,8 @@ Two units have a ``make netlist-x`` testbench of their own, so that the flow can
 netlists that synthesize in minutes. ``NETLIST_TOP=lbg_regs`` drives the register block with
 200 random APB transfers near the bases of the register map, under random status, events and
 window responses, and fails when ``pready``, ``pslverr`` or ``irq`` is unknown in any clock
-from the end of reset on. ``NETLIST_TOP=lbg_chain`` resets the chain with idle inputs and
+from the end of reset on. Half of the transfers fall in the first 16 words of a base, where
+the control and commit registers are. ``NETLIST_TOP=lbg_chain`` resets the chain with idle inputs and
 checks its ``s_axis_tx_tready``, ``s_axis_beam_tready`` and ``m_axis_dac_tvalid`` as on
 ``lbg_top``. Note that Icarus 13 gives a wrong ``$isunknown`` of a concatenation, so the
 testbenches test a vector that holds the control outputs.
@@ -618,12 +619,12 @@ run includes making the lean copy of the netlist and compiling it.
      - passed
    * - ``make netlist-compare NETLIST_TOP=lbg_regs``
      - ``lbg_regs``, 3,918 cells
-     - 2 min 48 s
-     - passed, the same outputs in 11,636 clocks
+     - 1 min 44 s
+     - passed, the same outputs in 11,664 clocks
    * - ``make netlist-x NETLIST_TOP=lbg_regs``
      - ``lbg_regs``, 3,918 cells
      - 4 s
-     - passed, 1,247 clocks
+     - passed, 1,328 clocks
    * - ``make netlist-x NETLIST_TOP=lbg_chain``
      - ``lbg_chain``, 403,823 cells and 37 macros
      - 1 min 23 s

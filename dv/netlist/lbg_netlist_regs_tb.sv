@@ -118,7 +118,8 @@ module lbg_netlist_regs_tb;
     adapt_regs_win_rsp = {random_word() % 4 == 0, random_word() % 16 == 0, random_word()};
   endtask
 
-  // Addresses near the bases of the map, and now and then anywhere
+  // Addresses near the bases of the map, and now and then anywhere. Half of them fall in the
+  // first 16 words of a base, where the control and commit registers are.
   function automatic logic [ApbAddrWidth-1:0] pick_address();
     logic [ApbAddrWidth-1:0] bases[8] = '{
         lbg_reg_pkg::GlobalBase,
@@ -130,7 +131,8 @@ module lbg_netlist_regs_tb;
         lbg_reg_pkg::CaptureBufBase,
         ApbAddrWidth'(random_word())
     };
-    return (bases[random_word()%8] + (random_word() % 64) * 4) & ~ApbAddrWidth'(3);
+    int unsigned words = random_word() % 2 == 0 ? 16 : 80;
+    return (bases[random_word()%8] + (random_word() % words) * 4) & ~ApbAddrWidth'(3);
   endfunction
 
   // APB transfer from a falling edge, ended after ApbMaxWait clocks without pready
