@@ -2,9 +2,9 @@
 """Lean simulation models of the ASAP7 standard cells, made from the PDK's own Verilog models."""
 
 # The PDK's models carry a specify block, a notifier register and gates that only compute the
-# timing-check conditions, and every cell instance is a module scope of its own. In Icarus that
-# costs about 13 kB per instance, which puts a netlist of two million cells past our machine.
-# We keep the function part of each model and nothing else:
+# timing-check conditions, and every cell instance is a module scope of its own, which in
+# Icarus puts a netlist of two million cells past our machine's memory. We keep the function
+# part of each model and nothing else:
 #
 # - each combinational output becomes a UDP whose table is the PDK's gate network evaluated
 #   over every input of 0, 1 and x, so its result, unknown values included, is the PDK's,
