@@ -56,19 +56,33 @@ elab-%:
 	@echo "elab $*: $(TOP) read, no latch, loop, undriven or multiply driven net," \
 	  "$$(grep -E '^ +[0-9]+ +cells$$' $(BUILD_DIR)/elab/$*.stat | tail -1 | xargs)"
 
+# Coverage builds: every unit testbench, and the top-level testbench of the builds in
+# COVERAGE_TOP, carry line, branch and user coverage, so make coverage merges what make test
+# wrote. Such a build links V*.real and puts dv/coverage_wrapper.sh in the binary's place, which
+# gives each run its own data file in LBG_COV_DIR. COVERAGE_FLAGS= builds without coverage.
+COVERAGE_FLAGS ?= --coverage-line --coverage-user
+COVERAGE_TOP ?= small
+
+# $(call verilate,MDIR,BINARY,COVERED,ARGUMENTS): a plain build removes what a coverage build left
+verilate = $(if $(and $(COVERAGE_FLAGS),$(3)), \
+	$(VERILATOR) $(VERILATOR_SIM_FLAGS) $(COVERAGE_FLAGS) --Mdir $(1) -o $(2).real $(4) \
+	  && install -m 755 dv/coverage_wrapper.sh $(1)/$(2), \
+	if [ -e $(1)/$(2).real ]; then rm -f $(1)/$(2) $(1)/$(2).real; fi; \
+	$(VERILATOR) $(VERILATOR_SIM_FLAGS) --Mdir $(1) -o $(2) $(4))
+
 # Top-level testbench against one build
 sim:
-	$(VERILATOR) $(VERILATOR_SIM_FLAGS) --top-module $(TB_TOP) --Mdir $(BUILD_DIR)/sim_$(SIM_BUILD) \
-	  -o V$(TB_TOP) $(SIM_FLAGS) +incdir+dv/tb -f $(LIST_$(SIM_BUILD)) -f $(MODELS) $(CHECKERS) $(TB_FILES)
+	$(call verilate,$(BUILD_DIR)/sim_$(SIM_BUILD),V$(TB_TOP),$(filter $(SIM_BUILD),$(COVERAGE_TOP)), \
+	  --top-module $(TB_TOP) $(SIM_FLAGS) +incdir+dv/tb -f $(LIST_$(SIM_BUILD)) -f $(MODELS) \
+	  $(CHECKERS) $(TB_FILES))
 
 # Unit testbenches: dv/unit/<name>/files.f lists everything, the top is tb_<name>
 unit-%-small:
-	$(VERILATOR) $(VERILATOR_SIM_FLAGS) +define+LBG_SMALL --top-module tb_$* \
-	  --Mdir $(BUILD_DIR)/unit_$*_small -o Vtb -f dv/unit/$*/files.f
+	$(call verilate,$(BUILD_DIR)/unit_$*_small,Vtb,unit,+define+LBG_SMALL --top-module tb_$* \
+	  -f dv/unit/$*/files.f)
 
 unit-%:
-	$(VERILATOR) $(VERILATOR_SIM_FLAGS) --top-module tb_$* --Mdir $(BUILD_DIR)/unit_$* -o Vtb \
-	  -f dv/unit/$*/files.f
+	$(call verilate,$(BUILD_DIR)/unit_$*,Vtb,unit,--top-module tb_$* -f dv/unit/$*/files.f)
 
 # Tests
 test:
@@ -194,16 +208,19 @@ netlist-test: netlist-check
 	  grep -q '^PASS' $(BUILD_DIR)/netlist_test/$$c.log || exit 1; \
 	done
 
-# Line and branch coverage of rtl/ on coverage builds of the unit testbenches and the top-level
-# testbench, from the tests of dv/tests.py. It fails under 90% of lines or branches and when a
-# cover point of doc/test_plan.rst has no hit.
+# Line and branch coverage of rtl/ from the data that make test wrote on the coverage builds of
+# the unit testbenches and the small build's top-level testbench. It fails under 90% of lines or
+# branches, when a cover point of doc/test_plan.rst has no hit, and when a test of those builds
+# failed or left no data file.
 .PHONY: coverage coverage-large
-coverage:
-	$(PYTHON) dv/coverage.py --build-dir $(BUILD_DIR)/cov -j $(JOBS)
+coverage: test
+	$(PYTHON) dv/coverage.py --out $(BUILD_DIR)/cov
 
-# The same with the top-level cases of the large build as well, outside CI
+# The same with the top-level cases of the large build as well, outside CI. It runs make test
+# again with the large build's top-level testbench built with coverage.
 coverage-large:
-	$(PYTHON) dv/coverage.py --build-dir $(BUILD_DIR)/cov_large -j $(JOBS) --large
+	$(MAKE) --no-print-directory test COVERAGE_TOP="small large"
+	$(PYTHON) dv/coverage.py --out $(BUILD_DIR)/cov_large --large
 
 # SymbiYosys proofs and the random run of their concurrent forms. The FIFO, skid and switcher
 # queue properties are full proofs (abc pdr), and so are the beam store's write and preload rules
@@ -257,14 +274,15 @@ formal-sim:
 # Closed loop of the design on the testbench plant, calibrated and scheduled by the testbench
 # firmware, outside CI: two beams on every chain with N = 8,064, each build in one simulation
 # (all four chains of the large build together, several hours). It fails when a beam misses a
-# target after its six iterations or a run does not complete.
+# target after its six iterations or a run does not complete. Both testbenches are built without
+# coverage here.
 CLOSED_LOOP = $(PYTHON) dv/model/closed_loop_tb.py --beams 2 --iterations 6 --seed 1 \
 	--count 8064 --captures 4 --trial-captures 4 --out $(BUILD_DIR)/closed_loop_tb
 
 .PHONY: closed-loop
 closed-loop:
-	$(MAKE) sim SIM_BUILD=small BUILD_DIR=$(BUILD_DIR)
-	$(MAKE) sim SIM_BUILD=large BUILD_DIR=$(BUILD_DIR)
+	$(MAKE) sim SIM_BUILD=small BUILD_DIR=$(BUILD_DIR) COVERAGE_TOP=
+	$(MAKE) sim SIM_BUILD=large BUILD_DIR=$(BUILD_DIR) COVERAGE_TOP=
 	@status=0; \
 	$(CLOSED_LOOP) --build small --sim $(BUILD_DIR)/sim_small/V$(TB_TOP) || status=1; \
 	$(CLOSED_LOOP) --build large --sim $(BUILD_DIR)/sim_large/V$(TB_TOP) || status=1; \
@@ -272,7 +290,8 @@ closed-loop:
 
 # Planted one-line RTL faults of dv/mutants/mutants.rst, each built and run against its test in
 # its own copy under BUILD_DIR/mutants. It fails when a mutant survives that the table does not
-# waive or prove equivalent, or when a mutant cannot be built or run.
+# waive or prove equivalent, or when a mutant cannot be built or run. The copies build without
+# coverage, which would only slow their builds and runs.
 .PHONY: mutants
 mutants:
-	$(PYTHON) dv/mutants.py --work $(BUILD_DIR)/mutants -j $(JOBS)
+	COVERAGE_FLAGS= $(PYTHON) dv/mutants.py --work $(BUILD_DIR)/mutants -j $(JOBS)

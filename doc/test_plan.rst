@@ -353,13 +353,19 @@ one to four clocks either side, do not hit ``cov_switch_on_commit``.
 Coverage
 --------
 
-``make coverage`` rebuilds the unit testbenches of both builds and the small build's top-level
-testbench with line, branch and user coverage and reruns their tests from ``dv/tests.py``. It
-fails under 90% of the lines or of the branches of ``rtl/``, on an exclusion in
-``dv/coverage_exclusions.txt`` without a reason or matching nothing, and on every cover point
-check above. Tests on the large build's top-level testbench are left out, because their
-coverage build alone takes several minutes. ``make coverage-large`` runs them as well, outside
-CI.
+The unit testbenches of both builds and the small build's top-level testbench are built with
+line, branch and user coverage (Verilator ``--coverage-line --coverage-user``), and these are the
+binaries that ``make test`` runs, with every assertion on. Each run writes its own data file into
+``build/cov_data/<test>/``. ``make coverage`` runs ``make test`` first and then only merges that
+data, so no simulation runs twice. It fails under 90% of the lines or of the branches of
+``rtl/``, on an exclusion in ``dv/coverage_exclusions.txt`` without a reason or matching
+nothing, on every cover point check above, and when a test of those builds did not pass in that
+run or left no data file. A run of ``dv/run_tests.py -k`` replaces the data of the tests it
+selects, so ``dv/coverage.py`` on its own merges the latest run of each test.
+
+The large build's top-level testbench is built without coverage in ``make test``, because its
+coverage build alone takes several minutes. ``make coverage-large`` runs ``make test`` again with
+that testbench built with coverage as well and merges the data of every test, outside CI.
 
 Formal proofs
 -------------

@@ -1,9 +1,8 @@
 #!/usr/bin/env python3
-"""Line and branch coverage of rtl/ and the test plan's cover points, from the tests of
-dv/tests.py run on coverage builds."""
+"""Line and branch coverage of rtl/ and the test plan's cover points, merged from the data that
+the tests of dv/tests.py wrote on coverage builds in their last run."""
 
 import argparse
-import concurrent.futures
 import fnmatch
 import os
 import re
@@ -21,66 +20,14 @@ TEST_PLAN = ROOT / "doc" / "test_plan.rst"
 PLAN_SECTION = "Cover points"
 PLAN_PREFIX = "cov_"
 
-# Tests on the large build's top-level testbench run in make test only, because its coverage
+# make test builds the large build's top-level testbench without coverage, because its coverage
 # build alone takes several minutes. The large build's own units are still covered by their
-# unit testbenches, and --large runs those tests as well.
+# unit testbenches, and make coverage-large builds it with coverage as well.
 LARGE_TOP_BUILD = "SIM_BUILD=large"
-
-LINKED = ["rtl", "doc", "sw", "syn", "Makefile", "README.md"]
-BINARIES = ("Vtb", "Vlbg_tb")
-
-WRAPPER = """#!/bin/bash
-# Coverage build: each run writes its own data file, so parallel runs never share one
-exec "$0.real" "$@" "+verilator+coverage+file+${{LBG_COV_DIR:-{fallback}}}/$(basename "$(dirname "$0")")_$$.dat"
-"""
 
 
 def log(message):
     print(message, flush=True)
-
-
-def make_shadow(work):
-    """Repository view whose build/ folder holds the coverage builds.
-
-    The test scripts find their binaries and cases under the repository root they live in, so
-    dv/ is copied and everything else is linked.  The commands of dv/tests.py then run unchanged.
-    """
-    shadow = work / "root"
-    if shadow.exists():
-        shutil.rmtree(shadow / "dv", ignore_errors=True)
-        for name in LINKED:
-            (shadow / name).unlink(missing_ok=True)
-    shadow.mkdir(parents=True, exist_ok=True)
-    shutil.copytree(ROOT / "dv", shadow / "dv", ignore=shutil.ignore_patterns("__pycache__"))
-    for name in LINKED:
-        (shadow / name).symlink_to(ROOT / name)
-    # A wrapper left by the last run goes, so make relinks the real binary in its place
-    for real in (shadow / "build").glob("*/V*.real"):
-        real.replace(real.with_suffix(""))
-    for stale in ("tests", "cov_data"):
-        shutil.rmtree(shadow / "build" / stale, ignore_errors=True)
-    (shadow / "build" / "cov_data").mkdir(parents=True)
-    return shadow
-
-
-def has_cover_points():
-    pattern = re.compile(r"\bcover\s+property\b|\bcovergroup\b")
-    sources = list((ROOT / "rtl").rglob("*.sv")) + list((ROOT / "dv").rglob("*.sv"))
-    return any(pattern.search(path.read_text(errors="replace")) for path in sources)
-
-
-def wrap_binaries(shadow):
-    fallback = shadow / "build" / "cov_data"
-    for binary in sorted((shadow / "build").glob("*/V*")):
-        if binary.name not in BINARIES or not binary.is_file():
-            continue
-        with open(binary, "rb") as handle:
-            if handle.read(4) != b"\x7fELF":
-                continue
-        real = binary.with_name(binary.name + ".real")
-        binary.replace(real)
-        binary.write_text(WRAPPER.format(fallback=fallback))
-        binary.chmod(0o755)
 
 
 def parse_point(line):
@@ -154,10 +101,10 @@ def read_plan(path):
     return plan, errors
 
 
-def cover_counts(data_root):
+def cover_counts(data_root, names):
     """Count of every labelled cover point in each test's data, merged over instances."""
     counts = defaultdict(lambda: defaultdict(int))
-    for folder in sorted(p for p in data_root.iterdir() if p.is_dir()):
+    for folder in (data_root / name for name in names):
         for data in folder.glob("*.dat"):
             for line in data.read_text(errors="replace").splitlines():
                 if "v_user" not in line:
@@ -258,11 +205,11 @@ def percent(hit, total):
     return 100.0 * hit / total if total else 100.0
 
 
-def build_and_run(args, work):
-    """Coverage builds in the shadow repository and the selected tests on them."""
-    shadow = work / "root" if args.report_only else make_shadow(work)
-    sys.path.insert(0, str(shadow / "dv"))
-    from run_tests import read_known_issues, run  # noqa: E402
+def collect(args):
+    """The tests whose coverage data make test wrote, and the problems of that data: a test that
+    did not run, failed or left no data file."""
+    sys.path.insert(0, str(ROOT / "dv"))
+    from run_tests import COVERAGE_DATA, read_known_issues, read_results  # noqa: E402
     from tests import TESTS  # noqa: E402
 
     skip = args.skip or []
@@ -273,97 +220,56 @@ def build_and_run(args, work):
     left_out = [t.name for t in TESTS if t not in tests]
     if not tests:
         sys.exit("coverage: FAIL, no test selected")
-    if args.report_only:
-        return shadow, tests, left_out, [], [], [t.name for t in TESTS]
 
-    # Coverage builds
-    flags = (f"--binary -j {args.build_jobs} --assert --x-assign unique --x-initial unique "
-             "-Wno-fatal -Wno-lint -Wno-style --coverage-line")
-    if has_cover_points():
-        flags += " --coverage-user"
-    # The builds go into the shadow's build/, whatever the calling make was given
-    for key in ("MAKEFLAGS", "MFLAGS", "MAKEOVERRIDES", "MAKELEVEL"):
-        os.environ.pop(key, None)
-    os.environ.update(VERILATOR_SIM_FLAGS=flags, JOBS=str(args.build_jobs), BUILD_DIR="build")
-    logs = shadow / "build" / "tests"
-    logs.mkdir(parents=True, exist_ok=True)
-    builds = sorted({t.build for t in tests})
-    log(f"coverage: {len(builds)} builds with {flags.split('--coverage-line')[0].strip()}"
-        f" --coverage-line{' --coverage-user' if '--coverage-user' in flags else ''}")
-    failed_builds = []
-    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs // 2)) as pool:
-        futures = {pool.submit(run, b, logs / f"build_{i}.log", 3600): (i, b)
-                   for i, b in enumerate(builds)}
-        for future in concurrent.futures.as_completed(futures):
-            i, command = futures[future]
-            status, seconds = future.result()
-            if status:
-                failed_builds.append(command)
-                log(f"BUILD FAIL  {command} ({status}, see {logs}/build_{i}.log)")
-            else:
-                log(f"built       {command} ({seconds:.0f} s)")
-    wrap_binaries(shadow)
-
-    # Tests on the coverage builds, each with its own data folder
     known = read_known_issues()
-    data_root = shadow / "build" / "cov_data"
-
-    def run_test(test):
-        if test.build in failed_builds:
-            return test, "build failed", 0.0, 0
-        folder = data_root / test.name
-        folder.mkdir(parents=True, exist_ok=True)
-        status, seconds = run(f"export LBG_COV_DIR={folder} ; {test.run}",
-                              logs / f"{test.name}.log", test.timeout)
-        return test, status, seconds, len(list(folder.glob("*.dat")))
-
+    results = read_results()
     problems = []
-    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        for test, status, seconds, files in pool.map(run_test, tests):
-            if not status and files:
-                log(f"PASS        {test.name} ({seconds:.1f} s, {files} data files)")
-            elif status and test.name in known:
-                log(f"KNOWN FAIL  {test.name} ({status}, {files} data files): {known[test.name]}")
-            else:
-                reason = status or "no coverage data written"
-                problems.append(f"{test.name}: {reason}")
-                log(f"FAIL        {test.name} ({reason}, see {logs}/{test.name}.log)")
-    return shadow, tests, left_out, problems, failed_builds, [t.name for t in TESTS]
+    data = []
+    for test in tests:
+        outcome = results.get(test.name, ("",))[0]
+        files = sorted((COVERAGE_DATA / test.name).glob("*.dat"))
+        data += files
+        if not outcome:
+            problems.append(f"{test.name}: not run by make test")
+        elif outcome == "KNOWN" and test.name in known:
+            continue
+        elif outcome != "PASS":
+            problems.append(f"{test.name}: failed in make test")
+        elif not files:
+            problems.append(f"{test.name}: no coverage data in {COVERAGE_DATA / test.name}")
+    log(f"coverage: {len(data)} data files of {len(tests)} tests")
+    return COVERAGE_DATA, tests, left_out, problems, data, [t.name for t in TESTS]
 
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--build-dir", default="build/cov", help="BUILD_DIR of this run")
-    parser.add_argument("-j", "--jobs", type=int, default=os.cpu_count() or 1)
-    parser.add_argument("--build-jobs", type=int, default=2, help="Verilator -j of each build")
+    parser.add_argument("--out", default="build/cov", help="folder of the merged data and report")
     parser.add_argument("-k", "--select", action="append", default=[],
-                        help="run only tests whose name matches this pattern")
+                        help="take only tests whose name matches this pattern")
     parser.add_argument("--skip", action="append", default=None,
                         help="leave out tests matching this pattern")
     parser.add_argument("--large", action="store_true",
-                        help="also run the tests on the large build's top-level testbench")
-    parser.add_argument("--report-only", action="store_true",
-                        help="merge and report the data of the last run without running anything")
+                        help="also take the tests on the large build's top-level testbench")
     args = parser.parse_args()
     start = time.monotonic()
 
-    work = (ROOT / args.build_dir).resolve()
-    shadow, tests, left_out, problems, failed_builds, all_names = build_and_run(args, work)
-    data_root = shadow / "build" / "cov_data"
+    work = (ROOT / args.out).resolve()
+    work.mkdir(parents=True, exist_ok=True)
+    data_root, tests, left_out, problems, data, all_names = collect(args)
 
     # Merge and annotate
-    data = sorted(data_root.rglob("*.dat"))
     if not data:
         sys.exit("coverage: FAIL, no coverage data written")
     merged = work / "coverage.dat"
+    merged.unlink(missing_ok=True)
     step = subprocess.run(["verilator_coverage", "--write", str(merged)] + [str(d) for d in data],
-                          cwd=shadow, capture_output=True, text=True)
+                          cwd=ROOT, capture_output=True, text=True)
     if step.returncode or not merged.exists():
         sys.exit(f"coverage: FAIL, verilator_coverage --write: {step.stderr.strip()}")
     annotate = work / "annotated"
     shutil.rmtree(annotate, ignore_errors=True)
     step = subprocess.run(["verilator_coverage", "--annotate", str(annotate), "--annotate-min", "1",
-                           str(merged)], cwd=shadow, capture_output=True, text=True)
+                           str(merged)], cwd=ROOT, capture_output=True, text=True)
     if step.returncode:
         sys.exit(f"coverage: FAIL, verilator_coverage --annotate: {step.stderr.strip()}")
 
@@ -403,8 +309,8 @@ def main():
     # plan's table is the list they are checked against.
     plan, plan_errors = read_plan(TEST_PLAN)
     errors += plan_errors
-    ran = [t.name for t in tests if (data_root / t.name).is_dir()]
-    plan_report, plan_errors = check_plan(plan, cover_counts(data_root), ran, all_names)
+    ran = [t.name for t in tests if any((data_root / t.name).glob("*.dat"))]
+    plan_report, plan_errors = check_plan(plan, cover_counts(data_root, ran), ran, all_names)
     errors += plan_errors
     report += plan_report
     # Covers of the checkers that the plan does not track are reported only
@@ -428,7 +334,6 @@ def main():
 
     for problem in problems:
         errors.append(f"test {problem}")
-    errors += [f"build failed: {b}" for b in failed_builds]
     if line_figure < TARGET:
         errors.append(f"line coverage {line_figure:.1f}% is under {TARGET:.0f}%")
     if branch_figure < TARGET:
