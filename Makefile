@@ -58,9 +58,10 @@ elab-%:
 
 # Coverage builds: every unit testbench, and the top-level testbench of the builds in
 # COVERAGE_TOP, carry line, branch and user coverage, so make coverage merges what make test
-# wrote. Such a build links V*.real and puts dv/coverage_wrapper.sh in the binary's place, which
-# gives each run its own data file in LBG_COV_DIR. COVERAGE_FLAGS= builds without coverage.
-COVERAGE_FLAGS ?= --coverage-line --coverage-user
+# wrote. dv/coverage.vlt leaves the line and branch points out of dv/, which only slow the runs.
+# Such a build links V*.real and puts dv/coverage_wrapper.sh in the binary's place, which gives
+# each run its own data file in LBG_COV_DIR. COVERAGE_FLAGS= builds without coverage.
+COVERAGE_FLAGS ?= --coverage-line --coverage-user dv/coverage.vlt
 COVERAGE_TOP ?= small
 
 # $(call verilate,MDIR,BINARY,COVERED,ARGUMENTS): a plain build removes what a coverage build left

@@ -355,9 +355,10 @@ Coverage
 
 The unit testbenches of both builds and the small build's top-level testbench are built with
 line, branch and user coverage (Verilator ``--coverage-line --coverage-user``), and these are the
-binaries that ``make test`` runs, with every assertion on. Each run writes its own data file into
-``build/cov_data/<test>/``. ``make coverage`` runs ``make test`` first and then only merges that
-data, so no simulation runs twice. It fails under 90% of the lines or of the branches of
+binaries that ``make test`` runs, with every assertion on. ``dv/coverage.vlt`` leaves the line
+and branch points of ``dv/`` out, because the figures count ``rtl/`` only and those points cost
+run time. Each run writes its own data file into ``build/cov_data/<test>/``. ``make coverage``
+runs ``make test`` first and then only merges that data, so no simulation runs twice. It fails under 90% of the lines or of the branches of
 ``rtl/``, on an exclusion in ``dv/coverage_exclusions.txt`` without a reason or matching
 nothing, on every cover point check above, and when a test of those builds did not pass in that
 run or left no data file. A run of ``dv/run_tests.py -k`` replaces the data of the tests it
