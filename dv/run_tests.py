@@ -176,7 +176,8 @@ def main():
             if not status:
                 counts["passed"] += 1
                 outcome = "PASS"
-                note = f" (listed as known failing: {known[test.name]})" if test.name in known else ""
+                note = (f" (listed as known failing: {known[test.name]})"
+                        if test.name in known else "")
                 print(f"PASS        {test.name} ({times}){note}")
             elif test.name in known:
                 counts["known"] += 1
