@@ -29,7 +29,8 @@ VERILATOR_SIM_FLAGS ?= --binary -j $(JOBS) --assert --x-assign unique --x-initia
 # Top-level testbench
 SIM_BUILD ?= large
 TB_TOP ?= lbg_tb
-TB_FILES ?= dv/tb/lbg_tb_plant_pkg.sv dv/tb/lbg_tb_pkg.sv dv/tb/lbg_tb_if.sv dv/tb/lbg_tb.sv
+TB_FILES ?= dv/tb/lbg_tb_plant_pkg.sv dv/tb/lbg_tb_force_pkg.sv dv/tb/lbg_tb_pkg.sv \
+	dv/tb/lbg_tb_if.sv dv/tb/lbg_tb.sv dv/tb/lbg_tb_force.sv
 SIM_FLAGS ?=
 
 .PHONY: lint elab test sim help

@@ -64,6 +64,12 @@ Adaptation loop
    * - ``loop_compile_abort_reset``
      - abort and reset during a compile free the TARGET slot and leave the table as it was
      - DR-6
+   * - ``loop_maptrial_refused`` (small build only, from ``dv/model/gen_refusal_case.py``)
+     - the testbench forces the beam store to refuse the MapTrial of a compiled set; the TARGET
+       slot is freed with the compiled words in it, the beam is IDLE on its old set, which stays
+       on the air, ``REFUSED_COUNT`` advances, nothing is committed and no trial starts, and the
+       next iteration puts its set on trial in the same spare
+     -
    * - ``loop_obs_watchdog``, ``loop_iteration_traffic``
      - a stalled observation ended by the capture watchdog with the loop on, and an iteration
        with DAC backpressure and input gaps outside the capture windows

@@ -1516,6 +1516,23 @@ package lbg_tb_pkg;
             write_history(chain, out_file("hist", args[1], chain, "txt"));
           "dacfree": if (valid_chain(chain, where)) dac[chain].free_run(args[1].atoi() != 0);
           "fw": firmware.run(where, args);
+          "refuse": begin
+            if (valid_chain(chain, where)) begin
+              if (lbg_tb_force_pkg::parse_op(args[1], lbg_tb_force_pkg::refuse_op[chain]))
+                lbg_tb_force_pkg::refuse_left[chain] = args[2].atoi();
+              else lbg_tb_log::error($sformatf("%s: unknown store op %s", where, args[1]));
+            end
+          end
+          "refused": begin
+            if (valid_chain(chain, where) && lbg_tb_force_pkg::refused[chain] != args[1].atoi())
+              lbg_tb_log::error($sformatf(
+                                "%s: %0d ops refused by force on chain %0d, expected %s",
+                                where,
+                                lbg_tb_force_pkg::refused[chain],
+                                chain,
+                                args[1]
+                                ));
+          end
           "end": begin
             wait_feeders(where);
             wait_drain(where, -1);
