@@ -134,9 +134,9 @@ def main():
         shutil.rmtree(COVERAGE_DATA / test.name, ignore_errors=True)
     COVERAGE_DATA.mkdir(parents=True, exist_ok=True)
 
-    # Builds go first, each once, and a test starts as soon as its build is done. Tests start
-    # longest first by their last run, or by their time-out before any run, so that the run
-    # does not end on one long test.
+    # Builds go first, each once, and the tests of a build are queued when it is done, longest
+    # first by their last run, or by their time-out before any run, so that the run does not
+    # end on one long test
     def longest_first(group):
         return sorted(group, key=lambda t: (-last_seconds.get(t.name, 0.0), -t.timeout))
 
