@@ -1,31 +1,37 @@
 // Makes the beam store of a chain refuse the adaptation ops that the case names
 module lbg_tb_force (
-    input logic clk
+    input logic clk,
+    input logic rst_n
 );
   import lbg_pkg::*;
 
   // The store decides an op on adapt_op_ok from the clock after the request arrives until it
   // answers. Holding it low over that span refuses the op the way the store refuses any op its
   // state forbids: ok = 0 in the answer and nothing changed. The force is applied and released
-  // on falling edges, away from the store's own clock edge.
+  // on falling edges, away from the store's own clock edge, and released by a reset, after
+  // which no answer comes.
   for (genvar chain = 0; chain < NumChains; chain++) begin : g_chain
-    bit armed = 1'b0;
-    bit forcing = 1'b0;
+    logic requested;
+    logic answered;
+    bit   armed = 1'b0;
+    bit   forcing = 1'b0;
+
+    assign requested = lbg_tb.u_dut.g_chain[chain].u_chain.u_store.adapt_store_req.valid
+        && lbg_tb.u_dut.g_chain[chain].u_chain.u_store.adapt_store_req.op
+        == lbg_tb_force_pkg::refuse_op[chain];
+    assign answered = lbg_tb.u_dut.g_chain[chain].u_chain.u_store.store_adapt_rsp.valid;
 
     always @(negedge clk) begin
-      if (forcing && lbg_tb.u_dut.g_chain[chain].u_chain.u_store.store_adapt_rsp.valid) begin
+      if (forcing && (answered || !rst_n)) begin
         release lbg_tb.u_dut.g_chain[chain].u_chain.u_store.adapt_op_ok;
         forcing = 1'b0;
       end
-      if (armed) begin
+      if (armed && rst_n) begin
         force lbg_tb.u_dut.g_chain[chain].u_chain.u_store.adapt_op_ok = 1'b0;
-        armed   = 1'b0;
         forcing = 1'b1;
       end
-      if (lbg_tb_force_pkg::refuse_left[chain] != 0
-          && lbg_tb.u_dut.g_chain[chain].u_chain.u_store.adapt_store_req.valid
-          && lbg_tb.u_dut.g_chain[chain].u_chain.u_store.adapt_store_req.op
-             == lbg_tb_force_pkg::refuse_op[chain]) begin
+      armed = 1'b0;
+      if (requested && rst_n && lbg_tb_force_pkg::refuse_left[chain] != 0) begin
         armed = 1'b1;
         lbg_tb_force_pkg::refuse_left[chain]--;
         lbg_tb_force_pkg::refused[chain]++;
@@ -35,4 +41,7 @@ module lbg_tb_force (
 
 endmodule
 
-bind lbg_tb lbg_tb_force u_force (.clk(clk));
+bind lbg_tb lbg_tb_force u_force (
+    .clk  (clk),
+    .rst_n(u_pins.rst_n)
+);
