@@ -364,11 +364,12 @@ line, branch and user coverage (Verilator ``--coverage-line --coverage-user``), 
 binaries that ``make test`` runs, with every assertion on. ``dv/coverage.vlt`` leaves the line
 and branch points of ``dv/`` out, because the figures count ``rtl/`` only and those points cost
 run time. Each run writes its own data file into ``build/cov_data/<test>/``. ``make coverage``
-runs ``make test`` first and then only merges that data, so no simulation runs twice. It fails under 90% of the lines or of the branches of
-``rtl/``, on an exclusion in ``dv/coverage_exclusions.txt`` without a reason or matching
-nothing, on every cover point check above, and when a test of those builds did not pass in that
-run or left no data file. A run of ``dv/run_tests.py -k`` replaces the data of the tests it
-selects, so ``dv/coverage.py`` on its own merges the latest run of each test.
+runs ``make test`` first and then only merges that data, so no simulation runs twice. It fails
+under 90% of the lines or of the branches of ``rtl/``, on an exclusion in
+``dv/coverage_exclusions.txt`` without a reason or matching nothing, on every cover point check
+above, and when a test of those builds did not pass in that run or left no data file. A run of
+``dv/run_tests.py -k`` replaces the data of the tests it selects, so ``dv/coverage.py`` on its
+own merges the latest run of each test.
 
 The large build's top-level testbench is built without coverage in ``make test``, because its
 coverage build alone takes several minutes. ``make coverage-large`` runs ``make test`` again with
