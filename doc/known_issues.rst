@@ -12,67 +12,41 @@ tests as known failures without failing the run.
    * - Item
      - Kind
      - Reason
-   * - closed-loop ACLR
-     - missed target
-     - In the design's closed loop on the testbench plant (``make closed-loop``, N = 8,064,
-       trials of four captures, small build) the untapered beam 0 ends at -39.12 dBc after six
-       iterations against -40 dBc, while its NMSE meets -35 dB (-39.29 dB) and the tapered beam
-       1 meets both targets (-43.49 dB, -42.72 dBc). Beam 0's ACLR stays within 0.1 dB of
-       -39.15 dBc over its last three iterations, and its sixth set rolled back. The large
-       build's four-chain run has not been made. The reference model's loop
-       (``make closed-loop-model``: N = 8,064, four captures an iteration, trials judged per port
-       over four captures, every set measured on the same eight streams) misses the same way.
-       Beam 0 ends at -39.52 dBc (large) and -38.81 dBc (small) with NMSE of -39.60 dB and
-       -39.42 dB, and beam 1 meets both targets (-44.44 dBc and -42.79 dBc). From the third
-       iteration on, beam 0's ACLR stays within 0.2 dB (-39.50 to -39.65 dBc large, -38.81 to
-       -39.01 dBc small).
-
-       Most of the loss is the Farrow filter. The loop delay of the plant (227.5 and 139.5
-       samples) leaves the alignment near half a sample (fractions 32 to 37 of 64), where the
-       four taps are accurate in the occupied band but err by -15 dB at 0.30 and -6 dB at 0.40 of
-       the DPD rate, which is where the adjacent channel lies. The engine therefore sees the
-       adjacent-channel distortion filtered and corrects it too little. We swapped one piece of
-       the observation path at a time for its ideal on the large build's beam 0
-       (``dv/model/closed_loop.py --build large --beams 1 --measure-streams 4 --jobs 2``, seed
-       1, each set measured over four streams). The engine as it is ends at -39.56 dBc.
-       An ideal fractional delay at the engine's own 1/64 position (``--float farrow``) ends at
-       -40.79 dBc and -41.41 dB and meets both targets from the second iteration. The float
-       front end with a least-squares delay off the grid (``--float front``) gave the same
-       figures within 0.15 dB for the four iterations it ran, so neither the 1/64 grid nor
-       the lag search costs anything. The observation without ADC noise (``--float noise``)
-       followed the engine within 0.02 dB for three iterations, and per-capture equalizers and
-       weights fitted against the plant's main lobe (``--float weights``) followed it within
-       0.25 dB for the four iterations they ran (-39.67 dBc after the fourth, against -39.69
-       dBc). The trial decision was not swapped. The engine's decisions of that run
-       accepted every set but the sixth, and the best set it measured was -39.69 dBc, so a
-       decision on the main lobe could have gained 0.15 dB at most. With the plant's own
-       main-lobe error as the observation (``--float oracle``) the loop ends at -40.95 dBc
-       (large) and -40.2 dBc (small), the floor of the actuator and plant. Running the large
-       build's plant at four times the DPD rate moves that loop's figures by 0.02 dB at most
-       (``dv/tb/README.rst``, plant section), so aliasing in the plant is not the cause.
-
-       Firmware can recover the Farrow filter's loss with the equalizer, which it calibrates
-       anyway. ``--eq-farrow 0.4`` refits each port's five taps so that the equalizer followed
-       by the Farrow filter at the port's calibrated fraction matches the plain equalizer
-       followed by an ideal delay, in least squares up to 0.4 of the DPD rate with the occupied
-       band weighted by 30. ``--eq-through-farrow`` fits the taps on the calibration capture
-       through the engine's Farrow filter instead. For a unit equalizer the first keeps the
-       occupied band below the Farrow filter's own error and cuts the error at 0.30 of the DPD
-       rate from -15 dB to -47 dB. With eight streams a set (``--beams 1 --jobs 2``, seed 1),
-       ``--eq-farrow 0.4`` ends beam 0 at -40.64 dBc and -41.81 dB (large, met from the third
-       iteration) and at -39.72 dBc and -41.58 dB (small, best set -39.86 dBc), and
-       ``--eq-through-farrow`` at -40.40 dBc and -41.71 dB (large, met from the third
-       iteration) and -39.55 dBc and -41.47 dB (small). So the large build meets the target,
-       and the small build still misses it by 0.3 to 0.45 dB, within 0.5 dB of its oracle
-       floor. None of the firmware settings tried closes that gap. SOLVE_STEP
-       0.7 with ``--eq-farrow 0.4`` converged more slowly on the small build (-39.26 dBc after
-       three iterations against -39.77 dBc) and was stopped. The regularization,
-       fewer captures, LOOP_MARGIN and LOOP_ACP_TOL, the branch delays and the column shifts
-       were not tried. The ACLR of a converged set varies by 0.24 to 0.41 dB rms from one
-       stream of 77,376 samples to the next. Two dwells of eight such streams on different
-       signals agreed within 0.04 dB (small) and 0.01 dB (large), one pair each, while dwells
-       of four streams differed by up to 0.18 dB, so the model's loop measures every set over
-       eight streams and the four-stream figures above compare pieces on the same streams only.
+   * - closed-loop targets of the large build
+     - not run
+     - The design's closed loop (``make closed-loop``, N = 8,064, trials of four captures) has
+       been run on the small build only, where after six iterations the untapered beam 0 ends
+       at -42.41 dB and -40.21 dBc and the tapered beam 1 at -47.16 dB and -43.14 dBc, both
+       inside the targets, beam 0 by 0.21 dB of ACLR. That run took the firmware's weight fit
+       from reference sample 8, which the firmware now takes from sample 32, the engine's
+       processing offset. The large build's run, all four chains in one simulation through the
+       one observation receiver, was estimated at 10 to 15 hours at the testbench's speed and
+       has not been made, not even with one adapted beam a chain. The reference model's loop
+       (``make closed-loop-model``, the engine's formats bit for bit) meets both targets on both
+       builds: beam 0 -42.38 dB and -41.21 dBc (large) and -42.21 dB and -40.13 dBc (small),
+       beam 1 -48.16 dB and -44.55 dBc (large) and -47.95 dB and -43.23 dBc (small). The same
+       loop with an ideal fractional delay at the engine's 1/64 position and the same low-pass
+       ends within 0.08 dB of ACLR of it (-41.29 and -40.13 dBc for beam 0). With the plant's
+       own main-lobe error as the observation the loop ends at -41.01 dBc (large) and -40.06
+       dBc (small), so the small build's untapered beam sits on the floor of its actuator and
+       plant, with about 0.1 to 0.2 dB of margin. At a half-sample loop delay with the weight
+       forced to 0.75 (large build, beam 0, four measure streams) the loop ends at -35.89 dB and
+       -40.28 dBc, against -40.33 dBc with the ideal delay. Forced to 1.2 at -23 degrees, a
+       weight far from the calibrated ones, every trial after the first rolls back and the set
+       on air stays at -34.38 dBc, against -34.40 dBc with the ideal delay. The model
+       runs were ``dv/model/closed_loop.py --build B --beams 2 --iterations 6 --seed 1``, with
+       ``--float farrow`` for the ideal delay and ``--float oracle`` (one beam) for the floor,
+       and ``--build large --beams 1 --measure-streams 4 --loop-delay 227.5 --weight 0.75`` or
+       ``--weight 1.2,-23`` for the weights. With the low-pass bypassed (``--build large
+       --beams 1 --seed 1 --lowpass-bypass``) beam 0 ends at -41.14 dBc against -41.21 dBc with
+       it, so the low-pass gains 0.07 dB at the end, while the first three sets without it are
+       0.1 to 0.5 dB better. The floor splits into three parts of about the same size: the
+       transmit signal's own leakage (-47.4 dBc large, -44.6 dBc small, because the
+       unwindowed 200 MHz carrier has half the subcarriers), the distortion below half the DPD
+       rate and the distortion beyond it, which the loop can neither observe nor drive. Other
+       branch delays, column shifts, a regularization of 1e-4, two captures an iteration and a
+       step of 0.7 moved the small build's oracle floor by 0.11 dB at most, so the firmware
+       defaults stay (``dv/model/README.rst``, closed-loop section).
    * - trial decision noise
      - weakness
      - A trial is judged over one capture per port, each against the same port's capture of its
@@ -139,25 +113,42 @@ tests as known failures without failing the run.
        run's tests, has not been run as a whole. Verilator also counts no hit on functions that
        are evaluated only at elaboration and on some ``return`` lines, so its line figures are
        pessimistic.
+   * - CI run time on two cores
+     - not measured
+     - ``.ci/run`` has not been timed on two cores on this code. A clean run on two cores took
+       105 minutes before the 16-tap filter, the low-pass and their cases were added, against
+       CI's limit of 120, and the clean run on this code took about 70 minutes on eight cores
+       shared with layout and simulation runs. The new cases add to the test and coverage runs,
+       so a two-core machine may run past the limit until the coverage run stops repeating the
+       tests of ``make test``.
    * - layout
      - partly run
      - ``make pnr`` lays out the units of ``PNR_UNITS`` one by one (``doc/synthesis.rst`` gives
        the list and which large units go through their leaves or at a reduced size). Of them
-       ``lbg_fp32_fma`` has been routed under the present constraints and passes, and
-       ``lbg_cfr_cpg`` was routed under the earlier ones and passes when timed under the present
-       ones. The layout of ``lbg_adapt_reader`` was stopped when the shared machine ran out of
-       memory in detailed routing. The other units have not been laid out yet, and ``lbg_regs``
-       and ``lbg_gmp_branch`` have passed under the earlier constraints only. ``lbg_obs_model``
-       (64,573 cells) and ``lbg_neq_basis`` (63,220) have no leaf modules and no size
-       parameter, so they are laid out whole, which needs about 19 GB each. The solver's issue
-       unit ``lbg_solver_issue`` has 125,216 cells, with its register file in flops,
-       and neither leaves nor a size parameter, so it is left out of ``PNR_UNITS`` and has no
-       layout. Neither build has been laid out whole, because both are far past the
-       size the flow routes in reasonable time.
+       ``lbg_regs``, ``lbg_magnitude``, ``lbg_recip``, ``lbg_gmp_branch``, ``lbg_align_mac``,
+       ``lbg_align_select``, ``lbg_solver_conv``, ``lbg_adapt_store_arb`` and ``lbg_fp32_fma``
+       have been routed under
+       the present constraints and pass at both corners, and ``lbg_cfr_cpg`` was routed under the
+       earlier ones and passes when timed under the present ones. ``lbg_farrow``,
+       ``lbg_obs_model``, ``lbg_adapt_reader``, ``lbg_adapt_ctrl``, ``lbg_adapt_ctrl_regs``,
+       ``lbg_adapt_regs``, ``lbg_solver_decode``, ``lbg_solver_seq`` and ``lbg_solver_issue``
+       have no layout on their present RTL. The first layout of ``lbg_solver_issue`` (17,701
+       cells and ten register-file macros, ``make synth BUILD=small SYN_TOP=lbg_solver_issue``
+       gives +287.0 ps of setup slack) was ended by the machine running out of memory in
+       detailed routing at 8 GB. ``lbg_cfr_detect``, ``lbg_align_gain``,
+       ``lbg_hb_interp``, ``lbg_beam_switcher``, ``lbg_neq_mac``, ``lbg_lut_compiler``,
+       ``lbg_beam_store``, ``lbg_capture`` and ``lbg_quality`` have no finished layout yet.
+       ``lbg_neq_basis`` (63,220 cells) has no leaf modules and no size parameter, so it is laid
+       out whole, which needs about 19 GB, and ``lbg_obs_model`` with its error low-pass (about
+       102,600 generic cells) is past what the flow routes in reasonable time whole, while its
+       low-pass ``lbg_obs_lowpass`` (about 35,300) is a leaf of its own. Neither build has been
+       laid out whole, because both are far past the size the flow routes in reasonable time.
    * - netlist runs
      - not run
      - ``make netlist-x`` and ``make netlist-test`` have not completed on the netlist of
-       ``make synth BUILD=small``. Until the netlist test passes, nothing confirms that the
+       ``make synth BUILD=small``. Icarus needs about 13 kB per cell instance to compile with
+       the PDK's cell models, so the 2.0 million-cell netlist needs about 25 GB
+       (``doc/synthesis.rst``). Until the netlist test passes, nothing confirms that the
        synthesis frontend's instance caching changes nothing.
    * - CPG area
      - weakness
@@ -188,9 +179,10 @@ tests as known failures without failing the run.
        once the loop has converged.
    * - adaptation engine area
      - weakness
-     - The accumulator holds about 83,000 flops of sums, the solver's register file 16,640
-       flops with two 520-way read ports (about 170,000 cells in all), and the quality monitor
-       64 multipliers, because each runs at the throughput that the architecture gives it.
+     - The accumulator holds about 83,000 flops of sums, the quality monitor 64 multipliers, the
+       two 16-tap Farrow filters 64 and the error low-pass 38 constant multipliers, because each
+       runs at the throughput that the architecture gives it. ``lbg_obs_model`` with its
+       low-pass synthesizes to about 102,600 generic cells, against 63,700 without it.
    * - capture read port
      - weakness
      - ``capture_adapt_rd_ready`` is low for every firmware buffer read, also of the other
@@ -198,13 +190,33 @@ tests as known failures without failing the run.
    * - adaptation control size
      - weakness
      - ``lbg_adapt_ctrl`` keeps one table op in flight for all chains, and the engine stays busy
-       through the solve and the compile, so no other capture is measured then. A MapTrial that
-       the store refuses is handled by a Free, but no test makes the store refuse it. By
-       reasoning it cannot happen: the TARGET slot is moved back only by the control's own Free,
-       the store sets a beam on trial only on the control's MapTrial, and REMAP and FORCE are
-       refused while the job runs. A FORCE executed in the take clock of a trial capture is the
-       one race, and that capture is discarded at the decision. This is not proven, so the
-       path stays.
+       through the solve and the compile, so no other capture is measured then. A MapTrial or
+       compile write that the store refuses is handled by a Free and counted in
+       ``REFUSED_COUNT``. By reasoning it cannot happen: the TARGET slot is moved back only by
+       the control's own Free, the store sets a beam on trial only on the control's MapTrial,
+       and REMAP and FORCE are refused while the job runs. This is not proven, so the path
+       stays, and no test makes the store refuse.
+   * - edge lags
+     - weakness
+     - A capture whose integer lag lies on lag 0 or 63 of the search is rejected, so a true
+       loop delay within about half a sample of either end of the search is rejected too.
+       Firmware keeps the loop delay between about 0.5 and 62.5 samples of the search with
+       ``CAP_DELAY``. A capture whose correlations are all zero ends on lag 0 and so carries the
+       edge flag together with the no-peak flag.
+   * - error low-pass ripple
+     - weakness
+     - The reference x is delayed but not filtered, so the low-pass ripple of about 0.04 dB
+       appears in e. On a distortion-free observation it limits the error to about -50 dB of
+       the signal in the small build (-64 dB without the filter), and the loop fits that ripple
+       into the memory taps. The model's test of a distortion-free plant
+       (``ctrl_distortion_free_plant_gives_no_update``) allows 96 LSB of update for it.
+   * - apply-pass end in the engine
+     - weakness
+     - The alignment section puts the last apply beat N + 51 + R + 15 clocks after the apply
+       pulse, which is N + 89 with the engine's reader, while the engine's clock count, taken
+       from the design, has it N + 88 clocks after the clock of the pulse. No top-level test
+       checks the end of the apply pass, so the one-clock difference in the two sections'
+       counting is not settled.
    * - test-only model repair
      - weakness
      - The reference model has no operation for an abort during a measurement. Its interrupted

@@ -179,8 +179,10 @@ def _top_run(build, name, case, seed, init_seed):
 TOP_GENERATED = _generated_cases()
 TOP_SCRIPTS = sorted(p.stem for p in (Path(__file__).resolve().parent / "tests" / "cases").glob(
     "*.txt"))
-# The large build runs the switch-commit sweep only on the commit clock and one clock either side
+# The large build runs the switch-commit sweep only on the commit clock and one clock either side,
+# and leaves the low-pass tones, whose filter is the same in both builds, to the small build
 TOP_SMALL_ONLY = [f"loop_switch_commit_{side}{k}" for side in "mp" for k in (2, 3, 4)]
+TOP_SMALL_ONLY += ["adapt_lowpass_tones"]
 TOP_SECOND_INIT = ["regs_reset", "hb_passthrough", "gmp_random", "reset_traffic", "reenable",
                    "loop_iteration", "loop_spares", "loop_disable_compile", "loop_solve_abort_reset",
                    "loop_compile_abort_reset"]
@@ -314,7 +316,12 @@ TESTS += [
     Test("farrow_coeffs", "python3 rtl/adapt/gen_farrow_coeffs.py --check"),
 ]
 
-# Capture reader, equalizer and error stage of the adaptation engine against the testbench's own
+# Error low-pass of the observation model: the committed table and its measured response
+TESTS += [
+    Test("error_lowpass_coeffs", "python3 rtl/adapt/gen_error_lowpass.py --check"),
+]
+
+# Capture reader and equalizer of the adaptation engine against the testbench's own
 # model of the engine section
 TESTS += [
     Test("unit_adapt_reader",
@@ -326,6 +333,15 @@ TESTS += [
     Test("unit_adapt_reader_small",
          f"build/unit_adapt_reader_small/Vtb +seed=1 +verilator+seed+1 {RANDOM_INIT}",
          build="make -s unit-adapt_reader-small"),
+]
+
+# Error stage of the observation model against the formulas of its specification, with
+# backpressure, resets and the low-pass response on tones
+TESTS += [
+    Test("unit_obs_model", "python3 dv/unit/obs_model/run_obs_model.py --seed 1",
+         build="make -s unit-obs_model"),
+    Test("unit_obs_model_seed2", "python3 dv/unit/obs_model/run_obs_model.py --seed 2",
+         build="make -s unit-obs_model"),
 ]
 
 # Closed loop on the testbench plant in miniature: firmware calibration of one beam, then one

@@ -64,6 +64,29 @@ bind lbg_ram_1r1w lbg_ram_chk #(
     .addr(read_addr)
 );
 
+// Capture reader of the adaptation engine, whose passes must stay inside the buffers
+bind lbg_adapt_reader lbg_adapt_reader_chk u_reader_chk (
+    .clk                    (clk),
+    .rst_n                  (rst_n),
+    .adapt_reader_req       (adapt_reader_req),
+    .reader_adapt_req_ready (reader_adapt_req_ready),
+    .reader_capture_rd_req  (reader_capture_rd_req),
+    .capture_reader_rd_ready(capture_reader_rd_ready)
+);
+
+// Two-read RAM, whose read ports never meet a write of the same word
+bind lbg_ram_2r1w lbg_ram_2r1w_chk #(
+    .AddrWidth(AddrWidth)
+) u_meet_chk (
+    .clk        (clk),
+    .write_en   (write_en),
+    .write_addr (write_addr),
+    .read_a_en  (read_a_en),
+    .read_a_addr(read_a_addr),
+    .read_b_en  (read_b_en),
+    .read_b_addr(read_b_addr)
+);
+
 bind lbg_gmp_actuator lbg_gmp_chk u_gmp_chk (
     .clk                (clk),
     .rst_n              (rst_n),

@@ -9,7 +9,7 @@ import argparse
 import multiprocessing
 import sys
 import time
-from dataclasses import dataclass, field
+from dataclasses import dataclass, field, replace
 from pathlib import Path
 
 import numpy as np
@@ -79,6 +79,21 @@ def aclr_db(frequency, power, carrier, build):
     return 10 * np.log10(max(sides) / inside)
 
 
+def adjacent_parts(frequency, power, signal_power, distortion_power, carrier, build, nyquist):
+    """On the worse adjacent channel, relative to the carrier: the power of x itself and of the
+    distortion below and beyond half the DPD rate, in dB."""
+    width = carrier.subcarriers * carrier.spacing
+    offset = CHANNEL_BANDWIDTH[build]
+    inside = np.sum(power[np.abs(frequency) <= width / 2])
+    side = max((-offset, offset),
+               key=lambda f: np.sum(power[np.abs(frequency - f) <= width / 2]))
+    band = np.abs(frequency - side) <= width / 2
+    below = band & (np.abs(frequency) <= nyquist)
+    return tuple(10 * np.log10(np.sum(part) / inside)
+                 for part in (signal_power[band], distortion_power[below],
+                              distortion_power[band & ~below]))
+
+
 def measured(length):
     """Largest 5-smooth length up to length, which keeps the FFTs of the delay search fast."""
     best = 1
@@ -103,27 +118,52 @@ def threshold_code(above_db):
     return int(round(32768 * 10 ** ((RMS_DBFS + above_db) / 20)))
 
 
-def measure_ideal_delay(x, u, o, settings):
-    """adapt.measure with the apply pass and gain fit on an ideal fractional delay instead of
-    the 4-tap Farrow filter, the lag search left bit-exact."""
+# The error low-pass replaced by the identity (a diagnosis of what it gains)
+LOWPASS_BYPASS = (1 << obs_model.LOWPASS_FRAC,) + (0,) * obs_model.LOWPASS_HALF
+
+
+def error_and_quality(x, u, o_d, alignment, settings, lowpass):
+    """The error stage and the quality monitor on the apply pass's observation o_d, with the
+    given low-pass coefficients (None for the engine's own)."""
+    window = align.apply_window(settings.count)
+    processed = slice(adapt.PROC_REF_START, adapt.PROC_REF_START + settings.count)
+    gain_inv = (alignment.gain_inv.re, alignment.gain_inv.im, alignment.gain_inv.exp)
+    ml, e = obs_model.error_stage((x[0][window], x[1][window]), (u[0][window], u[1][window]),
+                                  o_d, gain_inv, settings.weight, lowpass)
+    figures = quality.measure((x[0][processed], x[1][processed]), ml, e, settings.filter_taps)
+    return adapt.Measurement(alignment, figures, ml, e, o_d)
+
+
+def measure_ideal_delay(x, u, o, settings, lowpass=None):
+    """adapt.measure with the apply pass and the gain fit on an ideal fractional delay at the
+    position the engine found instead of the Farrow filter, the lag search left bit-exact."""
     count = settings.count
     q = obs_model.equalize(*o, settings.eq_taps)
     found = align.align(*u, *q, count)
-    position = found.lag + found.frac / 64
+    if found.edge:
+        return adapt.Measurement(found, None, None, None, None)
+    position = found.lag + found.frac / farrow.PHASES
     moved = stimulus.fractional_delay(q[0] + 1j * q[1], -position, half_width=64)
+    window = align.apply_window(count)
+    o_d = tuple(np.clip(np.round(part[window]), -32768, 32767).astype(np.int64)
+                for part in (moved.real, moved.imag))
+    inner = slice(align.APPLY_MARGIN, align.APPLY_MARGIN + count)
     processed = slice(adapt.PROC_REF_START, adapt.PROC_REF_START + count)
-    o_d = tuple(np.clip(np.round(part), -32768, 32767).astype(np.int64)
-                for part in (moved.real[processed], moved.imag[processed]))
+    o_p = (o_d[0][inner], o_d[1][inner])
     u_p = (u[0][processed], u[1][processed])
-    x_p = (x[0][processed], x[1][processed])
-    g_sum = (int(np.sum(o_d[0] * u_p[0] + o_d[1] * u_p[1])),
-             int(np.sum(o_d[1] * u_p[0] - o_d[0] * u_p[1])))
+    g_sum = (int(np.sum(o_p[0] * u_p[0] + o_p[1] * u_p[1])),
+             int(np.sum(o_p[1] * u_p[0] - o_p[0] * u_p[1])))
     energy = int(np.sum(u_p[0] ** 2 + u_p[1] ** 2))
-    _, gain_inv, _ = align.gain_fit(g_sum, energy)
-    ml, e = obs_model.error_stage(x_p, u_p, o_d, (gain_inv.re, gain_inv.im, gain_inv.exp),
-                                  settings.weight)
-    return adapt.Measurement(found, quality.measure(x_p, ml, e, settings.filter_taps), ml, e,
-                             o_d)
+    gain, gain_inv, no_gain = align.gain_fit(g_sum, energy)
+    fitted = replace(found, gain=gain, gain_inv=gain_inv, no_gain=no_gain, g_sum=g_sum,
+                     energy=energy)
+    return error_and_quality(x, u, o_d, fitted, settings, lowpass)
+
+
+def processed_part(o_d, count):
+    """The processed samples 0 to count - 1 of the apply pass's beats, as complex values."""
+    inner = slice(align.APPLY_MARGIN, align.APPLY_MARGIN + count)
+    return o_d[0][inner] + 1j * o_d[1][inner]
 
 
 def farrow_compensated(taps, frac, band, points=961, inside=30.0):
@@ -136,7 +176,7 @@ def farrow_compensated(taps, frac, band, points=961, inside=30.0):
     shifts = obs_model.EQ_CENTRE - np.arange(obs_model.EQ_TAPS)
     basis = np.exp(2j * np.pi * np.outer(grid, shifts))
     phase = np.asarray(farrow.phase_taps()[frac], dtype=float) / 65536.0
-    farrow_response = np.exp(2j * np.pi * np.outer(grid, np.arange(farrow.TAPS) - 1)) @ phase
+    farrow_response = np.exp(2j * np.pi * np.outer(grid, farrow.OFFSETS)) @ phase
     wanted = (basis @ np.asarray(taps)) * np.exp(2j * np.pi * grid * frac / farrow.PHASES)
     compensated, *_ = np.linalg.lstsq(weight * basis * farrow_response[:, None],
                                       weight[:, 0] * wanted, rcond=None)
@@ -171,6 +211,9 @@ class Loop:
         self.pulse = stimulus.cfr_pulse(CFR_EDGE)
         self.thresholds = tuple(threshold_code(db) for db in CFR_THRESHOLD_DB)
         self.floats = set(args.float)
+        self.lowpass = LOWPASS_BYPASS if args.lowpass_bypass else None
+        self.x_delay = tuple(args.x_delay)
+        self.mag_delay = tuple(args.mag_delay)
         needed = FIRST_START + CAPTURE_POSITIONS * CAPTURE_SPACING + 8192 + STREAM_TAIL
         symbol = 2 * (self.carrier.fft_size + self.carrier.cp_length)
         self.symbols = -(-needed // symbol)
@@ -202,11 +245,13 @@ class Loop:
         config = chain.ChainConfig(build=self.args.build, hb_coeffs=self.coeffs,
                                    pulse=self.pulse, cfr_threshold=self.thresholds,
                                    cfr_enable=(True, True), luts={target.beam: lut},
+                                   x_delay=self.x_delay, mag_delay=self.mag_delay,
                                    commands=commands)
         result = chain.run(x_i, x_q, config)
         x_parts = result.c2
         if "actuator" in self.floats:
-            u_float = gmp.actuate_float(x_parts[0] + 1j * x_parts[1], lut)
+            u_float = gmp.actuate_float(x_parts[0] + 1j * x_parts[1], lut, self.x_delay,
+                                        self.mag_delay)
             u_parts = (np.clip(np.round(u_float.real), -32768, 32767).astype(np.int64),
                        np.clip(np.round(u_float.imag), -32768, 32767).astype(np.int64))
         else:
@@ -230,21 +275,22 @@ class Loop:
 
     # What the user receives
 
-    def figures(self, stream):
-        """Main-lobe NMSE against x after its best delay and gain, and the worse ACLR side."""
-        error, frequency, power = self.main_lobe_figures(stream)
-        return 10 * np.log10(error), aclr_db(frequency, power, self.carrier, self.args.build)
-
     def main_lobe_figures(self, stream):
-        """Normalized main-lobe error and the main lobe's power spectrum of one stream."""
+        """Normalized main-lobe error of one stream, and the power spectra of its main lobe, of
+        x on the main lobe's gain and delay, and of what the main lobe holds beyond that."""
         inner = slice(FIRST_START, FIRST_START + measured(len(stream.x) - FIRST_START
                                                           - STREAM_TAIL))
-        _, _, error = plant.best_delay(stream.x[inner], stream.sent.main_lobe_dpd[inner])
+        delay, gain, error = plant.best_delay(stream.x[inner], stream.sent.main_lobe_dpd[inner])
         rate = plant.OVERSAMPLE * self.build.dpd_rate
-        main_lobe = stream.sent.main_lobe[plant.OVERSAMPLE * inner.start:
-                                          plant.OVERSAMPLE * inner.stop]
-        frequency, power = spectrum(main_lobe, rate)
-        return error, frequency, power
+        plant_rate = slice(plant.OVERSAMPLE * inner.start, plant.OVERSAMPLE * inner.stop)
+        frequency, power = spectrum(stream.sent.main_lobe[plant_rate], rate)
+
+        # x and the distortion at the plant rate, on the main lobe's delay and gain
+        wanted = gain * plant.interpolate(stream.x)
+        moved = plant.shift(stream.sent.main_lobe, plant.OVERSAMPLE * delay)
+        _, signal_power = spectrum(wanted[plant_rate], rate)
+        _, distortion_power = spectrum((moved - wanted)[plant_rate], rate)
+        return error, frequency, power, signal_power, distortion_power
 
     def dwell(self, target, lut, tag):
         """The capture stream of a set and the set's main-lobe NMSE and ACLR over the
@@ -264,9 +310,17 @@ class Loop:
             pool.close()
             pool.join()
         frequency = results[0][1]
-        power = np.mean([result[2] for result in results], axis=0)
+        power, signal_power, distortion_power = (
+            np.mean([result[k] for result in results], axis=0) for k in (2, 3, 4))
         nmse = 10 * np.log10(np.mean([result[0] for result in results]))
+        self.parts = adjacent_parts(frequency, power, signal_power, distortion_power,
+                                    self.carrier, self.args.build, self.build.dpd_rate / 2)
         return first, nmse, aclr_db(frequency, power, self.carrier, self.args.build)
+
+    def parts_note(self):
+        """The last measured set's adjacent-channel power split by origin."""
+        return ("adjacent channel: x itself {:.1f}, distortion below half the DPD rate {:.1f}, "
+                "beyond it {:.1f} dBc".format(*self.parts))
 
     def aligned_main_lobe(self, target, stream):
         """ML(n + d) / G with d and G the main lobe's best delay and gain against u, and d."""
@@ -354,7 +408,7 @@ class Loop:
                 found = adapt.measure(x, u, o, settings)
                 processed = slice(adapt.PROC_REF_START, adapt.PROC_REF_START + self.args.count)
                 u_p = u[0][processed] + 1j * u[1][processed]
-                o_d = found.o_d[0] + 1j * found.o_d[1]
+                o_d = processed_part(found.o_d, self.args.count)
                 d_p = o_d * found.alignment.gain_inv.value - u_p
                 t = stream.triggers[number]
                 d_ml = aligned[t + processed.start:t + processed.stop] - u_p
@@ -369,11 +423,12 @@ class Loop:
                       f"frac {found.alignment.frac}, port at {level:.1f} dBFS")
         for (chain_index, port), taps in sorted(self.eq.items()):
             print(f"  chain {chain_index} port {port}: equalizer {taps}")
-        if self.args.unit_weight:
-            print("  every weight replaced by 1.0 (0x4000)")
-            for key in self.weight:
-                self.weight[key] = (obs_model.ONE_Q14, 0)
-                self.weight_float[key] = 1.0
+        if self.args.weight is not None:
+            self.weight_float = dict.fromkeys(self.weight_float, self.args.weight)
+            self.weight = dict.fromkeys(self.weight, plant.quantize_q14(self.args.weight))
+            print(f"  every weight replaced by {abs(self.args.weight):.3f} at "
+                  f"{np.degrees(np.angle(self.args.weight)):+.1f} deg (Q2.14 "
+                  f"{plant.quantize_q14(self.args.weight)})")
 
     def fit_through_farrow(self, o, alignment, aligned, t):
         """Equalizer taps whose output, delayed by the alignment's Farrow filter at the found
@@ -402,6 +457,18 @@ class Loop:
     def shifts_for_peak(self, peak):
         return [max(0, min(15, int(np.floor(p * np.log2(32767 / peak))))) for p in range(1, 6)]
 
+    def shift_rule(self):
+        if self.args.shifts:
+            return ", ".join(map(str, self.args.shifts))
+        offset = f" {self.args.shift_offset:+d}" if self.args.shift_offset else ""
+        return f"from the capture peak{offset}"
+
+    def column_shifts(self, peak):
+        """ACCUM_SHIFT per order: given, or the accumulator section's rule plus an offset."""
+        if self.args.shifts:
+            return list(self.args.shifts)
+        return [max(0, min(15, s + self.args.shift_offset)) for s in self.shifts_for_peak(peak)]
+
     def error_float(self, target, stream, number, x, u, o, port, aligned):
         """Stand-in error in float: the plant's own main lobe (oracle), or the front end with
         the float equalizer, the best delay and gain by least squares and the float weight."""
@@ -410,29 +477,40 @@ class Loop:
         if aligned is not None:
             t = stream.triggers[number]
             return aligned[t + processed.start:t + processed.stop] - x_p
-        u_p = u[0][processed] + 1j * u[1][processed]
+        window = align.apply_window(self.args.count)
+        u_a = u[0][window] + 1j * u[1][window]
         taps = np.array([complex(*tap) for tap in self.eq[target.chain, port]]) / 2 ** 14
         o_c = o[0] + 1j * o[1]
         padded = np.concatenate((np.zeros(2), o_c, np.zeros(2)))
         equalized = sum(taps[k] * padded[4 - k:4 - k + len(o_c)] for k in range(5))
         delay, gain, _ = plant.best_delay(u[0] + 1j * u[1], equalized, margin=64, span=70)
-        o_d = plant.shift(equalized, delay)[processed]
-        ml = u_p + self.weight_float[target.beam, port] * (o_d / gain - u_p)
-        return ml - x_p
+        o_d = plant.shift(equalized, delay)[window]
+        ml = u_a + self.weight_float[target.beam, port] * (o_d / gain - u_a)
+        half = np.asarray(self.lowpass or obs_model.lowpass_coefficients(), dtype=float)
+        taps = np.concatenate((half[:0:-1], half)) / 2 ** obs_model.LOWPASS_FRAC
+        return np.convolve(ml, taps, mode="valid") - x_p
 
-    def measure_capture(self, target, stream, number):
-        """Engine measurement of capture number of a stream, on port number mod 4."""
-        port = number % plant.PORTS
+    def measure_capture(self, target, stream, number, port=None):
+        """Engine measurement of capture number of a stream, on the given port or port number
+        mod 4, or None and the reason for which the capture is rejected."""
+        port = number % plant.PORTS if port is None else port
         x, u, o, over = self.buffers(target, stream, number, port)
         if over:
-            return None, port, (x, u, o)
+            return None, port, (x, u, o), "over range"
         settings = adapt.Settings(count=self.args.count, eq_taps=self.eq[target.chain, port],
                                   weight=self.weight[target.beam, port])
         if "weights" in self.floats:
             settings = self.exact_settings(target, stream, number, x, u, o, settings)
-        found = (measure_ideal_delay(x, u, o, settings) if "farrow" in self.floats
-                 else adapt.measure(x, u, o, settings))
-        return found, port, (x, u, o)
+        if "farrow" in self.floats:
+            found = measure_ideal_delay(x, u, o, settings, self.lowpass)
+        else:
+            found = adapt.measure(x, u, o, settings)
+            if self.lowpass is not None and not found.edge:
+                found = error_and_quality(x, u, found.o_d, found.alignment, settings,
+                                          self.lowpass)
+        if found.edge:
+            return None, port, (x, u, o), f"edge lag {found.alignment.search.integer_lag}"
+        return found, port, (x, u, o), None
 
     def exact_settings(self, target, stream, number, x, u, o, settings):
         """Equalizer and weight of this capture fitted against the plant's own main lobe, the
@@ -448,7 +526,7 @@ class Loop:
         found = adapt.measure(x, u, o, adapt.Settings(count=self.args.count, eq_taps=eq))
         processed = slice(adapt.PROC_REF_START, adapt.PROC_REF_START + self.args.count)
         u_p = u[0][processed] + 1j * u[1][processed]
-        d_p = (found.o_d[0] + 1j * found.o_d[1]) * found.alignment.gain_inv.value - u_p
+        d_p = processed_part(found.o_d, self.args.count) * found.alignment.gain_inv.value - u_p
         d_ml = stream.aligned[t + processed.start:t + processed.stop] - u_p
         weight, _ = plant.fit_weight(d_p, d_ml)
         return adapt.Settings(count=self.args.count, eq_taps=eq,
@@ -461,18 +539,18 @@ class Loop:
         numbers = range(COLLECT_FIRST, COLLECT_FIRST + args.captures)
         peak = max(np.max(np.abs(stream.x[t:t + capture.CAPTURE_SAMPLES]))
                    for t in (stream.triggers[number] for number in numbers))
-        shifts = self.shifts_for_peak(peak)
+        shifts = self.column_shifts(peak)
         float_sums = "accum" in self.floats
         aligned = self.aligned_main_lobe(target, stream)[0] if "oracle" in self.floats else None
         accumulator = accum.Accumulator()
         rows = []
         engine = []
-        rejected = 0
+        rejected = []
         k_max = 0
         for number in numbers:
-            found, port, (x, u, o) = self.measure_capture(target, stream, number)
+            found, port, (x, u, o), reason = self.measure_capture(target, stream, number)
             if found is None:
-                rejected += 1
+                rejected.append(f"port {port} {reason}")
                 continue
             engine.append((found.quality.nmse, found.quality.acp, port))
             if self.floats & {"front", "oracle"}:
@@ -524,15 +602,8 @@ class Loop:
 
     def feed(self, accumulator, x, e, shifts):
         """The seven history beats and the processed samples of one capture."""
-        x_i, x_q = (np.asarray(v) for v in x)
-        e_i, e_q = (np.asarray(v) for v in e)
-        for n in range(1, adapt.PROC_REF_START):
-            accumulator.beat((int(x_i[n]), int(x_q[n])), (0, 0), True, GMP_RESET_X_DELAY,
-                             GMP_RESET_MAG_DELAY, shifts)
-        for i in range(self.args.count):
-            n = adapt.PROC_REF_START + i
-            accumulator.beat((int(x_i[n]), int(x_q[n])), (int(e_i[i]), int(e_q[i])), False,
-                             GMP_RESET_X_DELAY, GMP_RESET_MAG_DELAY, shifts)
+        for x_beat, e_beat, history in adapt_ctrl.xe_beats(x, e, self.args.count):
+            accumulator.beat(x_beat, e_beat, history, self.x_delay, self.mag_delay, shifts)
 
     def solve_float(self, accumulator, rows, shifts, lam):
         """Stand-in normal equations (float64 basis) and solve, or only the solve."""
@@ -547,8 +618,8 @@ class Loop:
                 columns = []
                 for b in range(gmp.NUM_BRANCHES):
                     for p in range(1, 6):
-                        columns.append(x_c[n - GMP_RESET_X_DELAY[b]]
-                                       * magnitude[n - GMP_RESET_MAG_DELAY[b]] ** (p - 1)
+                        columns.append(x_c[n - self.x_delay[b]]
+                                       * magnitude[n - self.mag_delay[b]] ** (p - 1)
                                        * 2.0 ** shifts[p - 1])
                 blocks.append(np.stack(columns, axis=1))
                 errors.append(np.asarray(e))
@@ -580,11 +651,15 @@ class Loop:
         print(f"Engine: N = {args.count}, captures an iteration {args.captures} on ports "
               f"{', '.join(str(n % plant.PORTS) for n in range(args.captures))}, SOLVE_STEP "
               f"{args.step}, SOLVE_REGULARIZATION {args.regularization:g} of the order-1 "
-              f"diagonal, SOLVE_REFINE {args.refine}, shifts from the capture peak")
+              f"diagonal, SOLVE_REFINE {args.refine}, ACCUM_SHIFT {self.shift_rule()}")
+        lowpass = "bypassed" if self.lowpass else f"{2 * obs_model.LOWPASS_HALF + 1} taps"
+        print(f"Error low-pass: {lowpass}")
+        print("Branches (GMP_X_DELAY, GMP_MAG_DELAY): "
+              + ", ".join(f"({d}, {e})" for d, e in zip(self.x_delay, self.mag_delay)))
         length = measured(self.symbols * 2 * (self.carrier.fft_size + self.carrier.cp_length)
                           - FIRST_START - STREAM_TAIL)
-        print(f"Trial: {TRIAL_CAPTURES} captures on ports 0 to 3 against the references of "
-              f"their ports, LOOP_MARGIN {TRIAL_MARGIN_Q88}, LOOP_ACP_TOL "
+        print(f"Trial: {TRIAL_CAPTURES} captures on the ports with a reference, each against its "
+              f"port's, LOOP_MARGIN {TRIAL_MARGIN_Q88}, LOOP_ACP_TOL "
               f"{TRIAL_ACP_TOLERANCE_Q88}; every set measured on the main lobe over the same "
               f"{args.measure_streams} streams of {length} samples")
         print(f"Float stand-ins: {stand_ins}; every other stage of the engine and the chain "
@@ -596,9 +671,10 @@ class Loop:
         differences = []
         skipped = []
         for number in range(TRIAL_CAPTURES):
-            found, port, _ = self.measure_capture(target, stream, number)
+            port = trial_port(number, references)
+            found, port, _, reason = self.measure_capture(target, stream, number, port)
             if found is None:
-                skipped.append(f"port {port} over range")
+                skipped.append(f"port {port} {reason}")
             elif port not in references:
                 skipped.append(f"port {port} without reference")
             else:
@@ -622,16 +698,18 @@ class Loop:
               "figures of the iteration's captures by port, trial differences, solve")
         tag = 0
         stream, nmse, aclr = self.dwell(target, target.lut, tag)
-        print(f"  {0:4d}  {'':10s}  {'':10s}  {'':9s}  {nmse:11.2f}  {aclr:11.2f}  identity set")
+        print(f"  {0:4d}  {'':10s}  {'':10s}  {'':9s}  {nmse:11.2f}  {aclr:11.2f}  identity set; "
+              + self.parts_note())
         met_at = 0 if nmse <= TARGET_NMSE_DB and aclr <= TARGET_ACLR_DB else None
         for iteration in range(1, args.iterations + 1):
             lut, engine, rejected, shifts, note = self.iterate(target, stream)
-            for nmse, acp, port in engine:
-                self.recorded.append((target.chain, target.beam, iteration, port, nmse, acp))
+            for engine_nmse, engine_acp, port in engine:
+                self.recorded.append((target.chain, target.beam, iteration, port, engine_nmse,
+                                      engine_acp))
             notes = ["NMSE " + "/".join(f"{log_db(v[0]):.1f}" for v in engine),
                      "ACP " + "/".join(f"{log_db(v[1]):.1f}" for v in engine)]
             if rejected:
-                notes.append(f"{rejected} captures rejected")
+                notes.append("rejected " + ", ".join(rejected))
             if lut is None:
                 print(f"  ERROR: no set from iteration {iteration} ({note}); "
                       + "; ".join(notes))
@@ -639,6 +717,7 @@ class Loop:
             references = {port: (n, a) for n, a, port in engine}
             tag += CAPTURE_POSITIONS
             trial_stream, trial_nmse, trial_aclr = self.dwell(target, lut, tag)
+            trial_parts = "trial set's " + self.parts_note()
             differences, skipped, accepted = self.judge(target, trial_stream, references)
             notes.append("trial dNMSE " + "/".join(f"{log_db(v[0]):+.1f}" for v in differences)
                          + f" sum {log_db(sum(v[0] for v in differences)):+.2f}")
@@ -648,6 +727,7 @@ class Loop:
             notes.append(f"shifts {shifts}")
             if note:
                 notes.append(note)
+            notes.append(trial_parts)
             if accepted:
                 target.lut = lut
                 stream, nmse, aclr = trial_stream, trial_nmse, trial_aclr
@@ -708,6 +788,38 @@ def _measure_stream(work, loop=None):
     return loop.main_lobe_figures(loop.stream(target, tag, lut, 0))
 
 
+def trial_port(number, references):
+    """Port of trial capture number: the first from port number on, in turn, that has a
+    reference, as the testbench firmware asks for them."""
+    for k in range(plant.PORTS):
+        port = (number + k) % plant.PORTS
+        if port in references:
+            return port
+    return number % plant.PORTS
+
+
+def integers(text, count, low, high):
+    values = tuple(int(v) for v in text.split(","))
+    if len(values) != count or not all(low <= v <= high for v in values):
+        raise argparse.ArgumentTypeError(f"{count} integers from {low} to {high}")
+    return values
+
+
+def polar(text):
+    parts = [float(v) for v in text.split(",")]
+    if not 1 <= len(parts) <= 2:
+        raise argparse.ArgumentTypeError("MAG or MAG,DEG")
+    return parts[0] * np.exp(1j * np.deg2rad(parts[1] if len(parts) == 2 else 0.0))
+
+
+def delays(text):
+    return integers(text, 8, 0, 7)
+
+
+def order_shifts(text):
+    return integers(text, 5, 0, 15)
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--build", choices=sorted(BUILDS), default="large")
@@ -724,6 +836,14 @@ def main():
     parser.add_argument("--regularization", type=float, default=1e-6,
                         help="SOLVE_REGULARIZATION as a fraction of the order-1 diagonal")
     parser.add_argument("--refine", type=int, default=2, help="SOLVE_REFINE")
+    parser.add_argument("--x-delay", type=delays, default=GMP_RESET_X_DELAY,
+                        help="GMP_X_DELAY of branches 0 to 7, comma separated")
+    parser.add_argument("--mag-delay", type=delays, default=GMP_RESET_MAG_DELAY,
+                        help="GMP_MAG_DELAY of branches 0 to 7, comma separated")
+    parser.add_argument("--shifts", type=order_shifts,
+                        help="ACCUM_SHIFT of orders 1 to 5, comma separated, instead of the rule")
+    parser.add_argument("--shift-offset", type=int, default=0,
+                        help="added to every order's shift of the rule")
     parser.add_argument("--record", help="write the engine figures of every capture to this "
                         "file (CSV)")
     parser.add_argument("--eq-farrow", type=float, metavar="BAND",
@@ -740,8 +860,12 @@ def main():
     parser.add_argument("--loop-delay", type=float,
                         help="loop delay from the DAC to the ADC in samples (default "
                         + ", ".join(f"{v} {k}" for k, v in LOOP_DELAY.items()) + ")")
-    parser.add_argument("--unit-weight", action="store_true",
+    parser.add_argument("--unit-weight", dest="weight", action="store_const", const=1.0,
                         help="load w = 1 instead of the calibrated weights (diagnosis)")
+    parser.add_argument("--weight", type=polar,
+                        help="load w = MAG or MAG,DEG instead of the calibrated weights")
+    parser.add_argument("--lowpass-bypass", action="store_true",
+                        help="replace the error low-pass by the identity (diagnosis)")
     parser.add_argument("--float", action="append", default=[],
                         choices=FLOAT_STAGES,
                         help="replace a bit-exact stage by a float stand-in (diagnosis)")

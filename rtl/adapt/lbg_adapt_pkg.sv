@@ -8,10 +8,13 @@ package lbg_adapt_pkg;
   /* verilator lint_off UNUSEDPARAM */
 
   // Processing window of a capture: processed sample i pairs reference sample
-  // ProcRefStart + i with observation sample ProcRefStart + i + lag
+  // ProcRefStart + i with observation sample ProcRefStart + i + lag. The apply pass also
+  // delivers the ApplyMargin processed samples on either side of 0 to N-1, which the error
+  // low-pass needs.
   localparam int unsigned ProcMinSamples = 1024;
   localparam int unsigned ProcMaxSamples = 8064;
-  localparam int unsigned ProcRefStart = 8;
+  localparam int unsigned ProcRefStart = 32;
+  localparam int unsigned ApplyMargin = 18;
   localparam int unsigned SampleIndexWidth = $clog2(CaptureSamples);
   localparam int unsigned ProcCountWidth = SampleIndexWidth + 1;
 
@@ -185,8 +188,9 @@ package lbg_adapt_pkg;
 
   localparam int unsigned EqLatency = 7;
 
-  // Clocks from a beat taken from the alignment to its main-lobe beat
-  localparam int unsigned ErrorLatency = 11;
+  // Clocks from taking the beat that completes a filter span (processed sample i + 18) to the
+  // main-lobe beat of processed sample i
+  localparam int unsigned ErrorLatency = 19;
 
   // Pass of the seven x history samples that precede processed sample 0
   localparam int unsigned HistSamples = 7;
