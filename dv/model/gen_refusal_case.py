@@ -13,20 +13,16 @@ from lbg_model.params import BUILDS, CAPTURE_STATE_IDLE  # noqa: E402
 
 CASE = "loop_maptrial_refused"
 
-# A refused MapTrial advances REFUSED_COUNT and sets no interrupt bit. The count is expected
-# once the model's counter list holds it, since every loop case reads that list.
-REFUSAL_COUNTER = "REFUSED_COUNT" if "REFUSED_COUNT" in adapt_ctrl.COUNTERS else None
-
 
 def map_trial_refused(control, chain, outcome):
     """The control model after a job whose MapTrial the store refused. The job has run as one
     interrupted after its compile, so the beam is IDLE on its old set and the control has freed
-    the TARGET slot, which keeps the compiled words."""
+    the TARGET slot, which keeps the compiled words, and REFUSED_COUNT has advanced with no
+    interrupt bit set."""
     assert outcome.kind == adapt_ctrl.INTERRUPTED and outcome.words is not None, outcome.kind
     assert not outcome.saturated
     control.stores[chain].contents[outcome.target] = outcome.words
-    if REFUSAL_COUNTER is not None:
-        control.count(REFUSAL_COUNTER)
+    control.count("REFUSED_COUNT")
 
 
 def loop_maptrial_refused(gen):
