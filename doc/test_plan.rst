@@ -102,11 +102,12 @@ Adaptation loop
      - abort and reset during a compile free the TARGET slot and leave the table as it was
      - DR-6
    * - ``loop_maptrial_refused`` (small build only, from ``dv/model/gen_refusal_case.py``)
-     - the testbench forces the beam store to refuse the MapTrial of a compiled set; the TARGET
-       slot is freed with the compiled words in it, the beam is IDLE on its old set, which stays
-       on the air, ``REFUSED_COUNT`` advances, nothing is committed and no trial starts, and the
-       next iteration puts its set on trial in the same spare
-     -
+     - the testbench forces the beam store's decision low for the MapTrial of a compiled set, so the
+       store answers it with ``ok`` = 0 (``dv/tb/lbg_tb_force.sv``, whose force a reset releases).
+       The TARGET slot is freed with the compiled words in it and the beam is IDLE on its old set,
+       which stays on air. ``REFUSED_COUNT`` advances, no interrupt bit is set, nothing is committed
+       and no trial starts. The next iteration then puts its set on trial in the same spare
+     - DR-15
    * - ``loop_obs_watchdog``, ``loop_iteration_traffic``
      - a stalled observation ended by the capture watchdog with the loop on, and an iteration
        with DAC backpressure and input gaps outside the capture windows
@@ -417,8 +418,10 @@ above, and when a test of those builds did not pass in that run or left no data 
 own merges the latest run of each test.
 
 The large build's top-level testbench is built without coverage in ``make test``, because its
-coverage build alone takes several minutes. ``make coverage-large`` runs ``make test`` again with
-that testbench built with coverage as well and merges the data of every test, outside CI.
+coverage build alone takes several minutes. ``make coverage-large`` runs ``make test`` with that
+testbench built with coverage as well and then merges the data of every test, outside CI. The
+mutant copies of ``make mutants`` and both testbenches of ``make closed-loop`` are built without
+coverage.
 
 Formal proofs
 -------------
