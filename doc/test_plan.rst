@@ -101,6 +101,13 @@ Adaptation loop
    * - ``loop_compile_abort_reset``
      - abort and reset during a compile free the TARGET slot and leave the table as it was
      - DR-6
+   * - ``loop_maptrial_refused`` (small build only, from ``dv/model/gen_refusal_case.py``)
+     - the testbench forces the beam store's decision low for the MapTrial of a compiled set, so the
+       store answers it with ``ok`` = 0 (``dv/tb/lbg_tb_force.sv``, whose force a reset releases).
+       The TARGET slot is freed with the compiled words in it and the beam is IDLE on its old set,
+       which stays on air. ``REFUSED_COUNT`` advances, no interrupt bit is set, nothing is committed
+       and no trial starts. The next iteration then puts its set on trial in the same spare
+     - DR-15
    * - ``loop_obs_watchdog``, ``loop_iteration_traffic``
      - a stalled observation ended by the capture watchdog with the loop on, and an iteration
        with DAC backpressure and input gaps outside the capture windows
@@ -398,13 +405,23 @@ one to four clocks either side, do not hit ``cov_switch_on_commit``.
 Coverage
 --------
 
-``make coverage`` rebuilds the unit testbenches of both builds and the small build's top-level
-testbench with line, branch and user coverage and reruns their tests from ``dv/tests.py``. It
-fails under 90% of the lines or of the branches of ``rtl/``, on an exclusion in
-``dv/coverage_exclusions.txt`` without a reason or matching nothing, and on every cover point
-check above. Tests on the large build's top-level testbench are left out, because their
-coverage build alone takes several minutes. ``make coverage-large`` runs them as well, outside
-CI.
+The unit testbenches of both builds and the small build's top-level testbench are built with
+line, branch and user coverage (Verilator ``--coverage-line --coverage-user``), and these are the
+binaries that ``make test`` runs, with every assertion on. ``dv/coverage.vlt`` leaves the line
+and branch points of ``dv/`` out, because the figures count ``rtl/`` only and those points cost
+run time. Each run writes its own data file into ``build/cov_data/<test>/``. ``make coverage``
+runs ``make test`` first and then only merges that data, so no simulation runs twice. It fails
+under 90% of the lines or of the branches of ``rtl/``, on an exclusion in
+``dv/coverage_exclusions.txt`` without a reason or matching nothing, on every cover point check
+above, and when a test of those builds did not pass in that run or left no data file. A run of
+``dv/run_tests.py -k`` replaces the data of the tests it selects, so ``dv/coverage.py`` on its
+own merges the latest run of each test.
+
+The large build's top-level testbench is built without coverage in ``make test``, because its
+coverage build alone takes several minutes. ``make coverage-large`` runs ``make test`` with that
+testbench built with coverage as well and then merges the data of every test, outside CI. The
+mutant copies of ``make mutants`` and both testbenches of ``make closed-loop`` are built without
+coverage.
 
 Formal proofs
 -------------
