@@ -75,9 +75,13 @@ def split_word(word):
     return int(i), int(q)
 
 
-def targets(build, beams):
-    """(chain, beam) pairs: beams 0 to beams-1 on every chain of the build."""
-    return [(c, b) for c in range(BUILDS[build].chains) for b in range(beams)]
+def targets(build, beams, one_beam=False):
+    """(chain, beam) pairs: beams 0 to beams-1 on every chain of the build, or with one_beam
+    only beam 0 on the even chains and beam 1, the tapered one, on the odd chains."""
+    chains = range(BUILDS[build].chains)
+    if one_beam:
+        return [(c, c % 2) for c in chains]
+    return [(c, b) for c in chains for b in range(beams)]
 
 
 def period_spectrum(main_lobe, rate):
@@ -115,7 +119,7 @@ class Run:
         self.build = BUILDS[args.build]
         self.carrier = stimulus.CARRIERS[args.build]
         self.root = Path(args.out) / args.build
-        self.targets = targets(args.build, args.beams)[:1 if args.smoke else None]
+        self.targets = targets(args.build, args.beams, args.one_beam)[:1 if args.smoke else None]
         self.pulse = stimulus.cfr_pulse(CFR_EDGE)
         self.thresholds = tuple(closed_loop.threshold_code(db) for db in
                                 closed_loop.CFR_THRESHOLD_DB)
@@ -407,6 +411,9 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--build", choices=sorted(BUILDS), default="small")
     parser.add_argument("--beams", type=int, default=2, help="adapted beams on every chain")
+    parser.add_argument("--one-beam", action="store_true",
+                        help="every chain transmits beams 0 and 1 and adapts one of them, "
+                             "beam 0 on the even chains and beam 1 on the odd ones")
     parser.add_argument("--iterations", type=int, default=ITERATION_LIMIT)
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--captures", type=int, default=4, choices=range(1, 5),
@@ -431,6 +438,10 @@ def main():
     if args.smoke:
         args.beams, args.iterations, args.captures, args.trial_captures = 1, 1, 1, 1
         args.dwell = SMOKE_DWELL
+        args.one_beam = False
+    if args.one_beam and args.beams != 2:
+        print("ERROR: --one-beam schedules two beams on every chain, so it needs --beams 2")
+        return 2
     if not args.measure_only and not (args.sim and Path(args.sim).is_file()):
         print(f"ERROR: no simulator at {args.sim}")
         return 2
