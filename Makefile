@@ -57,11 +57,8 @@ elab-%:
 	  "$$(grep -E '^ +[0-9]+ +cells$$' $(BUILD_DIR)/elab/$*.stat | tail -1 | xargs)"
 
 # Top-level testbench against one build
-SIM_DIR ?= $(BUILD_DIR)/sim_$(SIM_BUILD)
-
 sim:
-	@mkdir -p $(SIM_DIR)
-	$(VERILATOR) $(VERILATOR_SIM_FLAGS) --top-module $(TB_TOP) --Mdir $(SIM_DIR) \
+	$(VERILATOR) $(VERILATOR_SIM_FLAGS) --top-module $(TB_TOP) --Mdir $(BUILD_DIR)/sim_$(SIM_BUILD) \
 	  -o V$(TB_TOP) $(SIM_FLAGS) +incdir+dv/tb -f $(LIST_$(SIM_BUILD)) -f $(MODELS) $(CHECKERS) $(TB_FILES)
 
 # Unit testbenches: dv/unit/<name>/files.f lists everything, the top is tb_<name>
@@ -260,31 +257,24 @@ formal-sim:
 # Closed loop of the design on the testbench plant, calibrated and scheduled by the testbench
 # firmware, outside CI, each build in one simulation with N = 8,064. The small build adapts both
 # beams of its chain. The large build runs all four chains together, each with two beams
-# back-to-back, and CLOSED_LOOP_LARGE picks how many of them adapt: --one-beam adapts beam 0 on
-# chains 0 and 2 and beam 1 on chains 1 and 3, because adapting all eight would not finish
-# inside four hours (dv/tb/README.rst gives the measured speed). It fails when a beam misses a
-# target after its six iterations or a run does not complete.
+# back-to-back, and adapts one beam a chain (CLOSED_LOOP_LARGE): beam 0 on chains 0 and 2 and
+# beam 1 on chains 1 and 3. Adapting all eight was estimated at 5 hours at the CI smoke run's
+# speed and one a chain at 2.5 hours (dv/tb/README.rst, run time). The simulators are make sim's,
+# because -O2 and four threads both ran slower than its -Os and one thread. It fails when a beam
+# misses a target after its six iterations or a run does not complete.
 CLOSED_LOOP = $(PYTHON) dv/model/closed_loop_tb.py --beams 2 --iterations 6 --seed 1 \
 	--count 8064 --captures 4 --trial-captures 4 --out $(BUILD_DIR)/closed_loop_tb
 CLOSED_LOOP_LARGE ?= --one-beam
 
-# The loop's simulators are make sim's testbench built into their own folders with gcc's -O2
-# in place of Verilator's -Os, which changes how fast the same model runs and nothing else. Four
-# threads ran slower than one on the shared machine, so CLOSED_LOOP_THREADS stays at 1.
-CLOSED_LOOP_SIM_FLAGS ?= -MAKEFLAGS OPT_FAST=-O2 -MAKEFLAGS OPT_GLOBAL=-O2
-CLOSED_LOOP_THREADS ?= 1
-
 .PHONY: closed-loop
-closed-loop: closed-loop-sim-small closed-loop-sim-large
+closed-loop:
+	$(MAKE) sim SIM_BUILD=small BUILD_DIR=$(BUILD_DIR)
+	$(MAKE) sim SIM_BUILD=large BUILD_DIR=$(BUILD_DIR)
 	@status=0; \
-	$(CLOSED_LOOP) --build small --sim $(BUILD_DIR)/loop_small/V$(TB_TOP) || status=1; \
-	$(CLOSED_LOOP) --build large $(CLOSED_LOOP_LARGE) --sim $(BUILD_DIR)/loop_large/V$(TB_TOP) \
+	$(CLOSED_LOOP) --build small --sim $(BUILD_DIR)/sim_small/V$(TB_TOP) || status=1; \
+	$(CLOSED_LOOP) --build large $(CLOSED_LOOP_LARGE) --sim $(BUILD_DIR)/sim_large/V$(TB_TOP) \
 	  || status=1; \
 	exit $$status
-
-closed-loop-sim-%:
-	$(MAKE) sim SIM_BUILD=$* SIM_DIR=$(BUILD_DIR)/loop_$* BUILD_DIR=$(BUILD_DIR) \
-	  SIM_FLAGS='$(CLOSED_LOOP_SIM_FLAGS) --threads $(CLOSED_LOOP_THREADS)'
 
 # Planted one-line RTL faults of dv/mutants/mutants.rst, each built and run against its test in
 # its own copy under BUILD_DIR/mutants. It fails when a mutant survives that the table does not
