@@ -294,12 +294,16 @@ formal-sim:
 	$(FORMAL_DIR)/sim/Vtb +verilator+seed+1 +verilator+rand+reset+2
 
 # Closed loop of the design on the testbench plant, calibrated and scheduled by the testbench
-# firmware, outside CI: two beams on every chain with N = 8,064, each build in one simulation
-# (all four chains of the large build together, several hours). It fails when a beam misses a
-# target after its six iterations or a run does not complete. Both testbenches are built without
-# coverage here.
+# firmware, outside CI, each build in one simulation with N = 8,064. The small build adapts both
+# beams of its chain. The large build runs all four chains together, each with two beams
+# back-to-back, and adapts one beam a chain (CLOSED_LOOP_LARGE): beam 0 on chains 0 and 2 and
+# beam 1 on chains 1 and 3. Adapting all eight was estimated at 5 hours at the CI smoke run's
+# speed and one a chain at 2.5 hours (dv/tb/README.rst, run time). The simulators are make sim's,
+# without coverage, because -O2 and four threads both ran slower than its -Os and one thread. It
+# fails when a beam misses a target after its six iterations or a run does not complete.
 CLOSED_LOOP = $(PYTHON) dv/model/closed_loop_tb.py --beams 2 --iterations 6 --seed 1 \
 	--count 8064 --captures 4 --trial-captures 4 --out $(BUILD_DIR)/closed_loop_tb
+CLOSED_LOOP_LARGE ?= --one-beam
 
 .PHONY: closed-loop
 closed-loop:
@@ -307,7 +311,8 @@ closed-loop:
 	$(MAKE) sim SIM_BUILD=large BUILD_DIR=$(BUILD_DIR) COVERAGE_TOP=
 	@status=0; \
 	$(CLOSED_LOOP) --build small --sim $(BUILD_DIR)/sim_small/V$(TB_TOP) || status=1; \
-	$(CLOSED_LOOP) --build large --sim $(BUILD_DIR)/sim_large/V$(TB_TOP) || status=1; \
+	$(CLOSED_LOOP) --build large $(CLOSED_LOOP_LARGE) --sim $(BUILD_DIR)/sim_large/V$(TB_TOP) \
+	  || status=1; \
 	exit $$status
 
 # Planted one-line RTL faults of dv/mutants/mutants.rst, each built and run against its test in
