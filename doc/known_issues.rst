@@ -20,8 +20,15 @@ tests as known failures without failing the run.
        inside the targets, beam 0 by 0.21 dB of ACLR. That run took the firmware's weight fit
        from reference sample 8, which the firmware now takes from sample 32, the engine's
        processing offset. The large build's run, all four chains in one simulation through the
-       one observation receiver, was estimated at 10 to 15 hours at the testbench's speed and
-       has not been made, not even with one adapted beam a chain. The reference model's loop
+       one observation receiver, needs about 84 million clocks with both beams of every chain
+       and 42 million with one adapted beam a chain (from the small build's clocks per beam),
+       about 5 and 2.5 hours at the 4,700 clocks a second of the large smoke run in CI
+       (``dv/tb/README.rst``, run time). ``make closed-loop`` therefore adapts one beam a chain
+       (``closed_loop_tb.py --one-beam``: beam 0 on chains 0 and 2, beam 1 on chains 1 and 3,
+       all four chains transmitting both beams). Neither gcc's -O2 nor four Verilator threads
+       made the testbench faster. The run has not been made: on the machine shared with other
+       runs a simulation ran at about 470 clocks a second, which would take about 25 hours, so
+       it needs a machine left otherwise idle. The reference model's loop
        (``make closed-loop-model``, the engine's formats bit for bit) meets both targets on both
        builds: beam 0 -42.38 dB and -41.21 dBc (large) and -42.21 dB and -40.13 dBc (small),
        beam 1 -48.16 dB and -44.55 dBc (large) and -47.95 dB and -43.23 dBc (small). The same
@@ -74,16 +81,20 @@ tests as known failures without failing the run.
        one capture.
    * - mutant equivalence and waivers
      - weakness
-     - Rows of ``dv/mutants/mutants.rst`` marked equivalent are shown by a Yosys miter solved
-       with ABC from a common all-zero state, not by eqy or mcy as the requirements name them,
-       because eqy compares from every matched state and such faults are equivalent only from
-       reset. Rows 16 and 25 are waived, the most the requirements allow. Row 16 changes only
+     - Rows 31 and 32 of ``dv/mutants/mutants.rst``, restored from the first table, are proved
+       equivalent by a Yosys miter solved with ABC from a common all-zero state, not by eqy or
+       mcy as the requirements name them, because eqy compares from every matched state and
+       such faults are equivalent only from reset. Their miters cut datapath modules and every
+       register but the named ones, which is sound, and ``make mutants`` repeats only their
+       proofs, so their tests and the checkers bound inside the design are not run on them. The
+       table was drawn twice, while the requirements ask for one draw; the table gives both
+       draws. Rows 16 and 25 are waived, the most the requirements allow. Row 16 changes only
        ``prdata`` of an engine read that answers ``pslverr``, which the specification leaves
        open. Row 25 (a CPG that reads its pulse RAM in clocks without a walking beat) is waived
        by reasoning, because the extra reads are never used, while the module miter sees the
-       RAM's read enable and read data differ and the miter of the whole ``lbg_cfr`` was
-       stopped unbuilt after ten minutes. The shares in proportion to the logic lines give
-       ``rtl/chain``, ``rtl/hb`` and ``rtl/top`` no row.
+       RAM's read enable and read data differ, and a miter of ``lbg_cfr`` with the same kind of
+       cuts was not built within the 600 s a proof may take. The shares in proportion to the
+       logic lines give ``rtl/chain``, ``rtl/hb`` and ``rtl/top`` no row.
    * - formal proofs of the beam store and switch
      - partly bounded
      - At 2 beams, 4 slots and 4-entry LUTs ``make formal`` proves in full the store's write and
@@ -104,15 +115,13 @@ tests as known failures without failing the run.
        latency of 126 clocks, which the proof leaves free, so ``lbg_chain_stream_chk`` checks it
        in the top-level simulations only.
    * - coverage of the large build
-     - partly run
-     - ``make coverage`` runs the unit tests of both builds and the top-level cases of the small
-       build only, to keep its run time down. The large build's top-level cases alone
-       (``top_large_*`` and ``metrics_large``, 78 tests on the coverage build of
-       ``dv/coverage.py --large``) reach 92.7% of the lines and 94.2% of the branches of
-       ``rtl/``, measured once. ``make coverage-large``, which runs them together with the CI
-       run's tests, has not been run as a whole. Verilator also counts no hit on functions that
-       are evaluated only at elaboration and on some ``return`` lines, so its line figures are
-       pessimistic.
+     - outside CI
+     - ``make coverage`` in CI merges the unit tests of both builds and the top-level cases of
+       the small build only, to keep its run time down. ``make coverage-large``, which builds
+       the large build's top-level testbench with coverage as well and merges every test, was
+       run once as a whole: 96.7% of the lines and 98.4% of the branches of ``rtl/``, 66 of 66
+       cover points. Verilator also counts no hit on functions that are evaluated only at
+       elaboration and on some ``return`` lines, so its line figures are pessimistic.
    * - CI run time on two cores
      - not measured
      - ``.ci/run`` has not been timed on two cores on this code. A clean run on two cores took
@@ -145,11 +154,15 @@ tests as known failures without failing the run.
        laid out whole, because both are far past the size the flow routes in reasonable time.
    * - netlist runs
      - not run
-     - ``make netlist-x`` and ``make netlist-test`` have not completed on the netlist of
-       ``make synth BUILD=small``. Icarus needs about 13 kB per cell instance to compile with
-       the PDK's cell models, so the 2.0 million-cell netlist needs about 25 GB
-       (``doc/synthesis.rst``). Until the netlist test passes, nothing confirms that the
-       synthesis frontend's instance caching changes nothing.
+     - ``make netlist-x`` and ``make netlist-test`` have not been run on the netlist of the
+       present ``make synth BUILD=small`` (about 2.0 million cells), because its synthesis
+       takes about 3.5 hours. With the lean cell models of ``dv/netlist/lean_cells.py`` Icarus
+       takes 2.5 to 2.7 kB per cell to compile and 0.8 to 0.95 kB to run, so the netlist
+       should compile in about 5.5 GB and run in about 2 GB (``doc/synthesis.rst``), an
+       estimate from unit netlists. ``make netlist-x`` passes on the netlists of ``lbg_regs``
+       and ``lbg_chain`` (``NETLIST_TOP``). No adaptation iteration has been run on a netlist.
+       Until the netlist test passes on ``lbg_top``, nothing confirms that the synthesis
+       frontend's instance caching changes nothing.
    * - CPG area
      - weakness
      - A CPG of the large build synthesizes to about 17,100 cells, so the 64 CPGs hold 1.09 of the
@@ -195,7 +208,11 @@ tests as known failures without failing the run.
        ``REFUSED_COUNT``. By reasoning it cannot happen: the TARGET slot is moved back only by
        the control's own Free, the store sets a beam on trial only on the control's MapTrial,
        and REMAP and FORCE are refused while the job runs. This is not proven, so the path
-       stays, and no test makes the store refuse.
+       stays. The small build's top-level case ``loop_maptrial_refused`` makes the store refuse
+       one MapTrial by a force in the testbench and checks the Free, the beam IDLE on its old
+       set, ``REFUSED_COUNT`` and that nothing is committed. A compile write that the store
+       refuses has no test (the compiler's error branch in ``lbg_adapt_ctrl`` is not hit in
+       ``make coverage-large``).
    * - edge lags
      - weakness
      - A capture whose integer lag lies on lag 0 or 63 of the search is rejected, so a true

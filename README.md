@@ -98,18 +98,20 @@ list.
 | CFR PAPR at 1e-4 CCDF, from unclipped OFDM (about 9.4 dB) | 8.0 dB | 7.73 dB | 7.73 dB | `make test` (`metrics_large`, `metrics_small`) |
 | CFR EVM, demodulated against the unclipped signal | 3% or less | 1.99% | 2.08% | `make test` (`metrics_large`, `metrics_small`) |
 | fixed-point actuator error against float64 GMP, -32 to -12 dBFS rms | -60 dB or less | -67.2 dB | -67.2 dB | `make test` (`metrics_model`); the top-level cases check the design against the fixed-point model bit for bit |
-| line and branch coverage of `rtl/`, unit tests of both builds and top-level cases of the small build | 90% or more | in the unit tests only | 96.6% lines, 98.3% branches | `make coverage` |
-| line and branch coverage of `rtl/`, top-level cases of the large build alone | 90% or more | 92.7% lines, 94.2% branches | not applicable | `dv/coverage.py --large -k 'top_large_*' -k metrics_large`, run once |
-| cover points of the test plan, hit at least once | every point | 66 of 66 | the same run | `make coverage` |
+| line and branch coverage of `rtl/`, unit tests of both builds and top-level cases of the small build | 90% or more | in the unit tests only | 96.7% lines, 98.3% branches | `make coverage` |
+| line and branch coverage of `rtl/`, every test of both builds, the large build's top-level cases included | 90% or more | 96.7% lines, 98.4% branches, merged with the small build | the same run | `make coverage-large`, run once |
+| cover points of the test plan, hit at least once | every point | 66 of 66 | 66 of 66 | `make coverage`, `make coverage-large` |
 | solver coefficients against SciPy, worst over 10 matrices per regularized condition up to 1e6 | -70 dB or less | -116.3 dB at 1e6, -150.1 dB or better up to 1e5 | the same unit | `make solver-accuracy` (`make test` runs 3 matrices per condition as `solver_accuracy`) |
 | Farrow filter, worst band-averaged error in the occupied band over the 64 delays | -46.0 dB or less (alignment section) | -69.4 dB | -69.4 dB | `make test` (`farrow_coeffs`) |
 | Farrow filter, worst error at any frequency up to 0.30 of the DPD rate over the 64 delays | -40.0 dB or less (alignment section) | -44.5 dB (-32.8 dB at 0.40) | the same filter | `make test` (`farrow_coeffs`) |
 | error low-pass, gain up to 0.40 of the DPD rate and from 0.46 to 0.50 | within ±0.05 dB, 30 dB down or more (error stage section) | -0.040 to +0.040 dB, -32.8 dB | the same filter | `make test` (`error_lowpass_coeffs`; `unit_obs_model` on tones: +0.040 dB at 0.30, -33.3 dB at 0.47) |
-| closed-loop main-lobe NMSE and ACLR within 6 iterations, design's own loop on the testbench plant, N = 8,064, trials of four captures, beams 0 (untapered) and 1 (tapered) of every chain on back-to-back schedules, set on air after the sixth iteration, over one feed period | -35 dB, -40 dBc | not run (four chains in one simulation of many hours) | -42.4 dB, -40.2 dBc; -47.2 dB, -43.1 dBc | `make closed-loop` (small half) |
+| closed-loop main-lobe NMSE and ACLR within 6 iterations, design's own loop on the testbench plant, N = 8,064, trials of four captures, beams 0 (untapered) and 1 (tapered) of every chain on back-to-back schedules, set on air after the sixth iteration, over one feed period | -35 dB, -40 dBc | not run (one adapted beam a chain, estimated at 2.5 to 3.2 hours on an otherwise idle machine) | -42.4 dB, -40.2 dBc; -47.2 dB, -43.1 dBc | `make closed-loop` (small half) |
 | the same, reference model with the engine's formats bit for bit on the testbench plant, N = 8,064, four captures an iteration, trials judged per port over four captures, every set measured on the same eight streams of 76,800 samples, beam 0 (untapered) and beam 1 (tapered) | -35 dB, -40 dBc | -42.4 dB, -41.2 dBc; -48.2 dB, -44.6 dBc | -42.2 dB, -40.1 dBc; -48.0 dB, -43.2 dBc | `make closed-loop-model` |
 | worst setup slack at 491.52 MHz, slow corner, before placement | 0 or more | +334.9 ps (4.43 M cells) | +592.2 ps (0.43 M cells, before the capture and adaptation RTL) | `make synth`, `make synth BUILD=small` |
-| planted one-line RTL faults caught | 30, at most 2 waived | 28 killed, 2 waived | the same run | `make mutants` |
+| planted one-line RTL faults caught | 30, at most 2 waived | 28 of the 30 drawn rows killed, 2 waived; the 2 rows restored from the first table proved equivalent in both builds | the same run | `make mutants` |
 | routed units of the small build, worst setup and hold slack over both corners, route violations | 0 or more, none | not run | 10 units routed, all pass: worst +366.1 ps setup (`lbg_align_select`) and +20.5 ps hold (`lbg_gmp_branch`), none | `make pnr-<unit>` for `lbg_regs`, `lbg_magnitude`, `lbg_recip`, `lbg_gmp_branch`, `lbg_align_mac`, `lbg_align_select`, `lbg_solver_conv`, `lbg_adapt_store_arb`, `lbg_fp32_fma` and `lbg_cfr_cpg` (the last laid out under the earlier constraints, timed under the present ones); `make pnr-table` |
+| synthesized netlist from X in Icarus, every tvalid, tready, pready, pslverr and irq known after reset | every control output known | not applicable | not run on `lbg_top` (its netlist needs `make synth BUILD=small`, about 3.5 h); passes on the netlists of `lbg_regs` (3,918 cells, 200 random APB transfers) and `lbg_chain` (403,823 cells) | `make netlist-x NETLIST_TOP=lbg_regs`, `make netlist-x NETLIST_TOP=lbg_chain` |
+| synthesized netlist, one top-level case with beam switches (`tx_off_edges`) | passes | not applicable | not run | `make netlist-test` |
 
 The CFR figures come from the design's DAC output in simulation, on 15 OFDM symbols (large) and
 31 (small) of the team's own generated signals. The solver figure comes from the solver's unit
@@ -145,21 +147,29 @@ python3 dv/run_tests.py -k 'top_small_*'   # a subset of the tests
 `make lint` runs Verilator `-Wall` and slang on both builds, `make elab` reads both builds into
 Yosys and fails on a latch, a combinational loop, an undriven or a multiply driven net, and
 `make test` runs the unit testbenches, the top-level cases of both builds against the NumPy
-reference model, and the measurements above. `make coverage` rebuilds the unit testbenches and
-the small build's top-level testbench with line, branch and user coverage, reruns their tests
-and fails under 90% of the RTL's lines or branches or when a cover point of the test plan has
-no hit (`make coverage-large` adds the large build's top-level cases, outside CI). `make formal`
+reference model, and the measurements above. The unit testbenches and the small build's
+top-level testbench that `make test` runs are built with line, branch and user coverage, and
+each run writes its own data file. `make coverage` runs `make test` and then only merges that
+data. It fails under 90% of the RTL's lines or branches, when a cover point of the test plan
+has no hit, or when a test of those builds failed or wrote no data (`make coverage-large`
+builds the large build's top-level testbench with coverage as well and merges every test,
+outside CI). `make formal`
 runs the SymbiYosys proofs of the FIFO, the skid buffer, and the beam store and switcher at
 2 beams and 4-entry LUTs (full proofs, except the switch timing and lane selects, bounded at 28
 and 50 clocks, and the full-size switcher's preload and LUT invariants, bounded at 80), a full
 proof at FIFO depths 4 and 3, with one and two beats per input beat, that the chain's credit
 gate and output queue lose and repeat no beat from `s_axis_tx` to `m_axis_dac` and keep moving
-while the DAC is ready, and the simulation of their concurrent forms. `make mutants` plants the 30 faults of
-`dv/mutants/mutants.rst`, drawn by unit of `rtl/` with a seeded `shuf`, in copies, runs each
-against its test and prints the counts of each unit. It all needs Verilator 5, slang, Yosys with `read_slang`,
+while the DAC is ready, and the simulation of their concurrent forms. `make mutants` plants
+the 32 faults of `dv/mutants/mutants.rst` in copies (30 drawn by unit of `rtl/` with a seeded
+`shuf` and 2 restored from the first table), runs each against its test or repeats its
+equivalence proof, and prints the counts of each unit. It all needs Verilator 5, slang, Yosys with `read_slang`,
 SymbiYosys, Python 3 with NumPy, SciPy and softfloatpy. `make solver-accuracy` runs the full
 solver accuracy sweep, `make closed-loop-model` the reference model's closed loop (about an
-hour of one core per build), and `make closed-loop` the design's closed loop on both builds.
+hour of one core per build), and `make closed-loop` the design's closed loop on both builds:
+the small build with both beams and the large build with one adapted beam a chain (beam 0 on
+chains 0 and 2, beam 1 on chains 1 and 3), all four chains transmitting both beams, on
+`make sim`'s simulators. `make netlist-x` and `make netlist-test` simulate a synthesized
+netlist in Icarus on lean models of the PDK's cells (`doc/synthesis.rst`).
 
 ## Layout
 
