@@ -249,7 +249,7 @@ one to four clocks either side, do not hit ``cov_switch_on_commit``.
      - ``unit_beam``, ``top_small_loop_rollback``
    * - ``cov_op_refused``
      - an adaptation op answered with ``ok`` = 0, such as a Reserve with no spare
-     - ``unit_beam``, ``top_small_loop_spares``
+     - ``unit_beam``, ``top_small_loop_spares``, ``top_small_loop_maptrial_refused``
    * - ``cov_force_accept``
      - a FORCE accept executes
      - ``unit_beam``, ``top_small_loop_force``
