@@ -155,9 +155,10 @@ The whole small build is far past what the flow routes in reasonable time, so th
 unit by unit (``PNR_UNITS``), each unit taking its sources from the small build's list and its
 constraints from the same config and SDC. A unit of more than about 60,000 cells is laid out
 through its leaf modules, and the quality monitor, which has no leaves, at a reduced filter
-size. ``lbg_obs_model`` and ``lbg_neq_basis`` are just past that size and have neither leaves
-nor a size parameter, so they are laid out whole, which needs about 19 GB each. The table
-gives the choice for every unit of the unit list.
+size. ``lbg_neq_basis`` is just past that size and has neither leaves nor a size parameter,
+so it is laid out whole, which needs about 19 GB. ``lbg_obs_model`` is laid out through its
+error low-pass ``lbg_obs_lowpass``, its only leaf with logic of its own. The table gives the
+choice for every unit of the unit list.
 
 .. list-table::
    :header-rows: 1
@@ -176,8 +177,8 @@ gives the choice for every unit of the unit list.
      - whole
      - 13,250 to 28,257
    * - ``lbg_obs_model``
-     - whole, as one of the last runs, because it has no leaf modules
-     - 64,573
+     - ``lbg_obs_lowpass``
+     - 120,065 (``lbg_obs_lowpass`` 48,126)
    * - ``lbg_align``
      - ``lbg_align_mac`` (one of the correlator's MACs), ``lbg_align_gain``,
        ``lbg_align_select`` and ``lbg_farrow``
@@ -420,23 +421,23 @@ the pulse macro's read enable. The reset tree, timed from the port, is part of t
 
 The following units of ``PNR_UNITS`` have no layout on the present RTL.
 
-- ``lbg_farrow``, ``lbg_obs_model``, ``lbg_adapt_reader``, ``lbg_adapt_ctrl``,
-  ``lbg_adapt_ctrl_regs``, ``lbg_adapt_regs``, ``lbg_solver_decode`` and ``lbg_solver_seq``
-  were not laid out, because the 16-tap Farrow filter, the error low-pass, the processing
-  windows, the edge-lag rejection and the solver's vector register files change their RTL. An
-  earlier layout of ``lbg_adapt_reader`` was stopped by the machine running out of memory in
-  detailed routing, at 8 GB.
+- ``lbg_solver_issue`` (17,701 cells and ten ``fakeregfile_128x64`` macros) has no finished
+  layout. Its detailed routing needs more than 10 GB. Two runs were ended by the machine
+  running out of memory in the router's first pass, at 8.1 GB and at 10.3 GB beside other
+  runs, and one was stopped in the second pass at 9.8 GB, with 6,917 violations left after the
+  first. A fourth run, resumed from the global route, has not finished.
+- ``lbg_align_gain``, ``lbg_hb_interp``, ``lbg_beam_switcher``, ``lbg_solver_decode``,
+  ``lbg_solver_seq``, ``lbg_adapt_ctrl_regs``, ``lbg_obs_lowpass``, ``lbg_neq_mac``,
+  ``lbg_adapt_regs``, ``lbg_capture``, ``lbg_adapt_reader``, ``lbg_lut_compiler``,
+  ``lbg_beam_store``, ``lbg_quality`` (``Taps = 2``), ``lbg_farrow``, ``lbg_adapt_ctrl`` and
+  ``lbg_cfr_detect`` have no finished layout, because the shared machine routes only one of
+  them at a time beside ``lbg_solver_issue``. An earlier layout of ``lbg_adapt_reader``, on
+  older RTL, was ended by the machine running out of memory in detailed routing, at 8 GB.
 - ``lbg_neq_basis`` (63,220 cells) was not laid out, because a layout of its size needs about
   19 GB, more than the shared machine leaves free.
-- ``lbg_cfr_detect``, ``lbg_align_gain``,
-  ``lbg_hb_interp``, ``lbg_beam_switcher``, ``lbg_neq_mac``, ``lbg_lut_compiler``,
-  ``lbg_beam_store``, ``lbg_capture`` and ``lbg_quality`` (``Taps = 2``) have no finished
-  layout yet.
-
-The first layout of ``lbg_solver_issue`` (``make pnr-lbg_solver_issue``), whose vector
-registers now sit in ten ``fakeregfile_128x64`` macros, was ended by the machine running out of
-memory in detailed routing, where it had reached 8 GB beside the other runs, so it has no
-result yet.
+- The equalizer, the error stage and the queues of ``lbg_obs_model`` (71,939 of its 120,065
+  cells) sit in the module itself, which has no size parameter, so only its low-pass is laid
+  out and they have no layout.
 
 .. list-table:: Adaptation units alone, slow corner setup and fast corner hold, before placement
    :header-rows: 1
@@ -482,20 +483,20 @@ result yet.
      - +809.6
      - +30.8
    * - ``make synth BUILD=small SYN_TOP=lbg_obs_model``
-     - 64,573
+     - 120,065
      - 0
-     - +40.6
+     - +109.0
      - +30.8
 
 None of these units depends on the build's chain, beam or lane counts, so the small build's
 list serves both. Their worst setup paths are the multiplier stages (the FMA's 12x12 partial
 products, the 18x16 correlation products of the alignment, the 17x18 channel-filter products of
 the quality monitor, the accumulator's 16x16 MAC products), the solver's issue check through its
-queue pop, and the compiler's FMA result split. The two worst paths of ``lbg_obs_model`` start
-at its equalizer-tap and weight ports and end in its first multiplier stage. A unit run delays
-every input by 20 % of the period, while in the block ``lbg_adapt_regs`` drives those ports
-straight from its job-settings flops, so the block's path is a flop-to-multiplier stage like the
-others. In the synthesis of the large build no path of ``lbg_obs_model`` is among the ten worst, whose
+queue pop, and the compiler's FMA result split. The worst paths of ``lbg_obs_model`` start
+at its equalizer-tap and reader ports and end in the equalizer's first multiplier stage. A unit
+run delays every input by 20 % of the period, while in the block ``lbg_adapt_regs`` drives the
+tap ports straight from its job-settings flops, so the block's path is a flop-to-multiplier
+stage like the others. In the synthesis of the large build no path of ``lbg_obs_model`` is among the ten worst, whose
 slack is +334.9 ps or more. The accumulator's cells are mostly its 83,000 flops of sums and
 their read multiplexers.
 
