@@ -370,6 +370,16 @@ synthesis of the large build spends about 70 minutes in ABC, about half of it on
      - 0
      - 1 h 38 min
      - passed
+   * - ``make pnr-lbg_align_gain``
+     - ``lbg_align_gain``
+     - 15,998
+     - +524.1
+     - +62.7
+     - +1,337.7
+     - +31.1
+     - 0
+     - 1 h 59 min
+     - passed
    * - ``make pnr-lbg_fp32_fma``
      - ``lbg_fp32_fma``
      - 12,798
@@ -396,7 +406,7 @@ time adds up the wall time of the flow's steps from their logs, without the fina
 ``syn/sta.tcl``. The rows above the last two are runs of ``make pnr-<unit> NUM_CORES=2`` on
 the present RTL and constraints, up to three at a time on the shared 8-core machine, so their
 times were taken under load. Most of each run is detailed routing, and the largest process of
-a run peaked at 1.7 GB (``lbg_solver_conv``) to 4.5 GB (``lbg_gmp_branch``). The last two
+a run peaked at 1.7 GB (``lbg_solver_conv``) to 5.7 GB (``lbg_align_gain``). The last two
 rows come from earlier runs whose step logs were not kept, so their flow time is not recorded;
 each of them took between 1.5 and 2 hours. No unit in the table has an unrouted net or a
 router violation, and no endpoint fails at either corner.
@@ -409,6 +419,7 @@ above are from that second timing, and its layout has not been repeated.
 In the units with a multiplier the worst setup path at the slow corner is a multiplier stage:
 the gain products of ``lbg_gmp_branch`` (``gain_s28`` to ``product_s29``, 30 cells deep), the
 correlation products of ``lbg_align_mac`` (``b_i_s1`` to ``product_ii_s2``, 30 cells deep),
+the gain products of ``lbg_align_gain`` (``factor_a0_q`` to ``product_0_q``, 27 cells deep),
 the squares of ``lbg_magnitude`` (``in_data_q1`` to ``square_q_q2``, 25 cells deep) and of
 the seed in ``lbg_recip`` (``seed_q5`` to ``square_q6``, 28 cells deep), the
 12x12 partial products of ``lbg_fp32_fma_sum`` (22 cells deep) and the pulse products of the
@@ -426,7 +437,7 @@ The following units of ``PNR_UNITS`` have no layout on the present RTL.
   running out of memory in the router's first pass, at 8.1 GB and at 10.3 GB beside other
   runs, and one was stopped in the second pass at 9.8 GB, with 6,917 violations left after the
   first. A fourth run, resumed from the global route, has not finished.
-- ``lbg_align_gain``, ``lbg_hb_interp``, ``lbg_beam_switcher``, ``lbg_solver_decode``,
+- ``lbg_hb_interp``, ``lbg_beam_switcher``, ``lbg_solver_decode``,
   ``lbg_solver_seq``, ``lbg_adapt_ctrl_regs``, ``lbg_obs_lowpass``, ``lbg_neq_mac``,
   ``lbg_adapt_regs``, ``lbg_capture``, ``lbg_adapt_reader``, ``lbg_lut_compiler``,
   ``lbg_beam_store``, ``lbg_quality`` (``Taps = 2``), ``lbg_farrow``, ``lbg_adapt_ctrl`` and
