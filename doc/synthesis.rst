@@ -157,8 +157,7 @@ constraints from the same config and SDC. A unit of more than about 60,000 cells
 through its leaf modules, and the quality monitor, which has no leaves, at a reduced filter
 size. ``lbg_neq_basis`` is just past that size and has neither leaves nor a size parameter,
 so it is laid out whole, which needs about 19 GB. ``lbg_obs_model`` is laid out through its
-error low-pass ``lbg_obs_lowpass``, its only leaf with logic of its own. The table gives the
-choice for every unit of the unit list.
+error low-pass ``lbg_obs_lowpass``. The table gives the choice for every unit of the unit list.
 
 .. list-table::
    :header-rows: 1
