@@ -135,23 +135,22 @@ tests as known failures without failing the run.
      - ``make pnr`` lays out the units of ``PNR_UNITS`` one by one (``doc/synthesis.rst`` gives
        the list and which large units go through their leaves or at a reduced size). Of them
        ``lbg_regs``, ``lbg_magnitude``, ``lbg_recip``, ``lbg_gmp_branch``, ``lbg_align_mac``,
-       ``lbg_align_select``, ``lbg_solver_conv``, ``lbg_adapt_store_arb`` and ``lbg_fp32_fma``
-       have been routed under
-       the present constraints and pass at both corners, and ``lbg_cfr_cpg`` was routed under the
-       earlier ones and passes when timed under the present ones. ``lbg_farrow``,
-       ``lbg_obs_model``, ``lbg_adapt_reader``, ``lbg_adapt_ctrl``, ``lbg_adapt_ctrl_regs``,
-       ``lbg_adapt_regs``, ``lbg_solver_decode``, ``lbg_solver_seq`` and ``lbg_solver_issue``
-       have no layout on their present RTL. The first layout of ``lbg_solver_issue`` (17,701
-       cells and ten register-file macros, ``make synth BUILD=small SYN_TOP=lbg_solver_issue``
-       gives +287.0 ps of setup slack) was ended by the machine running out of memory in
-       detailed routing at 8 GB. ``lbg_cfr_detect``, ``lbg_align_gain``,
-       ``lbg_hb_interp``, ``lbg_beam_switcher``, ``lbg_neq_mac``, ``lbg_lut_compiler``,
-       ``lbg_beam_store``, ``lbg_capture`` and ``lbg_quality`` have no finished layout yet.
+       ``lbg_align_select``, ``lbg_align_gain``, ``lbg_solver_conv``, ``lbg_adapt_store_arb``
+       and ``lbg_fp32_fma`` have been routed under the present constraints and pass at both
+       corners, and ``lbg_cfr_cpg`` was routed under the earlier ones and passes when timed
+       under the present ones. ``lbg_solver_issue`` (17,701 cells and ten register-file macros)
+       has no finished layout, because its detailed routing needs more than 10 GB: two runs
+       were ended by the machine running out of memory at 8.1 and 10.3 GB, and the router's
+       first pass leaves 6,917 violations. ``lbg_hb_interp``, ``lbg_beam_switcher``,
+       ``lbg_solver_decode``, ``lbg_solver_seq``, ``lbg_adapt_ctrl_regs``, ``lbg_obs_lowpass``,
+       ``lbg_neq_mac``, ``lbg_adapt_regs``, ``lbg_capture``, ``lbg_adapt_reader``,
+       ``lbg_lut_compiler``, ``lbg_beam_store``, ``lbg_quality``, ``lbg_farrow``,
+       ``lbg_adapt_ctrl`` and ``lbg_cfr_detect`` have no layout on the present RTL.
        ``lbg_neq_basis`` (63,220 cells) has no leaf modules and no size parameter, so it is laid
-       out whole, which needs about 19 GB, and ``lbg_obs_model`` with its error low-pass (about
-       102,600 generic cells) is past what the flow routes in reasonable time whole, while its
-       low-pass ``lbg_obs_lowpass`` (about 35,300) is a leaf of its own. Neither build has been
-       laid out whole, because both are far past the size the flow routes in reasonable time.
+       out whole, which needs about 19 GB. ``lbg_obs_model`` (120,065 cells) is laid out only
+       through its low-pass ``lbg_obs_lowpass``, so its own equalizer, error stage and queues
+       (71,939 cells) have no layout. Neither build has been laid out whole, because both are
+       far past the size the flow routes in reasonable time.
    * - netlist runs
      - not run
      - ``make netlist-x`` and ``make netlist-test`` have not been run on the netlist of the
