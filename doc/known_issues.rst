@@ -139,9 +139,12 @@ tests as known failures without failing the run.
        and ``lbg_fp32_fma`` have been routed under the present constraints and pass at both
        corners, and ``lbg_cfr_cpg`` was routed under the earlier ones and passes when timed
        under the present ones. ``lbg_solver_issue`` (17,701 cells and ten register-file macros)
-       has no finished layout, because its detailed routing needs more than 10 GB: two runs
-       were ended by the machine running out of memory at 8.1 and 10.3 GB, and the router's
-       first pass leaves 6,917 violations. ``lbg_hb_interp``, ``lbg_beam_switcher``,
+       routes with every net routed and no router violation and meets setup at both corners
+       (+48.9 ps), but misses hold at the fast corner by 2.7 ps on one endpoint, a flop that
+       drives a macro's write address with no cell between them (``make
+       pnr-lbg_solver_issue``, resumed from the global route of a run that the machine ended
+       by running out of memory). A hold margin or a hold repair after routing has not been
+       tried, and its detailed routing needs more than 10 GB. ``lbg_hb_interp``, ``lbg_beam_switcher``,
        ``lbg_solver_decode``, ``lbg_solver_seq``, ``lbg_adapt_ctrl_regs``, ``lbg_obs_lowpass``,
        ``lbg_neq_mac``, ``lbg_adapt_regs``, ``lbg_capture``, ``lbg_adapt_reader``,
        ``lbg_lut_compiler``, ``lbg_beam_store``, ``lbg_quality``, ``lbg_farrow``,

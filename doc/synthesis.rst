@@ -379,6 +379,16 @@ synthesis of the large build spends about 70 minutes in ABC, about half of it on
      - 0
      - 1 h 59 min
      - passed
+   * - ``make pnr-lbg_solver_issue``
+     - ``lbg_solver_issue``
+     - 20,381 and 10 macros
+     - +48.9
+     - +52.9
+     - +657.1
+     - -2.7
+     - 0
+     - 1 h 50 min
+     - failed
    * - ``make pnr-lbg_fp32_fma``
      - ``lbg_fp32_fma``
      - 12,798
@@ -408,7 +418,8 @@ times were taken under load. Most of each run is detailed routing, and the large
 a run peaked at 1.7 GB (``lbg_solver_conv``) to 5.7 GB (``lbg_align_gain``). The last two
 rows come from earlier runs whose step logs were not kept, so their flow time is not recorded;
 each of them took between 1.5 and 2 hours. No unit in the table has an unrouted net or a
-router violation, and no endpoint fails at either corner.
+router violation. No endpoint fails at either corner, except one hold endpoint of
+``lbg_solver_issue`` at the fast corner.
 
 The ``lbg_cfr_cpg`` layout was made under the earlier constraints, which put a false path on
 ``rst_n`` and no input delay, and its routed design was then timed again with ``syn/sta.tcl``
@@ -429,13 +440,21 @@ deep). In ``lbg_solver_conv`` it is a flop driving an output port, and in
 flops with at most two cells between them, except in the CPG, where it runs from a flop into
 the pulse macro's read enable. The reset tree, timed from the port, is part of these checks.
 
+``lbg_solver_issue`` (17,701 cells and ten ``fakeregfile_128x64`` macros before placement)
+routes with every net routed and no router violation, and meets setup at both corners (+48.9
+ps at the slow corner, from the issue queue's head to its pop), but one hold endpoint fails at
+the fast corner by 2.7 ps: ``flight_q[1][179]`` straight into the write address of one
+register-file macro (``waddr_in[3]``), with no cell between them. A flop that drives a macro
+pin directly leaves nothing in the RTL to change, so the fix lies in the layout (a hold margin
+or a hold repair after routing), which has not been tried. Its detailed routing needs more than 10 GB: two runs were
+ended by the machine running out of memory in the router's first pass, at 8.1 GB and 10.3 GB
+beside other runs, and one was stopped in the second pass at 9.8 GB, with 6,917 violations
+left after the first. The run in the table was resumed from the global route of the one
+ended at 10.3 GB and took five router passes to reach no violation, so its flow time adds the
+steps before the route from that run.
+
 The following units of ``PNR_UNITS`` have no layout on the present RTL.
 
-- ``lbg_solver_issue`` (17,701 cells and ten ``fakeregfile_128x64`` macros) has no finished
-  layout. Its detailed routing needs more than 10 GB. Two runs were ended by the machine
-  running out of memory in the router's first pass, at 8.1 GB and at 10.3 GB beside other
-  runs, and one was stopped in the second pass at 9.8 GB, with 6,917 violations left after the
-  first. A fourth run, resumed from the global route, has not finished.
 - ``lbg_hb_interp``, ``lbg_beam_switcher``, ``lbg_solver_decode``,
   ``lbg_solver_seq``, ``lbg_adapt_ctrl_regs``, ``lbg_obs_lowpass``, ``lbg_neq_mac``,
   ``lbg_adapt_regs``, ``lbg_capture``, ``lbg_adapt_reader``, ``lbg_lut_compiler``,
