@@ -123,13 +123,12 @@ tests as known failures without failing the run.
        cover points. Verilator also counts no hit on functions that are evaluated only at
        elaboration and on some ``return`` lines, so its line figures are pessimistic.
    * - CI run time on two cores
-     - not measured
-     - ``.ci/run`` has not been timed on two cores on this code. A clean run on two cores took
-       105 minutes before the 16-tap filter, the low-pass and their cases were added, against
-       CI's limit of 120, and the clean run on this code took about 70 minutes on eight cores
-       shared with layout and simulation runs. The new cases add to the test and coverage runs,
-       so a two-core machine may run past the limit until the coverage run stops repeating the
-       tests of ``make test``.
+     - close to its limit
+     - A clean ``.ci/run`` on two cores (``taskset -c 0,1``, a clean clone, an empty HOME, the
+       other six cores running layouts for most of it) took 83 minutes on the code before the
+       last layout and document changes: 59 minutes of ``make test``, under a minute of
+       ``make coverage`` and 18 minutes of ``make mutants``. That is under the 100 minutes
+       aimed at, with 17 minutes to spare for new cases, against CI's limit of 120.
    * - layout
      - partly run
      - ``make pnr`` lays out the units of ``PNR_UNITS`` one by one (``doc/synthesis.rst`` gives

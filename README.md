@@ -147,6 +147,9 @@ make sim SIM_BUILD=small   # top-level testbench, then build/sim_small/Vlbg_tb +
 python3 dv/run_tests.py -k 'top_small_*'   # a subset of the tests
 ```
 
+A clean `.ci/run` takes 83 minutes on two cores (`taskset -c 0,1`, a clean clone, an empty
+HOME), of which `make test` takes 59 and `make mutants` 18, against CI's limit of 120.
+
 `make lint` runs Verilator `-Wall` and slang on both builds, `make elab` reads both builds into
 Yosys and fails on a latch, a combinational loop, an undriven or a multiply driven net, and
 `make test` runs the unit testbenches, the top-level cases of both builds against the NumPy
