@@ -134,8 +134,8 @@ tests as known failures without failing the run.
      - ``make pnr`` lays out the units of ``PNR_UNITS`` one by one (``doc/synthesis.rst`` gives
        the list and which large units go through their leaves or at a reduced size). Of them
        ``lbg_regs``, ``lbg_magnitude``, ``lbg_recip``, ``lbg_gmp_branch``, ``lbg_align_mac``,
-       ``lbg_align_select``, ``lbg_align_gain``, ``lbg_solver_conv``, ``lbg_adapt_store_arb``
-       and ``lbg_fp32_fma`` have been routed under the present constraints and pass at both
+       ``lbg_align_select``, ``lbg_align_gain``, ``lbg_solver_conv``, ``lbg_solver_seq``,
+       ``lbg_adapt_ctrl_regs``, ``lbg_adapt_store_arb`` and ``lbg_fp32_fma`` have been routed under the present constraints and pass at both
        corners, and ``lbg_cfr_cpg`` was routed under the earlier ones and passes when timed
        under the present ones. ``lbg_solver_issue`` (17,701 cells and ten register-file macros)
        routes with every net routed and no router violation and meets setup at both corners
@@ -144,7 +144,7 @@ tests as known failures without failing the run.
        pnr-lbg_solver_issue``, resumed from the global route of a run that the machine ended
        by running out of memory). A hold margin or a hold repair after routing has not been
        tried, and its detailed routing needs more than 10 GB. ``lbg_hb_interp``, ``lbg_beam_switcher``,
-       ``lbg_solver_decode``, ``lbg_solver_seq``, ``lbg_adapt_ctrl_regs``, ``lbg_obs_lowpass``,
+       ``lbg_solver_decode``, ``lbg_obs_lowpass``,
        ``lbg_neq_mac``, ``lbg_adapt_regs``, ``lbg_capture``, ``lbg_adapt_reader``,
        ``lbg_lut_compiler``, ``lbg_beam_store``, ``lbg_quality``, ``lbg_farrow``,
        ``lbg_adapt_ctrl`` and ``lbg_cfr_detect`` have no layout on the present RTL.

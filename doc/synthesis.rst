@@ -379,6 +379,26 @@ synthesis of the large build spends about 70 minutes in ABC, about half of it on
      - 0
      - 1 h 59 min
      - passed
+   * - ``make pnr-lbg_solver_seq``
+     - ``lbg_solver_seq``
+     - 2,271
+     - +738.8
+     - +99.7
+     - +1,346.1
+     - +43.3
+     - 0
+     - 12 min
+     - passed
+   * - ``make pnr-lbg_adapt_ctrl_regs``
+     - ``lbg_adapt_ctrl_regs``
+     - 3,251
+     - +924.4
+     - +86.6
+     - +1,099.4
+     - +39.3
+     - 0
+     - 14 min
+     - passed
    * - ``make pnr-lbg_solver_issue``
      - ``lbg_solver_issue``
      - 20,381 and 10 macros
@@ -412,10 +432,12 @@ synthesis of the large build spends about 70 minutes in ABC, about half of it on
 
 ``syn/pnr_table.py`` writes this table from the run folders (``make pnr-table``). Its flow
 time adds up the wall time of the flow's steps from their logs, without the final timing by
-``syn/sta.tcl``. The rows above the last two are runs of ``make pnr-<unit> NUM_CORES=2`` on
-the present RTL and constraints, up to three at a time on the shared 8-core machine, so their
-times were taken under load. Most of each run is detailed routing, and the largest process of
-a run peaked at 1.7 GB (``lbg_solver_conv``) to 5.7 GB (``lbg_align_gain``). The last two
+``syn/sta.tcl``. The rows above the last two are runs of ``make pnr-<unit> NUM_CORES=2`` (3
+for ``lbg_solver_seq`` and ``lbg_adapt_ctrl_regs``, 4 for ``lbg_solver_issue``) on the present
+RTL and constraints, up to four at a time on the shared 8-core machine, so most of their times
+were taken under load. Most of each run is detailed routing, and the largest process of a run
+peaked at 1.7 GB (``lbg_solver_conv``) to 5.7 GB (``lbg_align_gain``), and at 10.3 GB and more
+for ``lbg_solver_issue``. The last two
 rows come from earlier runs whose step logs were not kept, so their flow time is not recorded;
 each of them took between 1.5 and 2 hours. No unit in the table has an unrouted net or a
 router violation. No endpoint fails at either corner, except one hold endpoint of
@@ -436,7 +458,9 @@ the seed in ``lbg_recip`` (``seed_q5`` to ``square_q6``, 28 cells deep), the
 CPG (30 cells deep). In ``lbg_regs`` it is the read multiplexer into ``prdata`` (10 cells
 deep). In ``lbg_solver_conv`` it is a flop driving an output port, and in
 ``lbg_adapt_store_arb`` the path from the input ``ctrl_arb_op`` through 4 cells to the output
-``arb_ctrl_taken``, which carries both port budgets. The worst hold paths run between two
+``arb_ctrl_taken``, which carries both port budgets. In ``lbg_solver_seq`` it is the phase decode into
+the column counter (16 cells deep), and in ``lbg_adapt_ctrl_regs`` the window request port into
+the iteration timeout (9 cells deep). The worst hold paths run between two
 flops with at most two cells between them, except in the CPG, where it runs from a flop into
 the pulse macro's read enable. The reset tree, timed from the port, is part of these checks.
 
@@ -456,7 +480,7 @@ steps before the route from that run.
 The following units of ``PNR_UNITS`` have no layout on the present RTL.
 
 - ``lbg_hb_interp``, ``lbg_beam_switcher``, ``lbg_solver_decode``,
-  ``lbg_solver_seq``, ``lbg_adapt_ctrl_regs``, ``lbg_obs_lowpass``, ``lbg_neq_mac``,
+  ``lbg_obs_lowpass``, ``lbg_neq_mac``,
   ``lbg_adapt_regs``, ``lbg_capture``, ``lbg_adapt_reader``, ``lbg_lut_compiler``,
   ``lbg_beam_store``, ``lbg_quality`` (``Taps = 2``), ``lbg_farrow``, ``lbg_adapt_ctrl`` and
   ``lbg_cfr_detect`` have no finished layout, because the shared machine routes only one of
