@@ -134,25 +134,25 @@ tests as known failures without failing the run.
      - ``make pnr`` lays out the units of ``PNR_UNITS`` one by one (``doc/synthesis.rst`` gives
        the list and which large units go through their leaves or at a reduced size). Of them
        ``lbg_regs``, ``lbg_magnitude``, ``lbg_recip``, ``lbg_gmp_branch``, ``lbg_align_mac``,
-       ``lbg_align_select``, ``lbg_align_gain``, ``lbg_solver_conv``, ``lbg_solver_seq``,
-       ``lbg_adapt_ctrl_regs``, ``lbg_adapt_store_arb`` and ``lbg_fp32_fma`` have been routed under the present constraints and pass at both
+       ``lbg_align_select``, ``lbg_align_gain``, ``lbg_solver_conv``, ``lbg_solver_decode``,
+       ``lbg_solver_seq``, ``lbg_adapt_ctrl_regs``, ``lbg_adapt_store_arb`` and
+       ``lbg_fp32_fma`` have been routed under the present constraints and pass at both
        corners, and ``lbg_cfr_cpg`` was routed under the earlier ones and passes when timed
-       under the present ones. ``lbg_solver_issue`` (17,701 cells and ten register-file macros)
-       routes with every net routed and no router violation and meets setup at both corners
-       (+48.9 ps), but misses hold at the fast corner by 2.7 ps on one endpoint, a flop that
-       drives a macro's write address with no cell between them (``make
-       pnr-lbg_solver_issue``, resumed from the global route of a run that the machine ended
-       by running out of memory). A hold margin or a hold repair after routing has not been
-       tried, and its detailed routing needs more than 10 GB. ``lbg_hb_interp``, ``lbg_beam_switcher``,
-       ``lbg_solver_decode``, ``lbg_obs_lowpass``,
-       ``lbg_neq_mac``, ``lbg_adapt_regs``, ``lbg_capture``, ``lbg_adapt_reader``,
-       ``lbg_lut_compiler``, ``lbg_beam_store``, ``lbg_quality``, ``lbg_farrow``,
-       ``lbg_adapt_ctrl`` and ``lbg_cfr_detect`` have no layout on the present RTL.
-       ``lbg_neq_basis`` (63,220 cells) has no leaf modules and no size parameter, so it is laid
-       out whole, which needs about 19 GB. ``lbg_obs_model`` (120,065 cells) is laid out only
-       through its low-pass ``lbg_obs_lowpass``, so its own equalizer, error stage and queues
-       (71,939 cells) have no layout. Neither build has been laid out whole, because both are
-       far past the size the flow routes in reasonable time.
+       under the present ones. ``lbg_solver_issue`` (17,701 cells and ten register-file
+       macros) routes with every net routed and no router violation and meets setup at both
+       corners (+48.9 ps), but misses hold at the fast corner by 2.7 ps on one endpoint, a flop
+       that drives a macro's write address with no cell between them (``make
+       pnr-lbg_solver_issue``, resumed from the global route of a run that the machine ended by
+       running out of memory). A hold margin or a hold repair after routing has not been tried,
+       and its detailed routing needs more than 10 GB. ``lbg_hb_interp``,
+       ``lbg_beam_switcher``, ``lbg_obs_lowpass``, ``lbg_neq_mac``, ``lbg_adapt_regs``,
+       ``lbg_capture``, ``lbg_adapt_reader``, ``lbg_lut_compiler``, ``lbg_beam_store``,
+       ``lbg_quality``, ``lbg_farrow``, ``lbg_adapt_ctrl`` and ``lbg_cfr_detect`` have no
+       layout on the present RTL. ``lbg_neq_basis`` (63,220 cells) has no leaf modules and no
+       size parameter, so it is laid out whole, which needs about 19 GB. ``lbg_obs_model``
+       (120,065 cells) is laid out only through its low-pass ``lbg_obs_lowpass``, so its own
+       equalizer, error stage and queues (71,939 cells) have no layout. Neither build has been
+       laid out whole, because both are far past the size the flow routes in reasonable time.
    * - netlist runs
      - not run
      - ``make netlist-x`` and ``make netlist-test`` have not been run on the netlist of the

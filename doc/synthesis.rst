@@ -399,6 +399,16 @@ synthesis of the large build spends about 70 minutes in ABC, about half of it on
      - 0
      - 14 min
      - passed
+   * - ``make pnr-lbg_solver_decode``
+     - ``lbg_solver_decode``
+     - 1,151
+     - +350.1
+     - +912.7
+     - +831.7
+     - +860.7
+     - 0
+     - 7 min
+     - passed
    * - ``make pnr-lbg_solver_issue``
      - ``lbg_solver_issue``
      - 20,381 and 10 macros
@@ -460,7 +470,9 @@ deep). In ``lbg_solver_conv`` it is a flop driving an output port, and in
 ``lbg_adapt_store_arb`` the path from the input ``ctrl_arb_op`` through 4 cells to the output
 ``arb_ctrl_taken``, which carries both port budgets. In ``lbg_solver_seq`` it is the phase decode into
 the column counter (16 cells deep), and in ``lbg_adapt_ctrl_regs`` the window request port into
-the iteration timeout (9 cells deep). The worst hold paths run between two
+the iteration timeout (9 cells deep). ``lbg_solver_decode`` has no flop of its own, so its
+worst setup path runs from the column input port to the stream output port through 16 cells,
+under both port budgets. The worst hold paths run between two
 flops with at most two cells between them, except in the CPG, where it runs from a flop into
 the pulse macro's read enable. The reset tree, timed from the port, is part of these checks.
 
@@ -479,11 +491,10 @@ steps before the route from that run.
 
 The following units of ``PNR_UNITS`` have no layout on the present RTL.
 
-- ``lbg_hb_interp``, ``lbg_beam_switcher``, ``lbg_solver_decode``,
-  ``lbg_obs_lowpass``, ``lbg_neq_mac``,
+- ``lbg_hb_interp``, ``lbg_beam_switcher``, ``lbg_obs_lowpass``, ``lbg_neq_mac``,
   ``lbg_adapt_regs``, ``lbg_capture``, ``lbg_adapt_reader``, ``lbg_lut_compiler``,
   ``lbg_beam_store``, ``lbg_quality`` (``Taps = 2``), ``lbg_farrow``, ``lbg_adapt_ctrl`` and
-  ``lbg_cfr_detect`` have no finished layout, because the shared machine routes only one of
+  ``lbg_cfr_detect`` have no finished layout, because the shared machine routed only one of
   them at a time beside ``lbg_solver_issue``. An earlier layout of ``lbg_adapt_reader``, on
   older RTL, was ended by the machine running out of memory in detailed routing, at 8 GB.
 - ``lbg_neq_basis`` (63,220 cells) was not laid out, because a layout of its size needs about
