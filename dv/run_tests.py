@@ -125,8 +125,9 @@ def main():
     LOG_DIR.mkdir(parents=True, exist_ok=True)
 
     # A full run starts the results and the coverage data afresh, a selection replaces its own
-    results = {} if not args.select else read_results()
-    last_seconds = {name: seconds for name, (_, seconds, _) in read_results().items()}
+    previous = read_results()
+    results = dict(previous) if args.select else {}
+    last_seconds = {name: seconds for name, (_, seconds, _) in previous.items()}
     if not args.select:
         shutil.rmtree(COVERAGE_DATA, ignore_errors=True)
     for test in tests:
