@@ -66,7 +66,7 @@ COVERAGE_FLAGS ?= --coverage-line --coverage-user dv/coverage.vlt
 COVERAGE_TOP ?= small
 
 # $(call verilate,MDIR,BINARY,COVERED,ARGUMENTS): a plain build removes what a coverage build left
-verilate = $(if $(and $(COVERAGE_FLAGS),$(3)), \
+verilate = mkdir -p $(1) && $(if $(and $(COVERAGE_FLAGS),$(3)), \
 	$(VERILATOR) $(VERILATOR_SIM_FLAGS) $(COVERAGE_FLAGS) --Mdir $(1) -o $(2).real $(4) \
 	  && install -m 755 dv/coverage_wrapper.sh $(1)/$(2), \
 	if [ -e $(1)/$(2).real ]; then rm -f $(1)/$(2) $(1)/$(2).real; fi; \

@@ -102,8 +102,9 @@ word that the same clock writes is not allowed, because the macros do not define
 bound assertion checks it).
 
 The flow refuses any inferred memory above ``SYNTH_MEMORY_MAX_BITS``. We raise that limit to
-8,192 bits because the seed tables of ``lbg_recip`` are inferred as 512 by 15 constant ROMs,
-which map to logic, not to flops. The macro libraries have a single corner, so the macros
+16,384 bits because two constant tables are inferred as ROMs, which map to logic, not to
+flops: the seed tables of ``lbg_recip`` (512 by 15) and the phase table of ``lbg_farrow`` (64
+phases of 16 taps, 15,552 bits once Yosys has dropped its constant bits). The macro libraries have a single corner, so the macros
 show the same timing at both corners.
 
 Running

@@ -21,10 +21,11 @@ export SYNTH_HIERARCHICAL = 1
 export SYNTH_SLANG_ARGS = --disable-instance-caching=false
 export ADDER_MAP_FILE :=
 
-# The reciprocal seed tables (512 x 15 constant ROMs) are inferred as memories but map to
-# logic, so the memory limit is raised above them. Every RAM of 4096 bits or more is a macro
-# behind the wrapper.
-export SYNTH_MEMORY_MAX_BITS = 8192
+# The reciprocal seed tables (512 x 15) and the Farrow phase table (64 x 16 taps of 18 bits,
+# 15,552 bits after Yosys drops its constant bits) are constant ROMs that Yosys infers as
+# memories but maps to logic, so the memory limit is raised above them. Every RAM of 4096 bits
+# or more is a macro behind the wrapper.
+export SYNTH_MEMORY_MAX_BITS = 16384
 
 # Macros behind lbg_ram_1rw and lbg_ram_1r1w
 LBG_MACROS = fakeram7_256x256 fakeram7_128x64 fakeram7_256x32 fakeregfile_64x64 \
