@@ -164,8 +164,11 @@ including its delay in samples.
 Chain enable and flow control
 -----------------------------
 
-A chain is enabled by its bit in ``CHAIN_ENABLE``. While it is disabled ``s_axis_tx_tready``
-and ``m_axis_dac_tvalid`` are low, queued output is discarded and its history is cleared. A
+A chain is enabled by its bit in ``CHAIN_ENABLE``, which the chain registers, so an enable
+or a disable takes effect one clock after the bit changes. While it is disabled
+``s_axis_tx_tready`` and ``m_axis_dac_tvalid`` are low, queued output is discarded and its
+history is cleared. An input beat accepted in the clock in which the bit falls is dropped,
+like every beat in flight at the disable. A
 chain leaves reset, and is enabled, in the TX-off state with no active coefficient half, so
 it outputs zeros until its first beam command switches.
 
