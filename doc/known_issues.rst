@@ -209,11 +209,17 @@ tests as known failures without failing the run.
        ``REFUSED_COUNT``. By reasoning it cannot happen: the TARGET slot is moved back only by
        the control's own Free, the store sets a beam on trial only on the control's MapTrial,
        and REMAP and FORCE are refused while the job runs. This is not proven, so the path
-       stays. The small build's top-level case ``loop_maptrial_refused`` makes the store refuse
-       one MapTrial by a force in the testbench and checks the Free, the beam IDLE on its old
-       set, ``REFUSED_COUNT`` and that nothing is committed. A compile write that the store
-       refuses has no test (the compiler's error branch in ``lbg_adapt_ctrl`` is not hit in
-       ``make coverage-large``).
+       stays. Two top-level cases of the small build make the store refuse an op by a force in
+       the testbench. ``loop_maptrial_refused`` refuses one MapTrial, and
+       ``loop_compile_refused`` the compile write of entry 40, so the compile ends with an
+       error. Both check against the reference model the Free, the TARGET slot
+       FREE with what the compile wrote (entries 0 to 39 and the old words above in the
+       second case), the beam IDLE on its old set, ``LOOP_STATUS``, ``REFUSED_COUNT``, no
+       interrupt bit and that nothing is committed, and then that the next iteration goes on
+       trial. Both pass. The coverage figures in the README predate the second case. The
+       compiler section leaves its saturation count undefined after an error, so the model
+       predicts a refused compile write only for a compile with no saturated entry, and what
+       the control counts for a saturating compile that ends with an error is not tested.
    * - edge lags
      - weakness
      - A capture whose integer lag lies on lag 0 or 63 of the search is rejected, so a true

@@ -108,6 +108,15 @@ Adaptation loop
        which stays on air. ``REFUSED_COUNT`` advances, no interrupt bit is set, nothing is committed
        and no trial starts. The next iteration then puts its set on trial in the same spare
      - DR-15
+   * - ``loop_compile_refused`` (small build only, from ``dv/model/gen_refusal_case.py``)
+     - the same force refuses the compile write of entry 40 of the first set, with the spare
+       loaded with known words first. The compile stops there, and the TARGET slot is freed
+       holding the compiled entries 0 to 39 and its old entries 40 to 63 (read back bit for
+       bit). The beam is IDLE on its old set, which stays on air, with its generation and its
+       reference unchanged, ``LOOP_STATUS`` reads 0, ``REFUSED_COUNT`` advances and no other
+       counter, no interrupt bit is set and nothing is committed. The next iteration then
+       compiles a whole set into the same spare and puts it on trial
+     - DR-15
    * - ``loop_obs_watchdog``, ``loop_iteration_traffic``
      - a stalled observation ended by the capture watchdog with the loop on, and an iteration
        with DAC backpressure and input gaps outside the capture windows
@@ -249,7 +258,8 @@ one to four clocks either side, do not hit ``cov_switch_on_commit``.
      - ``unit_beam``, ``top_small_loop_rollback``
    * - ``cov_op_refused``
      - an adaptation op answered with ``ok`` = 0, such as a Reserve with no spare
-     - ``unit_beam``, ``top_small_loop_spares``, ``top_small_loop_maptrial_refused``
+     - ``unit_beam``, ``top_small_loop_spares``, ``top_small_loop_maptrial_refused``,
+       ``top_small_loop_compile_refused``
    * - ``cov_force_accept``
      - a FORCE accept executes
      - ``unit_beam``, ``top_small_loop_force``

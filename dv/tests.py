@@ -212,14 +212,15 @@ for _build in ("large", "small"):
                       "dv/tests/cases/regs_reset_values.txt", 2, 3),
              build=TOP_BUILD[_build]))
 
-# A MapTrial that the testbench makes the beam store refuse, from its own case generator
-REFUSAL_CASE = "loop_maptrial_refused"
-TESTS.append(
-    Test(f"top_small_{REFUSAL_CASE}",
-         "python3 dv/model/gen_refusal_case.py --build small && "
-         + _top_run("small", f"top_small_{REFUSAL_CASE}", f"build/cases/small/{REFUSAL_CASE}",
-                    1, 1),
-         build=TOP_BUILD["small"]))
+# A MapTrial and a compile write that the testbench makes the beam store refuse, from their own
+# case generator
+REFUSAL_CASES = ["loop_maptrial_refused", "loop_compile_refused"]
+for _case in REFUSAL_CASES:
+    TESTS.append(
+        Test(f"top_small_{_case}",
+             f"python3 dv/model/gen_refusal_case.py --build small --case {_case} && "
+             + _top_run("small", f"top_small_{_case}", f"build/cases/small/{_case}", 1, 1),
+             build=TOP_BUILD["small"]))
 
 # Register bank against the register table, and the package, header and table kept in step
 REGS_UNIT = {"large": "build/unit_regs/Vtb", "small": "build/unit_regs_small/Vtb"}

@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Generates the top-level case of a MapTrial that the beam store refuses."""
+"""Generates the top-level cases of a MapTrial and a compile write that the beam store refuses."""
 
 import argparse
 import sys
@@ -8,65 +8,106 @@ from pathlib import Path
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 
 import gen_cases  # noqa: E402
-from lbg_model import adapt_ctrl, hb  # noqa: E402
+from lbg_model import adapt_ctrl, hb, stimulus  # noqa: E402
 from lbg_model.params import BUILDS, CAPTURE_STATE_IDLE  # noqa: E402
 
-CASE = "loop_maptrial_refused"
+# The compile write refused, past the hold index of these captures, so the slot keeps compiled
+# entries on both sides of h and old ones above the refused write
+REFUSED_ENTRY = 40
 
 
-def map_trial_refused(control, chain, outcome):
-    """The control model after a job whose MapTrial the store refused. The job has run as one
-    interrupted after its compile, so the beam is IDLE on its old set and the control has freed
-    the TARGET slot, which keeps the compiled words, and REFUSED_COUNT has advanced with no
-    interrupt bit set."""
-    assert outcome.kind == adapt_ctrl.INTERRUPTED and outcome.words is not None, outcome.kind
-    assert not outcome.saturated
-    control.stores[chain].contents[outcome.target] = outcome.words
-    control.count("REFUSED_COUNT")
-
-
-def loop_maptrial_refused(gen):
+def refused_iteration(gen, sc, refusal, label):
+    """One iteration whose op the store refuses, checked against the control model."""
     a = 1
-    cfg = gen.loop_config()
-    spare = gen.loop_spare(0)
-    sc = gen.loop_scenario(CASE, "the beam store refuses the MapTrial of a compiled set, the "
-                           "TARGET slot is freed and the beam stays on its set, then the next "
-                           "iteration goes on trial", 1450, cfg, [a], 34000)
     case, c, control = sc.case, sc.c, sc.control
     store = control.stores[c]
-    sc.begin()
+    spare = gen.loop_spare(0)
     map_before = store.map_word(a)
-    case.op(f"refuse {c} maptrial 1", "the store refuses the next MapTrial")
-    (win, measurement, outcome), = sc.part([dict(beam=a, interrupted=True)])
-    assert outcome.target == spare
-    map_trial_refused(control, c, outcome)
+    (win, measurement, outcome), = sc.part([dict(beam=a)])
+    assert outcome.kind == adapt_ctrl.REFUSED and outcome.target == spare, outcome.kind
+    assert not outcome.saturated
     gen.loop_wait_cleanup(case)
-    case.op(f"refused {c} 1", "one MapTrial refused by force")
+    case.op(f"refused {c} 1", f"one {refusal} refused by force")
     assert store.map_word(a) == map_before and store.state[spare] == adapt_ctrl.SLOT_FREE
     assert control.beam_state(c, a) == adapt_ctrl.IDLE and not store.on_trial(a)
+    case.rd(adapt_ctrl.LOOP_STATUS, control.loop_status(), 0x1FFF,
+            "no job, no iteration, no cleanup")
     sc.results(0, measurement, "the capture of the refused iteration")
     gen.slot_status(case, 0, CAPTURE_STATE_IDLE, 0, False, "released by the control")
-    sc.check([a], "MapTrial refused: TARGET freed, beam IDLE on its set, nothing committed")
-    sc.readback(spare, "compiled_unmapped")
+    sc.check([a], f"{refusal} refused: TARGET freed, beam IDLE on its set, nothing committed")
+    sc.readback(spare, label)
+    return outcome
+
+
+def next_iteration(gen, sc):
+    a = 1
+    case, c = sc.case, sc.c
+    spare = gen.loop_spare(0)
     (win, measurement, outcome), = sc.part([dict(beam=a)])
     assert outcome.kind == adapt_ctrl.ON_TRIAL and outcome.target == spare
     sc.wait_beam(a, "the next iteration goes on trial")
     case.op(f"refused {c} 1", "no further refusal")
     sc.check([a], "on trial after the refusal")
     sc.readback(spare, "on_trial")
+
+
+def loop_maptrial_refused(gen):
+    name = "loop_maptrial_refused"
+    sc = gen.loop_scenario(name, "the beam store refuses the MapTrial of a compiled set, the "
+                           "TARGET slot is freed and the beam stays on its set, then the next "
+                           "iteration goes on trial", 1450, gen.loop_config(), [1], 34000)
+    sc.begin()
+    sc.control.refuse(sc.c, adapt_ctrl.REFUSE_MAP_TRIAL)
+    sc.case.op(f"refuse {sc.c} maptrial 1", "the store refuses the next MapTrial")
+    refused_iteration(gen, sc, "MapTrial", "compiled_unmapped")
+    next_iteration(gen, sc)
     sc.finish()
+
+
+def loop_compile_refused(gen):
+    name = "loop_compile_refused"
+    spare = gen.loop_spare(0)
+    sc = gen.loop_scenario(name, f"the beam store refuses the compile write of entry "
+                           f"{REFUSED_ENTRY}, the compile stops, the TARGET slot is freed with "
+                           "the entries written before it and the beam stays on its set, then "
+                           "the next iteration goes on trial", 1452, gen.loop_config(), [1],
+                           34000)
+    case, c, control = sc.case, sc.c, sc.control
+
+    # known old words in the spare, so the entries the compile never wrote can be read back
+    old = stimulus.pa_inverse_lut(sc.rng)
+    control.load(c, spare, old)
+    sc.begin(before=lambda case: case.load_lut(c, spare, old))
+    control.refuse(c, adapt_ctrl.REFUSE_WRITE, REFUSED_ENTRY)
+    case.op(f"refuse {c} write 1 {REFUSED_ENTRY}",
+            f"the store refuses the compile write of entry {REFUSED_ENTRY}")
+    outcome = refused_iteration(gen, sc, "compile write", "partly_compiled")
+    kept = adapt_ctrl.lut_words(old)
+    assert outcome.words[REFUSED_ENTRY:] == kept[REFUSED_ENTRY:]
+    assert outcome.words[REFUSED_ENTRY - 1] != kept[REFUSED_ENTRY - 1]
+    assert outcome.k_max + 1 < REFUSED_ENTRY, outcome.k_max
+    sc.meta["refused_entry"] = REFUSED_ENTRY
+    sc.meta["k_max"] = outcome.k_max
+    next_iteration(gen, sc)
+    sc.finish()
+
+
+CASES = {"loop_maptrial_refused": loop_maptrial_refused,
+         "loop_compile_refused": loop_compile_refused}
 
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--out", default=str(gen_cases.DEFAULT_ROOT), help="root of build/cases")
     parser.add_argument("--build", choices=sorted(BUILDS), action="append")
+    parser.add_argument("--case", choices=sorted(CASES), action="append")
     args = parser.parse_args()
 
     coeffs = hb.coefficients_from_spec()
     for build_name in args.build or sorted(BUILDS):
         generator = gen_cases.Generator(build_name, args.out, coeffs)
-        loop_maptrial_refused(generator)
+        for name in args.case or sorted(CASES):
+            CASES[name](generator)
         for folder in generator.written:
             print(f"wrote {folder}")
     return 0

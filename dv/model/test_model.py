@@ -1135,6 +1135,40 @@ def ctrl_nonfinite_solve():
 
 
 @test
+def ctrl_refused_store_ops():
+    x = fake_x()
+    measurement = fake_measurement(-2560, -3000, 6000)
+    lut = gmp.identity_lut()
+    spare = adapt_ctrl.lut_words(stimulus.pa_inverse_lut(np.random.default_rng(2)))
+    plain = adapt_ctrl.Control("small", ctrl_config())
+    plain.load(0, 1, lut)
+    full = plain.job(adapt_ctrl.Capture(0, 1, 0, x, measurement)).words
+    for op, entry in ((adapt_ctrl.REFUSE_WRITE, 37), (adapt_ctrl.REFUSE_WRITE, 0),
+                      (adapt_ctrl.REFUSE_MAP_TRIAL, 0)):
+        control = adapt_ctrl.Control("small", ctrl_config())
+        control.load(0, 1, lut)
+        control.stores[0].contents[8] = list(spare)
+        control.refuse(0, op, entry)
+        outcome = control.job(adapt_ctrl.Capture(0, 1, 0, x, measurement))
+        assert outcome.kind == adapt_ctrl.REFUSED and outcome.target == 8, outcome.kind
+        # the compile wrote entries 0 to entry-1 before the refused Write, and all of them
+        # before a refused MapTrial
+        written = 64 if op == adapt_ctrl.REFUSE_MAP_TRIAL else entry
+        assert outcome.words == full[:written] + spare[written:]
+        assert control.stores[0].contents[8] == outcome.words
+        store = control.stores[0]
+        assert store.state[8] == adapt_ctrl.SLOT_FREE and store.map_word(1) == 1
+        assert not store.on_trial(1) and control.beam_state(0, 1) == adapt_ctrl.IDLE
+        assert control.iteration is None and control.valid_bits(0, 1) == 1
+        assert {k: v for k, v in control.counts.items() if v} == {"REFUSED_COUNT": 1}
+        assert not control.irq and control.solve_status == 0 and not control.refusals
+        # the next iteration reserves the same spare and goes on trial
+        again = control.job(adapt_ctrl.Capture(0, 1, 0, x, measurement))
+        assert again.kind == adapt_ctrl.ON_TRIAL and again.target == 8 and again.words == full
+        assert control.counts["TRIAL_COUNT"] == 1 and control.counts["REFUSED_COUNT"] == 1
+
+
+@test
 def compiler_holds_the_update_above_k_max():
     rng = np.random.default_rng(11)
     old = [[(int(rng.integers(-20000, 20000)), int(rng.integers(-20000, 20000)))

@@ -9,7 +9,8 @@ module lbg_tb_force (
   // answers. Holding it low over that span refuses the op the way the store refuses any op its
   // state forbids: ok = 0 in the answer and nothing changed. The force is applied and released
   // on falling edges, away from the store's own clock edge, and released by a reset, after
-  // which no answer comes.
+  // which no answer comes. The first refuse_skip matching ops pass, so a case can pick one
+  // compile write by its entry.
   for (genvar chain = 0; chain < NumChains; chain++) begin : g_chain
     logic requested;
     logic answered;
@@ -31,7 +32,9 @@ module lbg_tb_force (
         forcing = 1'b1;
       end
       armed = 1'b0;
-      if (requested && rst_n && lbg_tb_force_pkg::refuse_left[chain] != 0) begin
+      if (requested && rst_n && lbg_tb_force_pkg::refuse_skip[chain] != 0) begin
+        lbg_tb_force_pkg::refuse_skip[chain]--;
+      end else if (requested && rst_n && lbg_tb_force_pkg::refuse_left[chain] != 0) begin
         armed = 1'b1;
         lbg_tb_force_pkg::refuse_left[chain]--;
         lbg_tb_force_pkg::refused[chain]++;

@@ -3,6 +3,7 @@ package lbg_tb_force_pkg;
   import lbg_pkg::*;
 
   lbg_store_op_e refuse_op[NumChains];
+  int unsigned refuse_skip[NumChains];
   int unsigned refuse_left[NumChains];
   int unsigned refused[NumChains];
 
@@ -10,6 +11,7 @@ package lbg_tb_force_pkg;
     op = StoreOpMapTrial;
     case (name)
       "maptrial": op = StoreOpMapTrial;
+      "write": op = StoreOpWrite;
       default: return 1'b0;
     endcase
     return 1'b1;

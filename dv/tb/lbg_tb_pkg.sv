@@ -1518,9 +1518,10 @@ package lbg_tb_pkg;
           "fw": firmware.run(where, args);
           "refuse": begin
             if (valid_chain(chain, where)) begin
-              if (lbg_tb_force_pkg::parse_op(args[1], lbg_tb_force_pkg::refuse_op[chain]))
+              if (lbg_tb_force_pkg::parse_op(args[1], lbg_tb_force_pkg::refuse_op[chain])) begin
                 lbg_tb_force_pkg::refuse_left[chain] = args[2].atoi();
-              else lbg_tb_log::error($sformatf("%s: unknown store op %s", where, args[1]));
+                lbg_tb_force_pkg::refuse_skip[chain] = args[3].atoi();
+              end else lbg_tb_log::error($sformatf("%s: unknown store op %s", where, args[1]));
             end
           end
           "refused": begin

@@ -37,6 +37,11 @@ PIVOT_FAIL = "pivot fail"
 NONFINITE = "nonfinite"
 NOT_ADAPTED = "not adapted"
 INTERRUPTED = "interrupted"
+REFUSED = "refused"
+
+# Store ops of a job that the beam store can refuse
+REFUSE_WRITE = "write"
+REFUSE_MAP_TRIAL = "maptrial"
 
 
 # Iteration arithmetic
@@ -363,6 +368,7 @@ class Control:
         self.irq = set()
         self.solve_status = 0
         self.history = []
+        self.refusals = {}
 
     def beam_state(self, chain, beam):
         return self.state.get((chain, beam), IDLE)
@@ -435,6 +441,34 @@ class Control:
         return int(job) | 2 | (it.chain << 2) | (it.beam << 4) | (it.captures << 9)
 
     # jobs
+
+    def refuse(self, chain, op, entry=0):
+        """The chain's beam store refuses one op of a later job: its MapTrial, or the compile
+        Write of the given entry. The store does so only when the TARGET slot or the beam is
+        not in the state that the control keeps for it, which a testbench brings about by
+        force."""
+        assert op in (REFUSE_WRITE, REFUSE_MAP_TRIAL), op
+        assert 0 <= entry < compiler.LUT_ENTRIES and (op == REFUSE_WRITE or entry == 0)
+        self.refusals[chain] = (op, entry)
+
+    def _refused(self, cap, result, source, written, saturated, opened, k_max):
+        """A compile that ended with an error or a MapTrial answered with ok = 0: the control
+        frees the TARGET slot, which keeps the words that the compile wrote, the beam is IDLE
+        on the slot its iteration measured and REFUSED_COUNT advances with no interrupt bit."""
+        it = self.iteration
+        store = self.stores[cap.chain]
+        old = store.contents.get(it.target)
+        if len(written) == compiler.LUT_ENTRIES:
+            store.contents[it.target] = list(written)
+        elif old is not None:
+            store.contents[it.target] = list(written) + old[len(written):]
+        else:
+            store.contents.pop(it.target, None)
+        self._drop_iteration()
+        self.count("REFUSED_COUNT")
+        return Outcome(REFUSED, target=it.target, source=source, solve=result,
+                       words=store.contents.get(it.target), saturated=saturated, opened=opened,
+                       k_max=k_max)
 
     def job(self, capture, interrupted=False):
         """One job. interrupted stands for an abort or a chain disable while the solver or the
@@ -570,8 +604,20 @@ class Control:
                            k_max=k_max)
         source = store.map[cap.beam]
         words, saturated = compiler.compile_slot(store.contents[source], result.coef, k_max)
+        refusal, entry = self.refusals.get(cap.chain, (None, 0))
+        if refusal is not None:
+            del self.refusals[cap.chain]
+        if refusal == REFUSE_WRITE:
+            # the compiler stops at the refused Write with entries 0 to entry-1 written, and its
+            # saturation count is not defined then, so we predict only a compile with none
+            if saturated:
+                raise ValueError("the saturation count of a compile that ends with an error "
+                                 "is not defined")
+            return self._refused(cap, result, source, words[:entry], 0, opened, k_max)
         if saturated:
             self.count("SATURATION_COUNT", IRQ_LOOP_SATURATION)
+        if refusal == REFUSE_MAP_TRIAL:
+            return self._refused(cap, result, source, words, saturated, opened, k_max)
         store.contents[it.target] = words
         store.map_trial(cap.beam, it.target)
         self.iteration = None
