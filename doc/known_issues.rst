@@ -228,13 +228,6 @@ tests as known failures without failing the run.
        the signal in the small build (-64 dB without the filter), and the loop fits that ripple
        into the memory taps. The model's test of a distortion-free plant
        (``ctrl_distortion_free_plant_gives_no_update``) allows 96 LSB of update for it.
-   * - apply-pass end in the engine
-     - weakness
-     - The alignment section puts the last apply beat N + 51 + R + 15 clocks after the apply
-       pulse, which is N + 89 with the engine's reader, while the engine's clock count, taken
-       from the design, has it N + 88 clocks after the clock of the pulse. No top-level test
-       checks the end of the apply pass, so the one-clock difference in the two sections'
-       counting is not settled.
    * - test-only model repair
      - weakness
      - The reference model has no operation for an abort during a measurement. Its interrupted

@@ -45,6 +45,13 @@ that bear on a finding.
        low-pass acts on the tones
      - DR-24
 
+The engine's bound checker (``lbg_adapt_chk``) checks the end of every apply pass against the
+clock count of the engine section. The last apply beat must come exactly at the clock given
+there when no firmware buffer read and no beat held by the error stage delays the pass, and
+never sooner otherwise. In the small build the measured captures of the ``adapt_``
+cases and the trial captures of the ``loop_`` cases meet the exact count, and the accumulated
+captures, whose beats the error stage holds, meet the bound.
+
 Adaptation loop
 ---------------
 

@@ -308,9 +308,10 @@ phases by the formula of the alignment section, with the reader's 23 clocks from
 request to its beat 0, which gives W = 11,005 + N + sum of d, the sum being taken over the six
 refinement steps (0 to 6). A capture whose done has the edge flag set ends in D. Otherwise the
 apply pulse follows in D+21, and the apply pass sends its last beat (processed sample N + 17)
-N + 88 clocks after the clock of the pulse. The error stage takes that beat at once and gives
-the main-lobe beat of processed sample N - 1 19 clocks later (error stage), and the quality
-monitor is done 25 clocks after that, in R. Altogether
+N + 88 clocks after the clock of the pulse (N + 51 + 23 + 14 by the alignment section), in
+D + 109 + N. The error stage takes that beat at once and gives the main-lobe beat of processed
+sample N - 1 19 clocks later (error stage), and the quality monitor is done 25 clocks after
+that, in R. Altogether
 
 .. code-block:: text
 
@@ -332,7 +333,11 @@ monitor is done 25 clocks after that, in R. Altogether
 
 The search works on 1,024 samples whatever N, so a short capture costs more than half of a long
 one. A low ``capture_adapt_rd_ready`` (a firmware buffer read) adds about one clock for every
-clock it is low while a pass is being read.
+clock it is low while a pass is being read. An error stage that holds an apply beat, as it does
+for a capture that is accumulated, makes the apply pass longer too. The checker bound to the
+engine (``lbg_adapt_chk``) asserts that the last apply beat comes exactly at the clock above
+when ``capture_adapt_rd_ready`` stays high and the error stage takes every apply beat in the
+clock it is offered, from the pulse to that beat, and that it never comes sooner.
 
 Registers and windows
 ~~~~~~~~~~~~~~~~~~~~~

@@ -622,10 +622,16 @@ pulse,
 
 clocks, where d is the step's 0 or 1. The first request is taken 2 clocks after the start. With
 M = 1024, R = 4 and N = 8,064 this is 18,860 to 18,866 clocks, about 2.3 clocks a processed
-sample, and 11,820 to 11,826 clocks (11.5 a sample) for N = 1,024. When the observation model
-takes every beat at once, the last apply beat is sent N + 51 + R + 15 clocks after the apply
-pulse and ``align_adapt_busy`` is low from the next clock. The unit test
-(``dv/unit/align/run_align.py``) checks both counts on two gapless captures.
+sample, and 11,820 to 11,826 clocks (11.5 a sample) for N = 1,024.
+
+The apply pass request is taken 2 clocks after the apply pulse. When the observation model
+takes every beat at once, each apply beat leaves the unit 13 clocks after the unit took the
+reader beat that completes it, so the last apply beat is sent N + 51 + R + 14 clocks after the
+clock of the apply pulse, and ``align_adapt_busy`` is low from the next clock. For example a pulse in clock 100
+with N = 1,024 and R = 4 gives the last apply beat in clock 1,193. A reader with gaps or an
+observation model that holds a beat only makes it later. The unit test
+(``dv/unit/align/run_align.py``) checks both counts on two gapless captures, and on every other
+capture that the last apply beat is not sent sooner and that busy falls in the clock after it.
 
 Implementation
 ~~~~~~~~~~~~~~

@@ -19,6 +19,7 @@ bind lbg_adapt lbg_adapt_chk u_adapt_chk (
     .align_reader_req        (align_reader_req),
     .reader_align_req_ready  (reader_align_req_ready),
     .align_start             (align_start_q),
+    .align_count             (cfg_engine_count),
     .align_apply             (align_apply_q),
     .align_adapt_done        (align_adapt_done),
     .align_adapt_edge        (align_adapt_edge),

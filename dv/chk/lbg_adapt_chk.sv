@@ -7,41 +7,42 @@ module lbg_adapt_chk
 #(
     parameter int unsigned WinMaxClocks = 4
 ) (
-    input logic                                               clk,
-    input logic                                               rst_n,
-    input lbg_capture_head_t                                  capture_adapt_head,
-    input logic                                               adapt_capture_head_ready,
-    input logic              [CaptureSlots-1:0]               adapt_capture_busy,
-    input logic              [CaptureSlots-1:0]               adapt_capture_release,
-    input logic              [   NumChains-1:0][NumBeams-1:0] adapt_capture_decline,
-    input lbg_cap_rd_req_t                                    adapt_capture_rd_req,
-    input logic                                               capture_adapt_rd_ready,
-    input lbg_cap_rd_rsp_t                                    capture_adapt_rd_rsp,
-    input lbg_win_req_t                                       regs_adapt_win_req,
-    input lbg_win_rsp_t                                       adapt_regs_win_rsp,
-    input lbg_pass_req_t                                      adapt_reader_req,
-    input logic                                               reader_adapt_req_ready,
-    input lbg_pass_beat_t                                     reader_adapt_beat,
-    input logic                                               adapt_reader_beat_ready,
-    input lbg_pass_req_t                                      align_reader_req,
-    input logic                                               reader_align_req_ready,
-    input logic                                               align_start,
-    input logic                                               align_apply,
-    input logic                                               align_adapt_done,
-    input logic                                               align_adapt_edge,
-    input logic                                               align_adapt_busy,
-    input lbg_pass_beat_t                                     align_model_beat,
-    input logic                                               model_align_beat_ready,
-    input lbg_ml_beat_t                                       model_quality_beat,
-    input logic                                               quality_adapt_done,
-    input lbg_xe_beat_t                                       model_accum_beat,
-    input logic                                               accum_ready,
-    input logic                                               hist_owner,
-    input logic                                               measuring,
-    input logic                                               loop_enable,
-    input logic              [CaptureSlots-1:0]               ctrl_busy,
-    input logic                                               aligning,
-    input logic                                               applying
+    input logic                                                 clk,
+    input logic                                                 rst_n,
+    input lbg_capture_head_t                                    capture_adapt_head,
+    input logic                                                 adapt_capture_head_ready,
+    input logic              [  CaptureSlots-1:0]               adapt_capture_busy,
+    input logic              [  CaptureSlots-1:0]               adapt_capture_release,
+    input logic              [     NumChains-1:0][NumBeams-1:0] adapt_capture_decline,
+    input lbg_cap_rd_req_t                                      adapt_capture_rd_req,
+    input logic                                                 capture_adapt_rd_ready,
+    input lbg_cap_rd_rsp_t                                      capture_adapt_rd_rsp,
+    input lbg_win_req_t                                         regs_adapt_win_req,
+    input lbg_win_rsp_t                                         adapt_regs_win_rsp,
+    input lbg_pass_req_t                                        adapt_reader_req,
+    input logic                                                 reader_adapt_req_ready,
+    input lbg_pass_beat_t                                       reader_adapt_beat,
+    input logic                                                 adapt_reader_beat_ready,
+    input lbg_pass_req_t                                        align_reader_req,
+    input logic                                                 reader_align_req_ready,
+    input logic                                                 align_start,
+    input logic              [ProcCountWidth-1:0]               align_count,
+    input logic                                                 align_apply,
+    input logic                                                 align_adapt_done,
+    input logic                                                 align_adapt_edge,
+    input logic                                                 align_adapt_busy,
+    input lbg_pass_beat_t                                       align_model_beat,
+    input logic                                                 model_align_beat_ready,
+    input lbg_ml_beat_t                                         model_quality_beat,
+    input logic                                                 quality_adapt_done,
+    input lbg_xe_beat_t                                         model_accum_beat,
+    input logic                                                 accum_ready,
+    input logic                                                 hist_owner,
+    input logic                                                 measuring,
+    input logic                                                 loop_enable,
+    input logic              [  CaptureSlots-1:0]               ctrl_busy,
+    input logic                                                 aligning,
+    input logic                                                 applying
 );
 
   localparam int unsigned WinCountWidth = $clog2(WinMaxClocks + 1);
@@ -285,6 +286,69 @@ module lbg_adapt_chk
       align_model_beat
   ))
   else $error("lbg_align: apply beat changed before it was taken");
+
+  // Apply pass end. Beyond N the pass takes its 51 extra beats, the reader's 23 clocks from a
+  // taken request to beat 0 and 14 clocks of the alignment's request and output pipeline. Only
+  // a firmware buffer read or an error stage that holds a beat can delay the last beat.
+  localparam int unsigned ApplyEndClocks = 2 * ApplyMargin + 15 + 23 + 14;
+
+  logic                             apply_open_q;
+  logic                             apply_stalled_q;
+  logic        [ProcCountWidth-1:0] apply_count_q;
+  int unsigned                      apply_clocks_q;
+  int unsigned                      apply_end;
+  logic                             apply_last_taken;
+
+  assign apply_last_taken = align_model_beat.valid && model_align_beat_ready &&
+      align_model_beat.last;
+  assign apply_end = int'(apply_count_q) + ApplyEndClocks;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      apply_open_q <= 1'b0;
+      apply_stalled_q <= 1'b0;
+      apply_count_q <= '0;
+      apply_clocks_q <= 0;
+    end else begin
+      if (align_start) begin
+        apply_count_q <= align_count;
+      end
+      if (align_apply) begin
+        apply_open_q <= 1'b1;
+        apply_stalled_q <= !capture_adapt_rd_ready;
+        apply_clocks_q <= 1;
+      end else if (apply_open_q) begin
+        apply_stalled_q <= apply_stalled_q || !capture_adapt_rd_ready ||
+            (align_model_beat.valid && !model_align_beat_ready);
+        apply_clocks_q <= apply_clocks_q + 1;
+        if (apply_last_taken) begin
+          apply_open_q <= 1'b0;
+        end
+      end
+    end
+  end
+
+  apply_end_exact :
+  assert property (@(posedge clk) disable iff (!rst_n || !active_q)
+      apply_open_q && apply_last_taken && !apply_stalled_q |-> apply_clocks_q == apply_end)
+  else
+    $error(
+        "lbg_adapt: last apply beat %0d clocks after the pulse, not N + %0d = %0d",
+        apply_clocks_q,
+        ApplyEndClocks,
+        apply_end
+    );
+
+  apply_end_bound :
+  assert property (@(posedge clk) disable iff (!rst_n || !active_q)
+      apply_open_q && apply_last_taken |-> apply_clocks_q >= apply_end)
+  else
+    $error(
+        "lbg_adapt: last apply beat %0d clocks after the pulse, before N + %0d = %0d",
+        apply_clocks_q,
+        ApplyEndClocks,
+        apply_end
+    );
 
   // Quality monitor, which is never stalled
   quality_done_applying :

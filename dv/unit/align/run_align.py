@@ -33,7 +33,7 @@ CORR_OVERHEAD = 36
 REFINE_OVERHEAD = 25
 GAIN_OVERHEAD = 53
 APPLY_BEATS = 2 * APPLY_MARGIN + FILL_BEATS
-APPLY_OVERHEAD = 15
+APPLY_OVERHEAD = 14
 
 
 @dataclass
@@ -206,8 +206,8 @@ def search_lag(u, o):
 def check_case(case, fields, ideal, search, apply_path, log):
     """Error messages of one case."""
     errors = []
-    (lag, frac, g_re, g_im, g_exp, i_re, i_im, i_exp, no_peak, no_gain, clocks, apply_clocks,
-     straddles, edge) = fields
+    (lag, frac, g_re, g_im, g_exp, i_re, i_im, i_exp, no_peak, no_gain, clocks, apply_last,
+     busy_tail, straddles, edge) = fields
     position = 64 * lag + frac
 
     # Edge flag from the integer lag of the search, where that lag is clear
@@ -268,15 +268,22 @@ def check_case(case, fields, ideal, search, apply_path, log):
             if nmse > limit:
                 errors.append(f"apply NMSE {nmse:.1f} dB above {limit:.1f} dB")
 
+    # The last apply beat comes exactly at its clock without gaps and never earlier with them,
+    # and busy falls in the clock after it
+    want_apply = case.count + APPLY_BEATS + case.latency + 1 + APPLY_OVERHEAD
     if case.gapless:
         want = spec_clocks(case, straddles)
         if clocks != want:
             errors.append(f"{clocks} clocks from start to done, the specification gives {want}")
-        want_apply = case.count + APPLY_BEATS + case.latency + 1 + APPLY_OVERHEAD + 1
-        if apply_clocks != want_apply:
-            errors.append(f"apply took {apply_clocks} clocks, the specification gives "
-                          f"{want_apply}")
-    log.append(f"clocks {clocks} apply {apply_clocks}")
+        if apply_last != want_apply:
+            errors.append(f"last apply beat {apply_last} clocks after the pulse, the "
+                          f"specification gives {want_apply}")
+    elif apply_last < want_apply:
+        errors.append(f"last apply beat {apply_last} clocks after the pulse, before the "
+                      f"{want_apply} of a reader without gaps")
+    if busy_tail != 0:
+        errors.append(f"busy high {busy_tail} clocks after the last apply beat")
+    log.append(f"clocks {clocks} apply {apply_last}")
     return errors
 
 

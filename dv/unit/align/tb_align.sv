@@ -149,6 +149,23 @@ module tb_align;
     end
   end
 
+  // Clocks of the apply pulse, the last apply beat and the last busy clock
+  longint unsigned apply_pulse_clock;
+  longint unsigned apply_last_clock;
+  longint unsigned busy_last_clock;
+
+  always @(posedge clk) begin
+    if (adapt_align_apply) begin
+      apply_pulse_clock <= clock_count;
+    end
+    if (align_model_beat.valid && model_align_beat_ready && align_model_beat.last) begin
+      apply_last_clock <= clock_count;
+    end
+    if (align_adapt_busy) begin
+      busy_last_clock <= clock_count;
+    end
+  end
+
   assign reader_align_req_ready = !reader_active && (gapless || reader_ready_random_q);
 
   always @(posedge clk) begin
@@ -358,11 +375,12 @@ module tb_align;
     apply_phase = 1'b0;
     $fclose(apply_fd);
 
-    $fwrite(results_fd, "%0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d\n", index,
+    $fwrite(results_fd, "%0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d\n", index,
             result.lag, result.frac, int'($signed(result.gain.re)), int'($signed(result.gain.im)),
             int'($signed(result.gain.exp)), int'($signed(result.gain_inv.re)), int'($signed
             (result.gain_inv.im)), int'($signed(result.gain_inv.exp)), align_adapt_no_peak,
-            align_adapt_no_gain, clocks, apply_clocks, straddles, align_adapt_edge);
+            align_adapt_no_gain, clocks, int'(apply_last_clock - apply_pulse_clock),
+            int'(busy_last_clock - apply_last_clock), straddles, align_adapt_edge);
   endtask
 
   initial begin
