@@ -2381,6 +2381,54 @@ class Generator:
         case.rd(adapt.ACCUM_STATUS, 0, 0x3F, "accumulator cleared by the abort")
         sc.finish()
 
+    # a chain disabled and enabled again while the capture that opened an iteration is measured,
+    # which drops the iteration with the rest of the chain's work
+    def loop_disable_pulse(self):
+        a = 1
+        cfg = self.loop_config()
+        spare = self.loop_spare(0)
+        sc = self.loop_scenario("loop_disable_pulse", "chain disabled and enabled again during "
+                                "the measurement of a capture that opened an iteration", 1434,
+                                cfg, [a], 20000)
+        sc.begin()
+        case, c, control = sc.case, sc.c, sc.control
+        (win, measurement, outcome), = sc.part([dict(beam=a, interrupted=True)])
+        assert outcome.kind == adapt_ctrl.INTERRUPTED and outcome.target == spare
+        case.op(f"drain {c}", "every beam of the part has left before the disable")
+        case.rd(adapt_ctrl.LOOP_STATUS, 0x3, 0x3, "job in flight, iteration open")
+        case.wr(regmap.CHAIN_ENABLE, 0, "disable during the measurement")
+        control.disable(c)
+        case.wait(40)
+        case.wr(regmap.CHAIN_ENABLE, 1 << c, "enable again while the job still measures")
+        case.rd(adapt_ctrl.LOOP_STATUS, 0x1, 0x1, "job in flight")
+        case.op(f"poll {adapt_ctrl.LOOP_STATUS:05X} 00000000 00000001", "job over")
+        case.wait(200)
+        case.rd(adapt_ctrl.LOOP_STATUS, 0, 0x1003, "no iteration open")
+        sc.check([a], "iteration dropped by the disable, spare freed")
+        sc.finish(feed_rest=False)
+
+    # the iteration timeout written below the time the open iteration has already waited
+    def loop_timeout_lowered(self):
+        a = 1
+        cfg = self.loop_config(captures=2)
+        spare = self.loop_spare(0)
+        sc = self.loop_scenario("loop_timeout_lowered", "LOOP_ITER_TIMEOUT written below the "
+                                "clocks the open iteration has already waited", 1435, cfg, [a],
+                                20000)
+        sc.begin()
+        case, c, control = sc.case, sc.c, sc.control
+        (win, measurement, outcome), = sc.part([dict(beam=a)])
+        assert outcome.kind == adapt_ctrl.COLLECTED and outcome.target == spare
+        status = 2 | (c << 2) | (a << 4) | (1 << 9)
+        case.op(f"poll {adapt_ctrl.LOOP_STATUS:05X} {status:08X} 00001FFF",
+                "iteration open with one capture")
+        case.wait(3000)
+        case.wr(adapt_ctrl.LOOP_ITER_TIMEOUT, 256, "below the clocks already waited")
+        control.iteration_timeout()
+        case.wait(100)
+        sc.check([a], "iteration dropped by its timer")
+        sc.finish(feed_rest=False)
+
     # a step size large enough that the compile saturates, which is counted and flagged while
     # the set still goes on trial
     def loop_compile_saturation(self):
@@ -3371,7 +3419,8 @@ CASES = ["regs_reset", "hb_passthrough", "hb_tones", "cfr_ofdm", "cfr_stress", "
          "loop_measure_abort", "loop_compile_saturation", "loop_trial_counted_timeout",
          "loop_trial_port", "loop_margin_one", "loop_margin_four", "loop_reload_noref",
          "loop_trial_one_port", "loop_held_compile", "loop_nonfinite", "loop_port_figures",
-         "adapt_lowpass_tones", "loop_edge_lags"]
+         "adapt_lowpass_tones", "loop_edge_lags",
+         "loop_disable_pulse", "loop_timeout_lowered"]
 
 
 def main():
