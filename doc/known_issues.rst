@@ -12,30 +12,12 @@ tests as known failures without failing the run.
    * - Item
      - Kind
      - Reason
-   * - ``top_small_loop_disable_pulse``
-     - failing test
-     - A chain disabled and enabled again while the job of that chain still measures keeps its
-       open iteration, against the chain-disable rule of the adaptation control section. The
-       job is ended and the accumulator cleared, but the Free of the iteration waits for the
-       job to end and is picked only while ``CHAIN_ENABLE`` is still low
-       (``lbg_adapt_ctrl_bg``), so after a pulse shorter than the measurement the beam stays
-       COLLECTING on its TARGET spare and the next capture joins an iteration whose earlier
-       sums are gone.
-   * - ``top_large_loop_disable_pulse``
-     - failing test
-     - The same case in the large build. It has not been run, and it is listed because the
-       logic it tests is the same in both builds.
-   * - ``top_small_loop_timeout_lowered``
-     - failing test
-     - The iteration and trial timers compare their count with ``LOOP_ITER_TIMEOUT`` and
-       ``LOOP_TRIAL_TIMEOUT`` for equality (``lbg_adapt_ctrl_bg``), so a timeout written below
-       the clocks already counted does not expire until the 32-bit count wraps, about 8.7 s
-       later. The case writes 256 after 3,000 clocks of an open iteration and expects the
-       iteration dropped.
-   * - ``top_large_loop_timeout_lowered``
-     - failing test
-     - The same case in the large build. It has not been run, and it is listed because the
-       logic it tests is the same in both builds.
+   * - ``top_large_loop_disable_pulse``, ``top_large_loop_timeout_lowered``,
+       ``top_large_loop_disable_window``
+     - not run
+     - The large build's runs of the chain-disable and lowered-timeout cases have not been made
+       since the fix of the cleanup latch, the timeout compare and the window hold. Their small
+       twins pass, and the logic they test is the same in both builds.
    * - closed-loop targets of the large build
      - not run
      - The design's closed loop (``make closed-loop``, N = 8,064, trials of four captures) has

@@ -116,6 +116,19 @@ Adaptation loop
      - abort while the capture that opened an iteration is measured; the measurement completes
        with its results, the spare is freed and the beam is IDLE with no reference
      -
+   * - ``loop_disable_pulse``
+     - the chain is disabled while the capture that opened an iteration is measured and enabled
+       again 40 clocks later; the latched cleanup still frees the spare and makes the beam IDLE
+     -
+   * - ``loop_disable_window``
+     - the chain is disabled while the capture that opened an iteration is measured, and a slot
+       write, its read-back and table reads of the chain are answered within the window bound
+       (``lbg_apb_chk``) while the killed job still measures, with the values of the model
+     -
+   * - ``loop_timeout_lowered``
+     - ``LOOP_ITER_TIMEOUT`` and then ``LOOP_TRIAL_TIMEOUT`` written below the clocks the open
+       iteration or the trial has already waited; each expires at once
+     -
    * - ``loop_compile_saturation``
      - a step size of 512 saturates the compiled entries, ``SATURATION_COUNT`` counts it and
        the set still goes on trial, matching the model bit for bit

@@ -241,7 +241,8 @@ control and the compiler in the clock the store gives it, and the control acts o
 clock after the answer.
 
 Toward each store the control drives, from flops, ``adapt_store_beam_busy[b]`` high while beam b
-is COLLECTING or SOLVING or the job in flight holds a capture of it, and
+is COLLECTING or SOLVING or the job in flight holds a capture of it and has not been killed by an
+abort or a chain disable, and
 ``adapt_store_job_idle`` high while no job is in flight and the control has no op in flight or
 pending. A job of a capture that the loop adapts from counts from T+1, so both flags change in
 clock T+1 of its take. The store therefore refuses a REMAP of a beam in the open iteration or in a job, and a
@@ -334,22 +335,28 @@ Timers
 
 The iteration timer counts the clocks of the open iteration in which the beam is COLLECTING and
 no job is in flight. It restarts from zero when a job of the iteration ends, also a job that
-leaves the iteration as it was, such as that of an edge capture. When it reaches
-``LOOP_ITER_TIMEOUT`` the iteration is dropped: the control sends Free of the TARGET slot, the
+leaves the iteration as it was, such as that of an edge capture. The job of a capture of another
+beam, which is discarded, stops the timer for its clocks but does not restart it. When the count
+reaches ``LOOP_ITER_TIMEOUT``, or is already past it because firmware wrote a smaller value, the
+iteration is dropped: the control sends Free of the TARGET slot, the
 beam becomes IDLE, ``ITER_TIMEOUT_COUNT`` advances and ``LOOP_TIMEOUT`` is set. While a job of
 the iteration runs, and while the beam is SOLVING, the timer does not count, so it never
 expires inside the job that would decide its beam.
 
 Each chain has one trial timer per spare. A timer is given to a beam when MapTrial puts it on
-trial and counts every clock in which no job holds a capture of that beam. When it reaches
-``LOOP_TRIAL_TIMEOUT`` the control sends Rollback, the beam becomes IDLE,
+trial and counts every clock in which no job holds a capture of that beam. When it reaches or
+is past ``LOOP_TRIAL_TIMEOUT`` the control sends Rollback, the beam becomes IDLE,
 ``TRIAL_TIMEOUT_COUNT`` advances, ``LOOP_TIMEOUT`` is set and the trial record is freed with its
 count and sums. A trial timer that has stopped for a job resumes, with its count kept, whenever
 that job ends without deciding the trial: a stale, edge or low-power capture, a capture with
 no reference on its port, or a trial capture that is counted but is not the last. A timer expiry is acted on in the clock after it, and no take happens in that clock,
 so a job never starts on a beam whose timer has expired.
 
-A timeout of 0 expires in the first clock the timer counts.
+A timer expires in every clock in which it counts and its count is at least its timeout, and it
+stops counting there. So a timeout of 0 expires in the first clock the timer counts, and a
+timeout written below the clocks already counted expires in the next clock the timer counts.
+Expired timers are acted on after every op of a cleanup, the iteration first and then the trials,
+chain by chain and beam by beam in increasing order.
 
 Abort and chain disable
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -359,21 +366,37 @@ abort the loop from clock Q+1. The job in flight ends as follows: during a measu
 error stream is dropped, the accumulator is cleared (``ACCUM_STATUS`` reads 0 once the cleanup
 has ended) and the measurement completes with its results, during a solve the solver
 is aborted, during a compile the compiler is aborted and its outstanding store request is
-answered first. No further op of the job is sent. Then the control sends Free for the TARGET
-slot of the open iteration and Rollback for every beam on trial, chain by chain and beam by beam
-in increasing order, releases the job's capture slot and returns every beam to IDLE. Every reference valid bit and
-every trial record is cleared. No take happens until the cleanup has ended, and the datapath
-keeps running.
+answered first. No further op of the job is sent: an op that the job has decided but not yet
+handed to the store port is dropped from clock Q+1 on, and the job ends. An op handed over
+before that executes in the store, the control follows its answer so that its records match the
+store, and the cleanup below undoes it (the Free of an iteration that its Reserve opened, the
+Rollback of a trial that its MapTrial made). From clock Q+1 the killed job counts nothing and
+sets no interrupt bit. The control sends Free for the TARGET slot of the open iteration and then Rollback for
+every beam on trial, chain by chain and beam by beam in increasing order, and returns every
+beam to IDLE. These ops wait only for an aborted compile to end, never for a measurement or a
+solve of the killed job, whose measurement completes in the background. The job's capture slot
+is released when that job ends. Every reference valid bit and every trial record is cleared. No
+take happens until the cleanup has ended and the killed job is over, and the datapath keeps
+running.
 
 A chain whose ``CHAIN_ENABLE`` bit is low gets the same cleanup for its own work only: the job in
 flight if it holds a capture of that chain, the open iteration if it is that chain's, and the
 trials of that chain, whose records are cleared, and the reference valid bits of its beams are
-cleared. The beam store's window lets firmware write every slot of a disabled
+cleared. The control latches the disable while the chain has such work, and the latch holds
+until the chain has no iteration, no trial and no job left. So a disable that lasts a single
+clock gets the whole cleanup, also when ``CHAIN_ENABLE`` is set again before the killed job has
+ended. For example, with the first capture of beam 1 measured for its new iteration on spare 8,
+a disable and an enable 40 clocks later end the job, free slot 8 and make beam 1 IDLE within a
+few clocks of the disable, and the measurement then completes unused.
+
+The beam store's window lets firmware write every slot of a disabled
 chain, so in ``lbg_top`` every window request of chain c is held back while ``CHAIN_ENABLE`` of c
-is low and the control still has work on that chain (a job, an iteration, a trial or an op). The
-request is passed on in the clock after that work has ended, which makes the APB access wait.
-The wait is bounded by the compiler abort (at most ``FmaLatency`` + 2 clocks after its store
-answer) and one op per spare of the chain.
+is low and the control still has work on that chain's store: an iteration, a trial, an op, or a
+job that has not been killed or is in its compile. A killed job that only completes its
+measurement or its solve touches no slot and does not hold the windows. The request is passed on
+in the clock after that work has ended, which makes the APB access wait. The wait is bounded by
+the compiler abort (at most ``FmaLatency`` + 2 clocks after its store answer) and one op per
+spare of the chain, which keeps the access within the register bank's window bound.
 
 Firmware commands
 ~~~~~~~~~~~~~~~~~
@@ -404,7 +427,14 @@ Collisions
      - the compiler is aborted, the TARGET slot is freed, and window writes to the chain wait
        until then
    * - chain disable during a measurement of that chain
-     - the measurement completes unused, and the capture is released at its end
+     - the iteration's TARGET slot is freed and the chain's trials are rolled back at once,
+       window accesses to the chain wait only for those ops, the measurement completes unused,
+       and the capture is released at its end
+   * - chain enabled again before the killed job of that chain has ended
+     - the cleanup of the disable runs in full, as for a longer disable
+   * - abort or chain disable that takes effect before an op the job has decided has left for
+       the store port (for example a MapTrial decided in the clock of the write)
+     - the op is not sent, the job ends and nothing is counted
    * - FORCE or REMAP and a control op on one clock
      - the window op executes first and the control's op against the new state, an op that
        is then refused leaves the beam IDLE

@@ -16,7 +16,15 @@ bind lbg_adapt lbg_adapt_ctrl_chk u_adapt_ctrl_chk (
     .solver_busy         (solver_adapt_busy),
     .compiler_busy       (compiler_adapt_busy),
     .solver_start        (ctrl_solver_start),
-    .compiler_start      (ctrl_compiler_start)
+    .compiler_start      (ctrl_compiler_start),
+    .chain_enable        (regs_adapt_chain_enable),
+    .job_active          (u_ctrl.job_active_q && u_ctrl.job_loop_q),
+    .job_chain           (u_ctrl.job_chain),
+    .job_beam            (u_ctrl.job_beam),
+    .iter_counting       (u_ctrl.iter_counting),
+    .iter_count          (u_ctrl.iter_count_q),
+    .iteration_timeout   (cfg_ctrl_loop.iteration_timeout),
+    .trial_timeout       (cfg_ctrl_loop.trial_timeout)
 );
 
 bind lbg_beam_store lbg_adapt_write_chk #(

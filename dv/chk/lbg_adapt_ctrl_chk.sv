@@ -1,29 +1,40 @@
 // Adaptation control: one iteration, one capture slot per job, store ports answered once,
-// exclusive FMA issue, flags that follow the beam states, and trial records that match the
-// beams on trial
+// exclusive FMA issue, flags that follow the beam states, trial records that match the beams on
+// trial, and progress of the chain-disable cleanup and of expired timers
 module lbg_adapt_ctrl_chk
   import lbg_pkg::*;
   import lbg_capture_pkg::*;
   import lbg_adapt_pkg::*;
   import lbg_adapt_ctrl_pkg::*;
-(
-    input logic                                            clk,
-    input logic                                            rst_n,
-    input lbg_beam_view_t   [NumChains-1:0][ NumBeams-1:0] ctrl_regs_view,
-    input lbg_trial_rec_t   [NumChains-1:0][NumSpares-1:0] ctrl_regs_trial,
-    input logic                                            loop_enable,
-    input lbg_loop_status_t                                ctrl_regs_status,
-    input lbg_slot_mask_t                                  ctrl_capture_busy,
-    input lbg_slot_mask_t                                  ctrl_capture_release,
-    input lbg_beam_mask_t                                  ctrl_capture_decline,
-    input lbg_store_req_t   [NumChains-1:0]                adapt_store_req,
-    input lbg_store_rsp_t   [NumChains-1:0]                store_adapt_rsp,
-    input lbg_fma_req_t                                    solver_fma_req,
-    input lbg_fma_req_t                                    compiler_fma_req,
-    input logic                                            solver_busy,
-    input logic                                            compiler_busy,
-    input logic                                            solver_start,
-    input logic                                            compiler_start
+#(
+    // Clocks for a few store ops of the control, each about 6 clocks from decision to answer
+    parameter int unsigned OpsBound = 64
+) (
+    input logic                                             clk,
+    input logic                                             rst_n,
+    input lbg_beam_view_t   [ NumChains-1:0][ NumBeams-1:0] ctrl_regs_view,
+    input lbg_trial_rec_t   [ NumChains-1:0][NumSpares-1:0] ctrl_regs_trial,
+    input logic                                             loop_enable,
+    input lbg_loop_status_t                                 ctrl_regs_status,
+    input lbg_slot_mask_t                                   ctrl_capture_busy,
+    input lbg_slot_mask_t                                   ctrl_capture_release,
+    input lbg_beam_mask_t                                   ctrl_capture_decline,
+    input lbg_store_req_t   [ NumChains-1:0]                adapt_store_req,
+    input lbg_store_rsp_t   [ NumChains-1:0]                store_adapt_rsp,
+    input lbg_fma_req_t                                     solver_fma_req,
+    input lbg_fma_req_t                                     compiler_fma_req,
+    input logic                                             solver_busy,
+    input logic                                             compiler_busy,
+    input logic                                             solver_start,
+    input logic                                             compiler_start,
+    input logic             [ NumChains-1:0]                chain_enable,
+    input logic                                             job_active,
+    input lbg_chain_id_t                                    job_chain,
+    input lbg_beam_id_t                                     job_beam,
+    input logic                                             iter_counting,
+    input logic             [TimerWidth-1:0]                iter_count,
+    input logic             [TimerWidth-1:0]                iteration_timeout,
+    input logic             [TimerWidth-1:0]                trial_timeout
 );
 
   localparam int unsigned BeamBits = $clog2(NumBeams);
@@ -179,6 +190,103 @@ module lbg_adapt_ctrl_chk
           ctrl_regs_view[c][b].state
       ) == ctrl_regs_view[c][b].state |-> !ctrl_capture_decline[c][b])
       else $error("lbg_adapt_ctrl: chain %0d beam %0d declined while collecting", c, b);
+    end
+
+  end
+
+  // An iteration whose timer has reached its timeout is dropped within a few ops, also when the
+  // timeout was written below the count
+  int unsigned iter_overdue_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      iter_overdue_q <= 0;
+    end else if (iter_counting && iter_count >= iteration_timeout) begin
+      iter_overdue_q <= iter_overdue_q + 1;
+    end else begin
+      iter_overdue_q <= 0;
+    end
+  end
+
+  iteration_expires :
+  assert property (@(posedge clk) disable iff (!rst_n || !active_q) iter_overdue_q < OpsBound)
+  else $error("lbg_adapt_ctrl: iteration timer past its timeout for %0d clocks", iter_overdue_q);
+
+  // A job of the chain blocks its cleanup or holds its trial
+  logic [NumChains-1:0] chain_job;
+
+  always_comb begin
+    for (int c = 0; c < NumChains; c++) begin
+      chain_job[c] = job_active && job_chain == lbg_chain_id_t'(c);
+    end
+  end
+
+  for (genvar c = 0; c < NumChains; c++) begin : g_progress
+
+    // A chain disabled with an iteration or a trial keeps neither once no job of it is left and
+    // its cleanup ops are done, whatever its enable does meanwhile
+    logic chain_owns;
+    logic disabled_work_q;
+    int unsigned disabled_wait_q;
+
+    always_comb begin
+      chain_owns = ctrl_regs_status.open && ctrl_regs_status.chain == lbg_chain_id_t'(c);
+      for (int t = 0; t < NumSpares; t++) begin
+        chain_owns = chain_owns || ctrl_regs_trial[c][t].valid;
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        disabled_work_q <= 1'b0;
+        disabled_wait_q <= 0;
+      end else begin
+        if (!chain_enable[c] && chain_owns) begin
+          disabled_work_q <= 1'b1;
+        end else if (!chain_owns) begin
+          disabled_work_q <= 1'b0;
+        end
+        if (disabled_work_q && chain_owns && !chain_job[c]) begin
+          disabled_wait_q <= disabled_wait_q + 1;
+        end else begin
+          disabled_wait_q <= 0;
+        end
+      end
+    end
+
+    disabled_chain_cleaned :
+    assert property (@(posedge clk) disable iff (!rst_n || !active_q) disabled_wait_q < OpsBound)
+    else
+      $error(
+          "lbg_adapt_ctrl: chain %0d keeps an iteration or a trial %0d clocks after its disable",
+          c,
+          disabled_wait_q
+      );
+
+    // A trial whose timer has reached its timeout is rolled back within a few ops
+    for (genvar t = 0; t < NumSpares; t++) begin : g_trial
+      int unsigned trial_overdue_q;
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          trial_overdue_q <= 0;
+        end else if (ctrl_regs_trial[c][t].valid && ctrl_regs_trial[c][t].count >= trial_timeout
+                     && !(chain_job[c] && job_beam == ctrl_regs_trial[c][t].beam)) begin
+          trial_overdue_q <= trial_overdue_q + 1;
+        end else begin
+          trial_overdue_q <= 0;
+        end
+      end
+
+      trial_expires :
+      assert property (@(posedge clk) disable iff (!rst_n || !active_q) trial_overdue_q < OpsBound)
+      else
+        $error(
+            "lbg_adapt_ctrl: chain %0d trial record %0d past its timeout for %0d clocks",
+            c,
+            t,
+            trial_overdue_q
+        );
     end
 
   end

@@ -2407,14 +2407,15 @@ class Generator:
         sc.check([a], "iteration dropped by the disable, spare freed")
         sc.finish(feed_rest=False)
 
-    # the iteration timeout written below the time the open iteration has already waited
+    # the iteration timeout, and then the trial timeout, written below the time the open
+    # iteration or the trial has already waited
     def loop_timeout_lowered(self):
         a = 1
         cfg = self.loop_config(captures=2)
         spare = self.loop_spare(0)
-        sc = self.loop_scenario("loop_timeout_lowered", "LOOP_ITER_TIMEOUT written below the "
-                                "clocks the open iteration has already waited", 1435, cfg, [a],
-                                20000)
+        sc = self.loop_scenario("loop_timeout_lowered", "LOOP_ITER_TIMEOUT and then "
+                                "LOOP_TRIAL_TIMEOUT written below the clocks the open iteration "
+                                "or the trial has already waited", 1435, cfg, [a], 34000)
         sc.begin()
         case, c, control = sc.case, sc.c, sc.control
         (win, measurement, outcome), = sc.part([dict(beam=a)])
@@ -2427,6 +2428,54 @@ class Generator:
         control.iteration_timeout()
         case.wait(100)
         sc.check([a], "iteration dropped by its timer")
+
+        # the trial twin, on a set from a one-capture iteration
+        case.wr(adapt_ctrl.LOOP_ITER_TIMEOUT, adapt_ctrl.TIMEOUT_RESET)
+        case.wr(adapt_ctrl.LOOP_CAPTURES, 1)
+        control.config.captures = 1
+        (win, measurement, outcome), = sc.part([dict(beam=a)])
+        assert outcome.kind == adapt_ctrl.ON_TRIAL
+        sc.wait_beam(a, "on trial, never scheduled again")
+        case.wait(3000)
+        case.wr(adapt_ctrl.LOOP_TRIAL_TIMEOUT, 256, "below the clocks the trial has waited")
+        control.trial_timeout(c, a)
+        case.wait(100)
+        sc.check([a], "trial rolled back by its timer")
+        sc.finish(feed_rest=False)
+
+    # a chain disabled while the capture that opened an iteration is measured, then a slot write
+    # and table reads of that chain, which are answered within the window bound while the killed
+    # job still measures
+    def loop_disable_window(self):
+        a = 1
+        cfg = self.loop_config()
+        spare = self.loop_spare(0)
+        sc = self.loop_scenario("loop_disable_window", "chain disabled during the measurement "
+                                "of a capture that opened an iteration, and its windows accessed "
+                                "before the measurement ends", 1436, cfg, [a], 20000)
+        sc.begin()
+        case, c, control = sc.case, sc.c, sc.control
+        store = control.stores[c]
+        (win, measurement, outcome), = sc.part([dict(beam=a, interrupted=True)])
+        assert outcome.kind == adapt_ctrl.INTERRUPTED and outcome.target == spare
+        case.op(f"drain {c}", "every beam of the part has left before the disable")
+        case.rd(adapt_ctrl.LOOP_STATUS, 0x3, 0x3, "job in flight, iteration open")
+        case.wr(regmap.CHAIN_ENABLE, 0, "disable during the measurement")
+        control.disable(c)
+        assert store.state[spare] == 0
+        case.wr(regmap.slot_address(c, spare, 9, 2), 0x2468ACE1,
+                "slot write answered within the window bound")
+        case.rd(regmap.slot_address(c, spare, 9, 2), 0x2468ACE1)
+        case.rd(regmap.beam_reg(c, regmap.SLOT_STATE + 4 * spare), store.state[spare], 0x3,
+                "the spare freed by the cleanup")
+        case.rd(regmap.beam_reg(c, regmap.MAP + 4 * a), store.map_word(a), 0xFF1F,
+                "slot and generation")
+        case.rd(regmap.beam_reg(c, regmap.TRIAL + 4 * a), store.trial_word(a, False), 0x300,
+                "not on trial, and not busy for the killed job")
+        case.rd(adapt_ctrl.LOOP_STATUS, 0x1, 0x3, "the killed job still measures")
+        case.op(f"poll {adapt_ctrl.LOOP_STATUS:05X} 00000000 00000001", "job over")
+        case.wr(regmap.CHAIN_ENABLE, 1 << c, "enable again")
+        sc.check([a], "iteration dropped by the disable, spare freed")
         sc.finish(feed_rest=False)
 
     # a step size large enough that the compile saturates, which is counted and flagged while
@@ -3420,7 +3469,7 @@ CASES = ["regs_reset", "hb_passthrough", "hb_tones", "cfr_ofdm", "cfr_stress", "
          "loop_trial_port", "loop_margin_one", "loop_margin_four", "loop_reload_noref",
          "loop_trial_one_port", "loop_held_compile", "loop_nonfinite", "loop_port_figures",
          "adapt_lowpass_tones", "loop_edge_lags",
-         "loop_disable_pulse", "loop_timeout_lowered"]
+         "loop_disable_pulse", "loop_timeout_lowered", "loop_disable_window"]
 
 
 def main():

@@ -111,7 +111,7 @@ module lbg_adapt_ctrl
   lbg_trial_rec_t                          table_job_trial;
   lbg_ref_figures_t                        table_job_ref;
   logic                                    table_iter_collecting;
-  lbg_trial_rec_t                          table_trial               [NumChains][NumSpares];
+  lbg_trial_rec_t                          table_trial               [NumChains] [NumSpares];
 
   // Table updates
   logic                                    job_table_open;
@@ -137,6 +137,10 @@ module lbg_adapt_ctrl
   job_state_e                              job_state_q;
   logic                                    job_active_q;
   logic                                    job_kill_q;
+  logic                                    job_kill_now;
+  logic                                    job_killed;
+  logic                                    job_live;
+  lbg_ctrl_op_t                            job_op_send;
   logic                                    job_started_q;
   logic                                    job_loop_q;
   logic                                    job_clear_q;
@@ -182,10 +186,12 @@ module lbg_adapt_ctrl
   lbg_chain_id_t                           bg_chain;
   lbg_beam_id_t                            bg_beam;
   logic                                    cleanup;
+  logic                                    chain_cleanup             [NumChains];
+  logic                                    chain_cleanup_pending;
   logic                                    iter_counting;
   logic                                    iter_expired;
-  logic                                    trial_held                [NumChains][NumSpares];
-  logic                                    trial_expired             [NumChains][NumSpares];
+  logic                                    trial_held                [NumChains] [NumSpares];
+  logic                                    trial_expired             [NumChains] [NumSpares];
 
   // Flag flops
   lbg_beam_mask_t                          decline_q;
@@ -231,6 +237,18 @@ module lbg_adapt_ctrl
       && judge_acp_sum_q <= judge_acp_limit_q;
   assign captures_next = iter_captures_q + CapturesWidth'(1);
   assign take_loop = engine_ctrl_take && regs_ctrl_cfg.enable && regs_ctrl_cfg.beam_enable[hc][hb];
+
+  // Kill from the first clock of an abort or a disable. A killed job sends no op it has not sent
+  // yet, and outside its compile it no longer touches the store.
+  assign job_kill_now = job_active_q && job_loop_q
+      && (cleanup || regs_ctrl_abort || !regs_ctrl_cfg.enable || chain_cleanup[jc]);
+  assign job_killed = job_kill_q || job_kill_now;
+  assign job_live = job_active_q && job_loop_q && (!job_kill_q || job_state_q == JobCompile);
+
+  always_comb begin
+    job_op_send = job_op_q;
+    job_op_send.valid = job_op_q.valid && !job_killed;
+  end
 
   // K times the margin and the tolerance, with K from 1 to 4
   always_comb begin
@@ -287,9 +305,10 @@ module lbg_adapt_ctrl
       .trial(table_trial),
       .job_active(job_active_q),
       .job_loop(job_loop_q),
+      .job_live(job_live),
       .job_chain(job_chain),
       .job_beam(job_beam),
-      .job_op(job_op_q),
+      .job_op(job_op_send),
       .job_op_taken(job_op_taken),
       .job_rsp(job_rsp),
       .ctrl_store_op(ctrl_store_op),
@@ -303,6 +322,8 @@ module lbg_adapt_ctrl
       .bg_chain(bg_chain),
       .bg_beam(bg_beam),
       .cleanup(cleanup),
+      .chain_cleanup(chain_cleanup),
+      .chain_cleanup_pending(chain_cleanup_pending),
       .iter_counting(iter_counting),
       .iter_expired(iter_expired),
       .trial_held(trial_held),
@@ -311,7 +332,7 @@ module lbg_adapt_ctrl
 
   // Take gate
   assign ctrl_engine_take_allow = job_state_q == JobIdle && !release_q && bg_idle
-      && !bg_want && !cleanup;
+      && !bg_want && !cleanup && !chain_cleanup_pending;
 
   // Engine controls
   assign ctrl_engine_go = (job_state_q == JobClassify
@@ -375,9 +396,7 @@ module lbg_adapt_ctrl
         job_op_q.valid <= 1'b0;
       end
 
-      if (job_active_q && job_loop_q && !job_kill_q
-          && (cleanup || regs_ctrl_abort || !regs_ctrl_cfg.enable
-              || !regs_ctrl_chain_enable[jc])) begin
+      if (job_kill_now && !job_kill_q) begin
         job_kill_q <= 1'b1;
         if (accumulate_q) begin
           accumulate_q  <= 1'b0;
@@ -438,10 +457,13 @@ module lbg_adapt_ctrl
         end
 
         JobWait: begin
-          if (job_rsp) begin
+          if (job_killed && job_op_q.valid) begin
+            job_state_q <= JobEnd;
+            job_op_q.valid <= 1'b0;
+          end else if (job_rsp) begin
             unique case (job_purpose_q)
               PurposeOpen: begin
-                if (store_ctrl_rsp.ok && !job_kill_q) begin
+                if (store_ctrl_rsp.ok && !job_killed) begin
                   job_state_q <= JobStart;
                   job_clear_q <= 1'b1;
                 end else begin
@@ -449,7 +471,7 @@ module lbg_adapt_ctrl
                 end
               end
               PurposeAccept: begin
-                if (store_ctrl_rsp.ok && !job_kill_q) begin
+                if (store_ctrl_rsp.ok && !job_killed) begin
                   job_purpose_q <= PurposeReopen;
                   job_op_q <= '{
                       valid: 1'b1,
@@ -468,7 +490,7 @@ module lbg_adapt_ctrl
                 job_clear_q <= store_ctrl_rsp.ok;
               end
               PurposeMap: begin
-                if (!store_ctrl_rsp.ok && !job_kill_q) begin
+                if (!store_ctrl_rsp.ok && !job_killed) begin
                   job_purpose_q <= PurposeDrop;
                   job_op_q <= '{
                       valid: 1'b1,
@@ -489,7 +511,7 @@ module lbg_adapt_ctrl
         JobStart: begin
           job_state_q   <= JobMeasure;
           job_started_q <= 1'b1;
-          accumulate_q  <= !job_kill_q && !job_trial_q;
+          accumulate_q  <= !job_killed && !job_trial_q;
           accum_clear_q <= job_clear_q;
           job_clear_q   <= 1'b0;
         end
@@ -497,13 +519,13 @@ module lbg_adapt_ctrl
         JobMeasure: begin
           // An edge capture ends at the alignment's done and sends no error stream
           if (job_quality_done_q && (job_accum_done_q || !accumulate_q || job_edge_q)) begin
-            job_state_q  <= job_kill_q ? JobEnd : JobDecide;
+            job_state_q  <= job_killed ? JobEnd : JobDecide;
             accumulate_q <= 1'b0;
           end
         end
 
         JobDecide: begin
-          if (job_kill_q) begin
+          if (job_killed) begin
             job_state_q <= JobEnd;
           end else if (job_edge_q && !job_stale) begin
             // Nothing of an edge capture reached the accumulator, so the iteration or the
@@ -546,7 +568,7 @@ module lbg_adapt_ctrl
         end
 
         JobSolve: begin
-          if (job_kill_q) begin
+          if (job_killed) begin
             if (!solver_ctrl_busy && !solver_start_q) begin
               job_state_q <= JobEnd;
             end
@@ -569,7 +591,7 @@ module lbg_adapt_ctrl
         end
 
         JobCompile: begin
-          if (job_kill_q) begin
+          if (job_killed) begin
             if (!compiler_ctrl_busy && !compiler_start_q) begin
               job_state_q <= JobEnd;
             end
@@ -613,9 +635,9 @@ module lbg_adapt_ctrl
       && job_on_iteration;
   assign job_table_map = job_state_q == JobWait && job_rsp && job_purpose_q == PurposeMap
       && store_ctrl_rsp.ok;
-  assign job_table_use = job_state_q == JobDecide && !job_kill_q && !job_rejected
+  assign job_table_use = job_state_q == JobDecide && !job_killed && !job_rejected
       && !job_trial_q && job_beam_state == BeamCollecting;
-  assign job_table_judge = job_state_q == JobDecide && !job_kill_q && !job_rejected
+  assign job_table_judge = job_state_q == JobDecide && !job_killed && !job_rejected
       && job_trial_q && job_ref_valid;
   assign job_table_ref_read = job_state_q == JobClassify && regs_ctrl_cfg.enable
       && regs_ctrl_cfg.beam_enable[jc][jb] && job_beam_state == BeamTrial;
@@ -702,7 +724,7 @@ module lbg_adapt_ctrl
       end
 
       // The iteration timer restarts when a job of the iteration ends
-      if (job_state_q == JobEnd) begin
+      if (job_state_q == JobEnd && job_on_iteration) begin
         iter_count_q <= '0;
       end
 
@@ -719,30 +741,30 @@ module lbg_adapt_ctrl
         && regs_ctrl_cfg.beam_enable[jc][jb]
         && (!regs_ctrl_chain_enable[jc] || job_stale || (iter_open_q && !job_on_iteration)
             || job_beam_state == BeamSolving))
-        || (job_state_q == JobDecide && !job_kill_q && job_stale);
+        || (job_state_q == JobDecide && !job_killed && job_stale);
     event_next.decline = job_state_q == JobWait && job_rsp && job_purpose_q == PurposeOpen
-        && !store_ctrl_rsp.ok;
-    event_next.edge_lag = job_state_q == JobDecide && !job_kill_q && !job_stale && job_edge_q;
-    event_next.low_power = job_state_q == JobDecide && !job_kill_q && !job_stale && !job_edge_q
+        && !store_ctrl_rsp.ok && !job_killed;
+    event_next.edge_lag = job_state_q == JobDecide && !job_killed && !job_stale && job_edge_q;
+    event_next.low_power = job_state_q == JobDecide && !job_killed && !job_stale && !job_edge_q
         && job_low_power;
-    event_next.trial_noref = job_state_q == JobDecide && !job_kill_q && !job_rejected
+    event_next.trial_noref = job_state_q == JobDecide && !job_killed && !job_rejected
         && job_trial_q && !job_ref_valid;
     event_next.accept = job_state_q == JobWait && job_rsp && job_purpose_q == PurposeAccept
-        && store_ctrl_rsp.ok;
+        && store_ctrl_rsp.ok && !job_killed;
     event_next.rollback = job_state_q == JobWait && job_rsp && job_purpose_q == PurposeRollback
-        && store_ctrl_rsp.ok;
+        && store_ctrl_rsp.ok && !job_killed;
     event_next.trial = job_state_q == JobWait && job_rsp && job_purpose_q == PurposeMap
-        && store_ctrl_rsp.ok;
+        && store_ctrl_rsp.ok && !job_killed;
     event_next.refused = (job_state_q == JobWait && job_rsp && job_purpose_q == PurposeMap
-        && !store_ctrl_rsp.ok && !job_kill_q)
-        || (job_state_q == JobCompile && !job_kill_q && compiler_ctrl_done && compiler_ctrl_error);
-    event_next.pivot_fail = job_state_q == JobSolve && !job_kill_q && solver_ctrl_done
+        && !store_ctrl_rsp.ok && !job_killed)
+        || (job_state_q == JobCompile && !job_killed && compiler_ctrl_done && compiler_ctrl_error);
+    event_next.pivot_fail = job_state_q == JobSolve && !job_killed && solver_ctrl_done
         && solver_ctrl_pivot_fail;
-    event_next.nonfinite = job_state_q == JobSolve && !job_kill_q && solver_ctrl_done
+    event_next.nonfinite = job_state_q == JobSolve && !job_killed && solver_ctrl_done
         && !solver_ctrl_pivot_fail && solver_ctrl_nonfinite;
     event_next.solve_start = solver_start_q;
     event_next.saturation = (solver_start_q && accum_ctrl_saturated)
-        || (job_state_q == JobCompile && !job_kill_q && compiler_ctrl_done
+        || (job_state_q == JobCompile && !job_killed && compiler_ctrl_done
             && compiler_ctrl_saturated);
     event_next.iteration_timeout = bg_rsp && bg_purpose == BgIterationTimeout;
     event_next.trial_timeout = bg_rsp && bg_purpose == BgTrialTimeout && store_ctrl_rsp.ok;
@@ -762,7 +784,7 @@ module lbg_adapt_ctrl
       job_idle_q <= !job_active_q && !take_loop && !op_busy && !job_op_q.valid && bg_idle;
       for (int c = 0; c < NumChains; c++) begin
         chain_work_q[c] <= (iter_open_q && iter_chain_q == lbg_chain_id_t'(c))
-            || (job_active_q && job_loop_q && job_chain == lbg_chain_id_t'(c))
+            || (job_live && job_chain == lbg_chain_id_t'(c))
             || (op_busy && ctrl_store_op.chain == lbg_chain_id_t'(c));
         for (int t = 0; t < NumSpares; t++) begin
           if (table_trial[c][t].valid) begin
@@ -776,7 +798,7 @@ module lbg_adapt_ctrl
                   || ctrl_regs_view[c][b].state == BeamSolving);
           beam_busy_q[c][b] <= ctrl_regs_view[c][b].state == BeamCollecting
               || ctrl_regs_view[c][b].state == BeamSolving
-              || (job_active_q && job_loop_q && job_chain == lbg_chain_id_t'(c)
+              || (job_active_q && job_loop_q && !job_kill_q && job_chain == lbg_chain_id_t'(c)
                   && job_beam == lbg_beam_id_t'(b))
               || (take_loop && hc == ChainBits'(c) && hb == BeamBits'(b));
         end
@@ -789,6 +811,9 @@ module lbg_adapt_ctrl
   assign ctrl_store_job_idle = {NumChains{job_idle_q}};
   assign ctrl_regs_event = event_q;
 
+  // Window hold of a disabled chain: its iteration, trials, ops and a job that may still write
+  // its store. A killed job that only finishes its measurement is left out, because it
+  // touches no slot and would hold the window for up to a whole measurement.
   always_comb begin
     for (int c = 0; c < NumChains; c++) begin
       ctrl_chain_hold[c] = !regs_ctrl_chain_enable[c] && chain_work_q[c];

@@ -4,6 +4,8 @@
 // rolls back its trials, and acts on expired iteration and trial timers. We pick one such op at a
 // time, cleanup first, and share a single op register with the job machine, which a background
 // op takes ahead of a waiting job op. Every answer goes back to the machine whose op it was.
+// A chain disable is latched until that chain's work is gone, so an enable that comes back
+// before a killed job has ended still gets the whole cleanup.
 module lbg_adapt_ctrl_bg
   import lbg_pkg::*;
   import lbg_adapt_ctrl_pkg::*;
@@ -27,6 +29,7 @@ module lbg_adapt_ctrl_bg
     // Job machine
     input  logic          job_active,
     input  logic          job_loop,
+    input  logic          job_live,
     input  lbg_chain_id_t job_chain,
     input  lbg_beam_id_t  job_beam,
     input  lbg_ctrl_op_t  job_op,
@@ -47,10 +50,12 @@ module lbg_adapt_ctrl_bg
     output lbg_chain_id_t   bg_chain,
     output lbg_beam_id_t    bg_beam,
     output logic            cleanup,
+    output logic            chain_cleanup        [NumChains],
+    output logic            chain_cleanup_pending,
     output logic            iter_counting,
     output logic            iter_expired,
-    output logic            trial_held   [NumChains][NumSpares],
-    output logic            trial_expired[NumChains][NumSpares]
+    output logic            trial_held           [NumChains][NumSpares],
+    output logic            trial_expired        [NumChains][NumSpares]
 );
 
   localparam int unsigned ChainBits = (NumChains > 1) ? $clog2(NumChains) : 1;
@@ -69,9 +74,17 @@ module lbg_adapt_ctrl_bg
   lbg_ctrl_op_t                    op_q;
   logic                            op_wait_q;
   logic                            op_owner_bg_q;
+  logic            [NumChains-1:0] chain_cleanup_q;
 
-  logic            [NumChains-1:0] chain_cleanup;
+  logic            [NumChains-1:0] chain_work;
   logic                            any_work;
+  logic                            iter_pick;
+  logic                            rollback_found;
+  lbg_chain_id_t                   rollback_chain;
+  lbg_beam_id_t                    rollback_beam;
+  logic                            timeout_found;
+  lbg_chain_id_t                   timeout_chain;
+  lbg_beam_id_t                    timeout_beam;
   lbg_ctrl_op_t                    pick_op;
   lbg_bg_purpose_e                 pick_purpose;
   lbg_chain_id_t                   pick_chain;
@@ -93,13 +106,35 @@ module lbg_adapt_ctrl_bg
       end
     end
     for (int c = 0; c < NumChains; c++) begin
-      chain_cleanup[c] = cleanup_q || !regs_ctrl_chain_enable[c];
+      chain_work[c] = (iter_open && iter_chain == lbg_chain_id_t'(c))
+          || (job_active && job_loop && job_chain == lbg_chain_id_t'(c));
+      for (int k = 0; k < NumSpares; k++) begin
+        chain_work[c] = chain_work[c] || trial[c][k].valid;
+      end
+      chain_cleanup[c] = cleanup_q || !regs_ctrl_chain_enable[c] || chain_cleanup_q[c];
     end
   end
 
+  // Chain disable, held until the chain's iteration, trials and job are gone
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chain_cleanup_q <= '0;
+    end else begin
+      for (int c = 0; c < NumChains; c++) begin
+        if (!regs_ctrl_chain_enable[c] && chain_work[c]) begin
+          chain_cleanup_q[c] <= 1'b1;
+        end else if (!chain_work[c] && bg_state_q == BgIdle) begin
+          chain_cleanup_q[c] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  assign chain_cleanup_pending = |chain_cleanup_q;
+
   // Timers
   assign iter_counting = iter_open && !job_active && iter_collecting;
-  assign iter_expired  = iter_counting && iter_count == regs_ctrl_cfg.iteration_timeout;
+  assign iter_expired = iter_counting && iter_count >= regs_ctrl_cfg.iteration_timeout;
 
   always_comb begin
     for (int c = 0; c < NumChains; c++) begin
@@ -107,51 +142,63 @@ module lbg_adapt_ctrl_bg
         trial_held[c][k] = job_active && job_chain == lbg_chain_id_t'(c)
             && job_beam == trial[c][k].beam;
         trial_expired[c][k] = trial[c][k].valid && !trial_held[c][k]
-            && trial[c][k].count == regs_ctrl_cfg.trial_timeout;
+            && trial[c][k].count >= regs_ctrl_cfg.trial_timeout;
       end
     end
   end
 
-  // Pick: the iteration of a chain in cleanup, an expired iteration, then trials
+  // Pick, in this order: the iteration of a chain in cleanup, the trials of chains in cleanup,
+  // an expired iteration, expired trials. Trials go chain by chain and beam by beam. A killed job
+  // outside its compile no longer touches the store, so its iteration and trial need not wait.
+  assign iter_pick = iter_open && chain_cleanup[ChainBits'(iter_chain)]
+      && !(job_live && job_chain == iter_chain);
+
   always_comb begin
-    bg_want = 1'b0;
-    pick_op = '0;
-    pick_purpose = BgFreeIteration;
-    pick_chain = '0;
-    pick_beam = '0;
-    if (iter_open && chain_cleanup[ChainBits'(iter_chain)]
-        && !(job_active && job_chain == iter_chain)) begin
-      bg_want = 1'b1;
-      pick_purpose = BgFreeIteration;
-    end else if (iter_expired) begin
-      bg_want = 1'b1;
-      pick_purpose = BgIterationTimeout;
-    end
-    if (bg_want) begin
-      pick_chain = iter_chain;
-      pick_beam = iter_beam;
-      pick_op.valid = 1'b1;
-      pick_op.chain = iter_chain;
-      pick_op.op = StoreOpFree;
-      pick_op.beam = iter_beam;
-      pick_op.slot = iter_target;
-    end
-    for (int c = NumChains - 1; c >= 0; c--) begin
-      for (int k = NumSpares - 1; k >= 0; k--) begin
-        if (trial[c][k].valid && !trial_held[c][k]
-            && (chain_cleanup[c] || trial_expired[c][k])) begin
-          bg_want = 1'b1;
-          pick_purpose = chain_cleanup[c] ? BgRollbackTrial : BgTrialTimeout;
-          pick_chain = lbg_chain_id_t'(c);
-          pick_beam = trial[c][k].beam;
-          pick_op.valid = 1'b1;
-          pick_op.chain = lbg_chain_id_t'(c);
-          pick_op.op = StoreOpRollback;
-          pick_op.beam = trial[c][k].beam;
-          pick_op.slot = '0;
+    rollback_found = 1'b0;
+    rollback_chain = '0;
+    rollback_beam  = '0;
+    timeout_found  = 1'b0;
+    timeout_chain  = '0;
+    timeout_beam   = '0;
+    for (int c = 0; c < NumChains; c++) begin
+      for (int k = 0; k < NumSpares; k++) begin
+        if (trial[c][k].valid && chain_cleanup[c] && !(trial_held[c][k] && job_live)
+            && (!rollback_found || (rollback_chain == lbg_chain_id_t'(c)
+                                    && trial[c][k].beam < rollback_beam))) begin
+          rollback_found = 1'b1;
+          rollback_chain = lbg_chain_id_t'(c);
+          rollback_beam  = trial[c][k].beam;
+        end
+        if (trial_expired[c][k] && !chain_cleanup[c]
+            && (!timeout_found || (timeout_chain == lbg_chain_id_t'(c)
+                                   && trial[c][k].beam < timeout_beam))) begin
+          timeout_found = 1'b1;
+          timeout_chain = lbg_chain_id_t'(c);
+          timeout_beam  = trial[c][k].beam;
         end
       end
     end
+  end
+
+  always_comb begin
+    bg_want = iter_pick || rollback_found || iter_expired || timeout_found;
+    pick_op = '0;
+    pick_op.valid = bg_want;
+    if (iter_pick || (!rollback_found && iter_expired)) begin
+      pick_purpose = iter_pick ? BgFreeIteration : BgIterationTimeout;
+      pick_chain = iter_chain;
+      pick_beam = iter_beam;
+      pick_op.op = StoreOpFree;
+      pick_op.slot = iter_target;
+    end else begin
+      pick_purpose = rollback_found ? BgRollbackTrial : BgTrialTimeout;
+      pick_chain = rollback_found ? rollback_chain : timeout_chain;
+      pick_beam = rollback_found ? rollback_beam : timeout_beam;
+      pick_op.op = StoreOpRollback;
+      pick_op.slot = '0;
+    end
+    pick_op.chain = pick_chain;
+    pick_op.beam  = pick_beam;
   end
 
   // Background machine

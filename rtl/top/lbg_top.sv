@@ -116,7 +116,8 @@ module lbg_top
   );
 
   // A disabled chain's window makes every slot writable, so we hold its window requests while
-  // the adaptation engine still owns work on that chain, and pass them on once it has let go.
+  // the adaptation engine still has work on that chain's store, and pass them on once it has
+  // let go.
   for (genvar chain = 0; chain < NumChains; chain++) begin : g_hold
     always_ff @(posedge clk or negedge sync_rst_n) begin
       if (!sync_rst_n) begin

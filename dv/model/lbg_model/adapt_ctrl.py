@@ -437,8 +437,9 @@ class Control:
     # jobs
 
     def job(self, capture, interrupted=False):
-        """One job. interrupted stands for an abort or a chain disable while the solver or the
-        compiler works, which ends the job before MapTrial."""
+        """One job. interrupted stands for an abort or a chain disable while the capture is
+        measured or the solver or the compiler works, which ends the job before MapTrial and
+        counts nothing."""
         self.interrupted = interrupted
         outcome = self._job(capture)
         self.history.append((capture.chain, capture.beam, outcome.kind))
