@@ -12,12 +12,6 @@ tests as known failures without failing the run.
    * - Item
      - Kind
      - Reason
-   * - ``top_large_loop_disable_pulse``, ``top_large_loop_timeout_lowered``,
-       ``top_large_loop_disable_window``
-     - not run
-     - The large build's runs of the chain-disable and lowered-timeout cases have not been made
-       since the fix of the cleanup latch, the timeout compare and the window hold. Their small
-       twins pass, and the logic they test is the same in both builds.
    * - closed-loop targets of the large build
      - not run
      - The design's closed loop (``make closed-loop``, N = 8,064, trials of four captures) has
