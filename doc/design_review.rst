@@ -28,8 +28,8 @@ been run, the row says so.
        scaled observation without distortion measures below -44 dB) and its loop test of a
        distortion-free plant, and the reference model's closed loop (``make closed-loop-model``)
        with weights from 0.81 to 1.57, which reaches the NMSE target, as does the design's own
-       loop on the testbench plant (``make closed-loop``, weights from 0.76 to 1.51, every beam
-       of both builds at -38.7 dB or better).
+       loop on the testbench plant (``make closed-loop``, calibrated weights from 0.76 to 1.49,
+       every adapted beam of both builds at -41.4 dB or better).
    * - DR-2
      - A trial was judged against the last accepted quality, which does not exist for a beam's first
        set and does not follow drift. After a 1.5 dB drive increase every trial rolled back.
@@ -38,8 +38,9 @@ been run, the row says so.
        is judged against its predecessor's latest figure.
      - top-level cases ``loop_iteration`` of both builds (the first capture of a beam is its
        baseline, then a gain and drive drift of 1.5 dB between iterations followed by an
-       acceptance), ``loop_rollback``, and ``make closed-loop``, where every beam of both builds
-       has trials accepted and rolled back over six iterations
+       acceptance), ``loop_rollback``, and ``make closed-loop``, whose large-build run accepted 16 and rolled
+       back 8 of its 24 trials, at least one on each of its four adapted beams, while the small
+       build's run accepted all 12
    * - DR-3
      - After enable, samples ahead of the first switch read a working-LUT half that no preload had
        written, and unknown history reached the CPG allocation.
@@ -151,7 +152,7 @@ been run, the row says so.
        the capture cases, which check x, u and o of every buffer. The reference model's closed
        loop (``make closed-loop-model``) on a plant with weights from 0.81 to 1.57 reaches the
        NMSE target, and so does the design's own loop on the testbench plant
-       (``make closed-loop``), whose calibrated weights run from 0.76 to 1.51.
+       (``make closed-loop``), whose calibrated weights run from 0.76 to 1.49.
    * - DR-14
      - A 40-clock DAC stall leaves 40 more beats in the output FIFO, so every later observation
        arrives 80 samples late, past the 64-lag search, and no rejection fires.

@@ -12,23 +12,23 @@ tests as known failures without failing the run.
    * - Item
      - Kind
      - Reason
-   * - closed-loop targets of the large build
-     - not run
-     - The design's closed loop (``make closed-loop``, N = 8,064, trials of four captures) has
-       been run on the small build only, where after six iterations the untapered beam 0 ends
-       at -42.41 dB and -40.21 dBc and the tapered beam 1 at -47.16 dB and -43.14 dBc, both
-       inside the targets, beam 0 by 0.21 dB of ACLR. That run took the firmware's weight fit
-       from reference sample 8, which the firmware now takes from sample 32, the engine's
-       processing offset. The large build's run, all four chains in one simulation through the
-       one observation receiver, needs about 84 million clocks with both beams of every chain
-       and 42 million with one adapted beam a chain (from the small build's clocks per beam),
-       about 5 and 2.5 hours at the 4,700 clocks a second of the large smoke run in CI
-       (``dv/tb/README.rst``, run time). ``make closed-loop`` therefore adapts one beam a chain
-       (``closed_loop_tb.py --one-beam``: beam 0 on chains 0 and 2, beam 1 on chains 1 and 3,
-       all four chains transmitting both beams). Neither gcc's -O2 nor four Verilator threads
-       made the testbench faster. The run has not been made: on the machine shared with other
-       runs a simulation ran at about 470 clocks a second, which would take about 25 hours, so
-       it needs a machine left otherwise idle. The reference model's loop
+   * - closed-loop margin and the large build's beams
+     - weakness
+     - The design's closed loop (``make closed-loop``, N = 8,064, trials of four captures)
+       meets both targets on every adapted beam after six iterations, but the untapered beam 0
+       does so with little ACLR margin: -42.41 dB and -40.21 dBc in the small build, and in the
+       large build -41.92 dB and -41.04 dBc on chain 0 and -41.49 dB and -40.28 dBc on chain 2.
+       The tapered beam 1 ends at -47.17 dB and -43.14 dBc (small), -48.08 dB and -44.20 dBc
+       (large, chain 1) and -48.69 dB and -44.53 dBc (large, chain 3). The large build's run
+       puts all four chains in one simulation through the one observation receiver, every
+       chain transmitting beams 0 and 1 back-to-back, but adapts one beam a chain
+       (``closed_loop_tb.py --one-beam``: beam 0 on chains 0 and 2, beam 1 on chains 1 and 3),
+       because adapting both beams of every chain needs about 84 million clocks, twice the 38.9
+       million (2 h 36 min) that the one-beam run took. So the large build's beam 0 is not
+       adapted on chains 1 and 3, nor beam 1 on chains 0 and 2. The large run rolled back 8 of
+       its 24 trials and the small run none of 12. On chain 2 the trials of iterations 5 and 6
+       rolled back, so set 4 stayed on the air, 0.7 dB of ACLR above the -41.01 dBc that the
+       model's loop reaches on the plant's own main-lobe error (below). The reference model's loop
        (``make closed-loop-model``, the engine's formats bit for bit) meets both targets on both
        builds: beam 0 -42.38 dB and -41.21 dBc (large) and -42.21 dB and -40.13 dBc (small),
        beam 1 -48.16 dB and -44.55 dBc (large) and -47.95 dB and -43.23 dBc (small). The same
@@ -58,10 +58,12 @@ tests as known failures without failing the run.
      - weakness
      - A trial is judged over one capture per port, each against the same port's capture of its
        own iteration, with a margin of 0 and a tolerance of 0.5 dB a capture. The engine's
-       figures for one set still spread by up to 4.8 dB (NMSE) and 6.9 dB (adjacent-channel
-       power) over the four ports in the small build's ``make closed-loop`` run, and 3 of its 12
-       trials rolled back. Whether those sets were worse on the main lobe is not known, because
-       a measured dwell carries only the set that an iteration leaves on the air.
+       figures for one set spread by up to 6.9 dB (NMSE) and 7.2 dB (adjacent-channel power)
+       over its eight captures, the four ports of its iteration and of its trial, in the small
+       build's ``make closed-loop`` run. That run accepted all 12 of its trials, while an earlier
+       run of the same loop, with the firmware's weight fit from reference sample 8, rolled 3 of
+       12 back. Whether such sets were worse on the main lobe is not known, because a measured
+       dwell carries only the set that an iteration leaves on the air.
    * - populated range of delayed magnitudes
      - weakness
      - The accumulator's ``k_max`` takes the LUT index of samples only. A branch with a magnitude
@@ -123,20 +125,22 @@ tests as known failures without failing the run.
        cover points. Verilator also counts no hit on functions that are evaluated only at
        elaboration and on some ``return`` lines, so its line figures are pessimistic.
    * - CI run time on two cores
-     - close to its limit
-     - A clean ``.ci/run`` on two cores (``taskset -c 0,1``, a clean clone, an empty HOME, the
-       other six cores running layouts for most of it) took 83 minutes on the code before the
-       last layout and document changes: 59 minutes of ``make test``, under a minute of
-       ``make coverage`` and 18 minutes of ``make mutants``. That is under the 100 minutes
-       aimed at, with 17 minutes to spare for new cases, against CI's limit of 120.
+     - over its aim
+     - The requirements aim CI at half an hour. A clean ``.ci/run`` on two cores
+       (``taskset -c 5,7``, a clean clone, an empty HOME, the other six cores busy with a closed
+       loop, two syntheses, a layout and a netlist simulation) took 86 minutes: about 68 minutes
+       of ``make test`` (255 tests), under a minute of ``make coverage``, about 4 minutes of
+       ``make formal`` and about 12 of ``make mutants``. That is within CI's limit of 120
+       minutes, with 34 to spare for new cases. The top-level cases of both builds take most
+       of ``make test``.
    * - layout
      - partly run
      - ``make pnr`` lays out the units of ``PNR_UNITS`` one by one (``doc/synthesis.rst`` gives
        the list and which large units go through their leaves or at a reduced size). Of them
-       ``lbg_regs``, ``lbg_magnitude``, ``lbg_recip``, ``lbg_gmp_branch``, ``lbg_align_mac``,
-       ``lbg_align_select``, ``lbg_align_gain``, ``lbg_solver_conv``, ``lbg_solver_decode``,
-       ``lbg_solver_seq``, ``lbg_adapt_ctrl_regs``, ``lbg_adapt_store_arb`` and
-       ``lbg_fp32_fma`` have been routed under the present constraints and pass at both
+       ``lbg_regs``, ``lbg_hb_interp``, ``lbg_magnitude``, ``lbg_recip``, ``lbg_gmp_branch``,
+       ``lbg_align_mac``, ``lbg_align_select``, ``lbg_align_gain``, ``lbg_solver_conv``,
+       ``lbg_solver_decode``, ``lbg_solver_seq``, ``lbg_adapt_regs``, ``lbg_adapt_ctrl_regs``,
+       ``lbg_adapt_store_arb`` and ``lbg_fp32_fma`` have been routed under the present constraints and pass at both
        corners, and ``lbg_cfr_cpg`` was routed under the earlier ones and passes when timed
        under the present ones. ``lbg_solver_issue`` (17,701 cells and ten register-file
        macros) routes with every net routed and no router violation and meets setup at both
@@ -144,30 +148,39 @@ tests as known failures without failing the run.
        that drives a macro's write address with no cell between them (``make
        pnr-lbg_solver_issue``, resumed from the global route of a run that the machine ended by
        running out of memory). A hold margin or a hold repair after routing has not been tried,
-       and its detailed routing needs more than 10 GB. ``lbg_hb_interp``,
-       ``lbg_beam_switcher``, ``lbg_obs_lowpass``, ``lbg_neq_mac``, ``lbg_adapt_regs``,
-       ``lbg_capture``, ``lbg_adapt_reader``, ``lbg_lut_compiler``, ``lbg_beam_store``,
-       ``lbg_quality``, ``lbg_farrow``, ``lbg_adapt_ctrl`` and ``lbg_cfr_detect`` have no
-       layout on the present RTL. ``lbg_neq_basis`` (63,220 cells) has no leaf modules and no
+       and its detailed routing needs more than 10 GB. ``lbg_beam_switcher``,
+       ``lbg_obs_lowpass``, ``lbg_neq_mac``, ``lbg_capture``, ``lbg_adapt_reader``,
+       ``lbg_lut_compiler``, ``lbg_beam_store``, ``lbg_quality``, ``lbg_farrow``,
+       ``lbg_adapt_ctrl`` and ``lbg_cfr_detect`` have no layout on the present RTL, because a
+       unit of 12,000 to 28,000 cells takes more than an hour and up to 9 GB of detailed routing
+       on the shared machine. ``lbg_neq_basis`` (63,220 cells) has no leaf modules and no
        size parameter, so it is laid out whole, which needs about 19 GB. ``lbg_obs_model``
        (120,065 cells) is laid out only through its low-pass ``lbg_obs_lowpass``, so its own
        equalizer, error stage and queues (71,939 cells) have no layout. Neither build has been
        laid out whole, because both are far past the size the flow routes in reasonable time.
    * - netlist runs
-     - not run
-     - ``make netlist-x`` and ``make netlist-test`` have not been run on the netlist of the
-       present ``make synth BUILD=small`` (about 2.0 million cells), because its synthesis
-       takes about 3.5 hours. With the lean cell models of ``dv/netlist/lean_cells.py`` Icarus
-       takes 2.5 to 2.7 kB per cell to compile and 0.8 to 0.95 kB to run, so the netlist
-       should compile in about 5.5 GB and run in about 2 GB (``doc/synthesis.rst``), an
-       estimate from unit netlists. ``make netlist-x`` passes on the netlists of ``lbg_regs``
-       and ``lbg_chain`` (``NETLIST_TOP``). No adaptation iteration has been run on a netlist.
-       Until the netlist test passes on ``lbg_top``, nothing confirms that the synthesis
-       frontend's instance caching changes nothing.
+     - partly run
+     - ``make netlist-x`` passes on the netlist of ``make synth BUILD=small`` (2,060,714
+       cells): with the lean cell models of ``dv/netlist/lean_cells.py`` Icarus compiled it in
+       5.4 GB, and every control output was known from the end of reset through 68 clocks and
+       an APB read. That netlist was synthesized from the RTL before the last change to the
+       adaptation control, whose netlist has not been simulated. ``make netlist-test`` passes
+       on the same netlist: ``tx_off_edges`` ran 13,892 clocks through the chain across its
+       switches between TX off and two beams, and all 4,000 DAC beats and the chain counters
+       equal the model's (1 h 25 min in Icarus, 5.4 GB). No adaptation iteration has been run on
+       a netlist, because at that speed, about 3 clocks a second, one iteration of N = 1,024
+       would take more than a day.
+   * - hold before placement in the large build
+     - weakness
+     - ``make synth`` of the large build fails hold at the fast corner on 32 endpoints, by up to
+       1.7 ps (-51.8 ps in all), before the clock tree is built: the write-data pins of the
+       adaptation control's reference-figure RAM (a ``fakeram7_256x32`` in the large build
+       only), each driven straight from a flop. The layout flow repairs hold after the clock
+       tree, but the large build's control has not been laid out, so the repair is not shown.
    * - CPG area
      - weakness
      - A CPG of the large build synthesizes to about 17,100 cells, so the 64 CPGs hold 1.09 of the
-       4.43 million cells of the large build (``make synth``).
+       4.45 million cells of the large build (``make synth``).
    * - reciprocal seed table
      - weakness
      - The 512-entry reciprocal-square-root seed table costs about 7,300 generic cells per
@@ -216,8 +229,10 @@ tests as known failures without failing the run.
        FREE with what the compile wrote (entries 0 to 39 and the old words above in the
        second case), the beam IDLE on its old set, ``LOOP_STATUS``, ``REFUSED_COUNT``, no
        interrupt bit and that nothing is committed, and then that the next iteration goes on
-       trial. Both pass. The coverage figures in the README predate the second case. The
-       compiler section leaves its saturation count undefined after an error, so the model
+       trial. Both pass, and ``make coverage`` now hits the control's branch for a compile that
+       ends with an error. A kill that arrives while a job's op waits for the store port drops
+       the op, and that branch (and a kill in the clock of a trial decision) has no case and no
+       hit in ``make coverage``. The compiler section leaves its saturation count undefined after an error, so the model
        predicts a refused compile write only for a compile with no saturated entry, and what
        the control counts for a saturating compile that ends with an error is not tested.
    * - edge lags
@@ -255,8 +270,9 @@ tests as known failures without failing the run.
        With ``k_max`` passed to the compile, the same runs saturated no component of any entry
        on any of their 24 compiles, and ``make closed-loop-model`` reported none either. At or
        below ``k_max + 1`` the largest component was 20,219 (branch 0) and at most 3,333 in the
-       other branches, so the Q2.14 format has range where the signal is. The design's loop
-       (``make closed-loop``) has not been run with the held compile.
+       other branches, so the Q2.14 format has range where the signal is. With the held
+       compile the design's loop of the small build (``make closed-loop``) counted no
+       saturated compile in its 12 compiles.
    * - solver regularization margin
      - weakness
      - At a regularization of 1e-8 of the order-1 diagonal the binary32 solve fails a pivot in

@@ -227,20 +227,20 @@ a shared 8-core machine under load.
      - Synthesis time
    * - ``make synth``
      - ``lbg_top``, large
-     - 4,434,126
-     - 252
-     - 751,441
-     - +334.9
-     - +1.1
-     - 2 h
+     - 4,452,518
+     - 263
+     - 757,414
+     - +253.3
+     - -1.7
+     - 1 h 55 min
    * - ``make synth BUILD=small``
      - ``lbg_top``, small
-     - 427,247
-     - 53
-     - 117,177
-     - +592.2
+     - 2,060,714
+     - 78
+     - 357,871
+     - +221.8
      - +1.1
-     - 29 min
+     - 1 h 24 min
    * - ``make synth BUILD=small SYN_TOP=lbg_chain``
      - ``lbg_chain``, small
      - 398,729
@@ -258,21 +258,32 @@ a shared 8-core machine under load.
      - +32.9
      - 16 s
 
-No endpoint fails at either corner in any of these runs. The large build's run contains the
-capture engine and the adaptation engine, and its ten worst setup paths are in the engine: the
-first adder stage of the quality monitor's filter tree (``taps_q2`` to ``sum_q_q``, 35 to 37
-cells deep, +334.9 ps), its energy squares, and the solver's issue queue from its pop register
-into the queue RAM's read register (38 cells deep, +355.9 ps). The small build's and the
-chain's runs predate the capture and adaptation RTL and have not been repeated. In them each
-of the ten worst setup paths is a multiplier stage, the gain products of the GMP branches
-(``gain_s28`` to ``product_s29``, 30 to 31 cells deep), followed in the small build by the
-peak gain products of the CFR detector (``gain_q27`` to ``amp_product_i_q28``, 28 cells
-deep). The worst hold paths run from a flop straight into a
+No setup endpoint fails at either corner in any of these runs. Both builds' runs contain every
+unit, the 16-tap Farrow filters and the error low-pass included. In the large build's run the
+ten worst setup paths are the first adder stage of the quality monitor's filter tree
+(``pre_q_q2``, ``pre_i_q2`` and ``taps_q2`` to ``sum_q_q`` and ``sum_i_q``, 36 to 37 cells
+deep, +253.3 ps). At the fast corner 32 hold endpoints of the large build fail by up to 1.7 ps
+(-51.8 ps in all): the write-data pins of the reference-figure RAM of the adaptation control
+(``u_refs``, a ``fakeram7_256x32``, which the small build keeps in flops), each driven
+straight from a flop (``write_figures_q``) with the ideal clock of synthesis. A flop that
+drives a macro pin directly leaves nothing in the RTL to change. The layout flow repairs hold
+once the clock tree is built, but the large build's control has not been laid out, so these
+endpoints are listed in the known issues. The timing step of this run was ended twice by the
+machine running out of memory, at 13.4 and 12.6 GB beside other runs, and then repeated on the
+synthesized netlist with more memory free, which took 10 minutes and 19.6 GB. The small build's run holds every unit
+too. Its ten worst setup paths are the same first adder stage of the quality
+monitor (``pre_i_q2`` and ``taps_q2`` to ``sum_i_q`` and ``sum_q_q``, 35 to 39 cells deep,
++221.8 ps), and at the fast corner setup keeps +1,171.5 ps and hold +1.1 ps. Both runs synthesized the RTL as it
+was before the last change to the adaptation control (the cleanup latch of a chain disable and
+the timer compares), which has not been synthesized. The chain's run predates the capture and
+adaptation RTL and has not been repeated. In it each of the ten worst setup paths is a
+multiplier stage, the gain products of the GMP branches (``gain_s28`` to ``product_s29``, 30
+to 31 cells deep). The worst hold paths run from a flop straight into a
 macro input pin. They are checked again once the clock tree is built, and the flow repairs
 hold there.
 
 A CPG of the large build has about 17,000 cells, so the 64 CPGs of the four chains take about
-1.09 million of the 4.43 million cells. The adaptation engine takes most of the 1.69 million
+1.09 million of the 4.45 million cells. The adaptation engine takes most of the 1.69 million
 cells that the capture and adaptation RTL added, its accumulator alone about 837,000. The
 synthesis of the large build spends about 70 minutes in ABC, about half of it on the accumulator's
 32 MACs, which are mapped one by one.
@@ -410,6 +421,26 @@ synthesis of the large build spends about 70 minutes in ABC, about half of it on
      - 0
      - 7 min
      - passed
+   * - ``make pnr-lbg_hb_interp``
+     - ``lbg_hb_interp``
+     - 26,389
+     - +609.8
+     - +84.0
+     - +1,283.8
+     - +35.5
+     - 0
+     - 1 h 25 min
+     - passed
+   * - ``make pnr-lbg_adapt_regs``
+     - ``lbg_adapt_regs``
+     - 18,075
+     - +788.9
+     - +93.3
+     - +1,232.2
+     - +40.5
+     - 0
+     - 1 h 19 min
+     - passed
    * - ``make pnr-lbg_solver_issue``
      - ``lbg_solver_issue``
      - 20,381 and 10 macros
@@ -446,9 +477,10 @@ time adds up the wall time of the flow's steps from their logs, without the fina
 ``syn/sta.tcl``. The rows above the last two are runs of ``make pnr-<unit> NUM_CORES=2`` (3
 for ``lbg_solver_seq`` and ``lbg_adapt_ctrl_regs``, 4 for ``lbg_solver_issue``) on the present
 RTL and constraints, up to four at a time on the shared 8-core machine, so most of their times
-were taken under load. Most of each run is detailed routing, and the largest process of a run
-peaked at 1.7 GB (``lbg_solver_conv``) to 5.7 GB (``lbg_align_gain``), and at 10.3 GB and more
-for ``lbg_solver_issue``. The last two
+were taken under load. ``lbg_hb_interp`` and ``lbg_adapt_regs`` ran on two cores of their own
+beside two syntheses, a closed-loop simulation and CI on the other six. Most of each run is
+detailed routing, and the largest process of a run peaked at 1.7 GB (``lbg_solver_conv``) to
+9.2 GB (``lbg_hb_interp``), and at 10.3 GB and more for ``lbg_solver_issue``. The last two
 rows come from earlier runs whose step logs were not kept, so their flow time is not recorded;
 each of them took between 1.5 and 2 hours. No unit in the table has an unrouted net or a
 router violation. No endpoint fails at either corner, except one hold endpoint of
@@ -467,7 +499,9 @@ the squares of ``lbg_magnitude`` (``in_data_q1`` to ``square_q_q2``, 25 cells de
 the seed in ``lbg_recip`` (``seed_q5`` to ``square_q6``, 28 cells deep), the
 12x12 partial products of ``lbg_fp32_fma_sum`` (22 cells deep) and the pulse products of the
 CPG (30 cells deep). In ``lbg_regs`` it is the read multiplexer into ``prdata`` (10 cells
-deep). In ``lbg_solver_conv`` it is a flop driving an output port, and in
+deep), in ``lbg_hb_interp`` the first adder level of the filter (``pre_q`` to ``high_tree``, 22
+cells deep) and in ``lbg_adapt_regs`` the window request port into the weight table's flops
+(14 cells deep). In ``lbg_solver_conv`` it is a flop driving an output port, and in
 ``lbg_adapt_store_arb`` the path from the input ``ctrl_arb_op`` through 4 cells to the output
 ``arb_ctrl_taken``, which carries both port budgets. In ``lbg_solver_seq`` it is the phase decode into
 the column counter (16 cells deep), and in ``lbg_adapt_ctrl_regs`` the window request port into
@@ -492,11 +526,14 @@ steps before the route from that run.
 
 The following units of ``PNR_UNITS`` have no layout on the present RTL.
 
-- ``lbg_hb_interp``, ``lbg_beam_switcher``, ``lbg_obs_lowpass``, ``lbg_neq_mac``,
-  ``lbg_adapt_regs``, ``lbg_capture``, ``lbg_adapt_reader``, ``lbg_lut_compiler``,
-  ``lbg_beam_store``, ``lbg_quality`` (``Taps = 2``), ``lbg_farrow``, ``lbg_adapt_ctrl`` and
-  ``lbg_cfr_detect`` have no finished layout, because the shared machine routed only one of
-  them at a time beside ``lbg_solver_issue``. An earlier layout of ``lbg_adapt_reader``, on
+- ``lbg_beam_switcher``, ``lbg_obs_lowpass``, ``lbg_neq_mac``, ``lbg_capture``,
+  ``lbg_adapt_reader``, ``lbg_lut_compiler``, ``lbg_beam_store``, ``lbg_quality``
+  (``Taps = 2``), ``lbg_farrow``, ``lbg_adapt_ctrl`` and ``lbg_cfr_detect`` have no finished
+  layout. A unit of 12,000 to 28,000 cells takes more than an hour of detailed routing on the
+  shared machine and up to 9 GB, and the machine routed one or two of them at a time beside
+  the syntheses. ``lbg_lut_compiler`` was stopped in its first router pass at 6.7 GB, to leave
+  memory for the syntheses. A run of ``lbg_farrow`` stopped in synthesis, because its phase
+  table was above the flow's memory limit of the time, which has since been raised. An earlier layout of ``lbg_adapt_reader``, on
   older RTL, was ended by the machine running out of memory in detailed routing, at 8 GB.
 - ``lbg_neq_basis`` (63,220 cells) was not laid out, because a layout of its size needs about
   19 GB, more than the shared machine leaves free.
@@ -562,7 +599,7 @@ at its equalizer-tap and reader ports and end in the equalizer's first multiplie
 run delays every input by 20 % of the period, while in the block ``lbg_adapt_regs`` drives the
 tap ports straight from its job-settings flops, so the block's path is a flop-to-multiplier
 stage like the others. In the synthesis of the large build no path of ``lbg_obs_model`` is among the ten worst, whose
-slack is +334.9 ps or more. The accumulator's cells are mostly its 83,000 flops of sums and
+slack is +253.3 ps or more. The accumulator's cells are mostly its 83,000 flops of sums and
 their read multiplexers.
 
 Netlist simulation
@@ -658,7 +695,13 @@ one copy.
      - 2.7
      - 0.95
 
-The second and third rows are copies of the models cut down for this measurement only.
+The second and third rows are copies of the models cut down for this measurement only. On the
+small build's netlist (2,060,714 cells) ``make netlist-x`` peaked at 5.4 GB, as the last row
+predicts, and took 3 minutes from the lean copy to its result. It passed: every control
+output was known from the end of reset through the 68 clocks it checks. ``make netlist-test``
+on the same netlist passed too: ``tx_off_edges`` ran its 13,892 clocks in 1 h 25 min at the
+same 5.4 GB, with all 4,000 DAC beats and the chain counters equal to the model's. That
+netlist was synthesized from the RTL before the last change to the adaptation control.
 Icarus ignores specify blocks unless ``-gspecify`` is given, so removing them alone saves
 nothing. The timing-check gates cost about 15 kB a flop (``DFFASRHQNx1``, the flop with
 asynchronous reset, has eleven of them), and the module scope of a cell instance with its port

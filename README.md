@@ -8,12 +8,13 @@ with the beam schedule on the exact scheduled sample. A shared capture engine re
 actuator input and output beside a coupler observation. The adaptation engine aligns every
 capture, maps it onto the main lobe and measures its quality, and with the loop enabled it
 accumulates the normal equations, solves them on a binary32 FMA, compiles a new coefficient set
-into a spare slot and puts it on trial against its predecessor. Every iteration is checked
-against the reference model bit for bit. The testbench closes the loop on its own model of the
-64-element subarray, the far-field combiner and the coupler network, calibrated through APB as
-firmware would. There the small build's loop meets the NMSE and ACLR targets on both its beams,
-the untapered one by 0.2 dB of ACLR, while the large build's four-chain loop has not been run
-(see [known issues](doc/known_issues.rst)).
+into a spare slot and puts it on trial against its predecessor. The top-level adaptation cases
+check the engine's results and compiled sets against the reference model bit for bit. The
+testbench closes the loop on its own model of the 64-element subarray, the far-field combiner
+and the coupler network, calibrated through APB as firmware would. There both builds' loops meet
+the NMSE and ACLR targets on every adapted beam, the small build's untapered beam by 0.2 dB of
+ACLR and the large build's untapered beam on chain 2 by 0.3 dB (see
+[known issues](doc/known_issues.rst)).
 
 ```
                  +----------------------------- lbg_chain x NumChains ------------------------------+
@@ -98,47 +99,45 @@ list.
 | CFR PAPR at 1e-4 CCDF, from unclipped OFDM (about 9.4 dB) | 8.0 dB | 7.73 dB | 7.73 dB | `make test` (`metrics_large`, `metrics_small`) |
 | CFR EVM, demodulated against the unclipped signal | 3% or less | 1.99% | 2.08% | `make test` (`metrics_large`, `metrics_small`) |
 | fixed-point actuator error against float64 GMP, -32 to -12 dBFS rms | -60 dB or less | -67.2 dB | -67.2 dB | `make test` (`metrics_model`); the top-level cases check the design against the fixed-point model bit for bit |
-| line and branch coverage of `rtl/`, unit tests of both builds and top-level cases of the small build | 90% or more | in the unit tests only | 96.7% lines, 98.3% branches | `make coverage` |
+| line and branch coverage of `rtl/`, unit tests of both builds and top-level cases of the small build | 90% or more | in the unit tests only | 96.7% lines, 98.4% branches | `make coverage` |
 | line and branch coverage of `rtl/`, every test of both builds, the large build's top-level cases included | 90% or more | 96.7% lines, 98.4% branches, merged with the small build | the same run | `make coverage-large`, run once |
 | cover points of the test plan, hit at least once | every point | 66 of 66 | 66 of 66 | `make coverage`, `make coverage-large` |
 | solver coefficients against SciPy, worst over 10 matrices per regularized condition up to 1e6 | -70 dB or less | -116.3 dB at 1e6, -150.1 dB or better up to 1e5 | the same unit | `make solver-accuracy` (`make test` runs 3 matrices per condition as `solver_accuracy`) |
 | Farrow filter, worst band-averaged error in the occupied band over the 64 delays | -46.0 dB or less (alignment section) | -69.4 dB | -69.4 dB | `make test` (`farrow_coeffs`) |
 | Farrow filter, worst error at any frequency up to 0.30 of the DPD rate over the 64 delays | -40.0 dB or less (alignment section) | -44.5 dB (-32.8 dB at 0.40) | the same filter | `make test` (`farrow_coeffs`) |
 | error low-pass, gain up to 0.40 of the DPD rate and from 0.46 to 0.50 | within ±0.05 dB, 30 dB down or more (error stage section) | -0.040 to +0.040 dB, -32.8 dB | the same filter | `make test` (`error_lowpass_coeffs`; `unit_obs_model` on tones: +0.040 dB at 0.30, -33.3 dB at 0.47) |
-| closed-loop main-lobe NMSE and ACLR within 6 iterations, design's own loop on the testbench plant, N = 8,064, trials of four captures, beams 0 (untapered) and 1 (tapered) of every chain on back-to-back schedules, set on air after the sixth iteration, over one feed period | -35 dB, -40 dBc | not run (one adapted beam a chain, estimated at 2.5 to 3.2 hours on an otherwise idle machine) | -42.4 dB, -40.2 dBc; -47.2 dB, -43.1 dBc | `make closed-loop` (small half) |
+| closed-loop main-lobe NMSE and ACLR within 6 iterations, design's own loop on the testbench plant, N = 8,064, trials of four captures, beams 0 (untapered) and 1 (tapered) of every chain on back-to-back schedules, set on air after the sixth iteration, over one feed period | -35 dB, -40 dBc | all four chains in one simulation, one adapted beam a chain: beam 0 -41.9 dB, -41.0 dBc (chain 0) and -41.5 dB, -40.3 dBc (chain 2); beam 1 -48.1 dB, -44.2 dBc (chain 1) and -48.7 dB, -44.5 dBc (chain 3) | beam 0 -42.4 dB, -40.2 dBc; beam 1 -47.2 dB, -43.1 dBc | `make closed-loop` |
 | the same, reference model with the engine's formats bit for bit on the testbench plant, N = 8,064, four captures an iteration, trials judged per port over four captures, every set measured on the same eight streams of 76,800 samples, beam 0 (untapered) and beam 1 (tapered) | -35 dB, -40 dBc | -42.4 dB, -41.2 dBc; -48.2 dB, -44.6 dBc | -42.2 dB, -40.1 dBc; -48.0 dB, -43.2 dBc | `make closed-loop-model` |
-| worst setup slack at 491.52 MHz, slow corner, before placement | 0 or more | +334.9 ps (4.43 M cells) | +592.2 ps (0.43 M cells, before the capture and adaptation RTL) | `make synth`, `make synth BUILD=small` |
-| planted one-line RTL faults caught | 30, at most 2 waived | 28 of the 30 drawn rows killed, 2 waived; the 2 rows restored from the first table proved equivalent in both builds | the same run | `make mutants` |
-| routed units of the small build, worst setup and hold slack over both corners, route violations | 0 or more, none | not run | 15 units routed, 14 pass: worst +350.1 ps setup (`lbg_solver_decode`) and +20.5 ps hold (`lbg_gmp_branch`), none; `lbg_solver_issue` routes with no violation and +48.9 ps setup but misses hold by 2.7 ps at one macro pin at the fast corner | `make pnr-<unit>` for `lbg_regs`, `lbg_magnitude`, `lbg_recip`, `lbg_gmp_branch`, `lbg_align_mac`, `lbg_align_select`, `lbg_align_gain`, `lbg_solver_conv`, `lbg_solver_decode`, `lbg_solver_seq`, `lbg_adapt_ctrl_regs`, `lbg_adapt_store_arb`, `lbg_fp32_fma`, `lbg_solver_issue` and `lbg_cfr_cpg` (the last laid out under the earlier constraints, timed under the present ones); `make pnr-table` |
-| synthesized netlist from X in Icarus, every tvalid, tready, pready, pslverr and irq known after reset | every control output known | not applicable | not run on `lbg_top` (its netlist needs `make synth BUILD=small`, about 3.5 h); passes on the netlists of `lbg_regs` (3,918 cells, 200 random APB transfers) and `lbg_chain` (403,823 cells) | `make netlist-x NETLIST_TOP=lbg_regs`, `make netlist-x NETLIST_TOP=lbg_chain` |
-| synthesized netlist, one top-level case with beam switches (`tx_off_edges`) | passes | not applicable | not run | `make netlist-test` |
+| worst setup slack at 491.52 MHz, slow corner, before placement | 0 or more | +253.3 ps (4.45 M cells; 32 hold endpoints at flop-to-macro pins fail by up to 1.7 ps at the fast corner before the clock tree) | +221.8 ps (2.06 M cells, hold met) | `make synth`, `make synth BUILD=small` (both on the RTL before the last adaptation-control change) |
+| planted one-line RTL faults caught | 30, at most 2 waived | 28 of the 30 drawn rows killed, 2 waived; the 2 rows restored from the first table proved equivalent in both builds by a Yosys miter from a common all-zero state, not by eqy or mcy | the same run | `make mutants` |
+| routed units of the small build, worst setup and hold slack over both corners, route violations | 0 or more, none | not run | 17 units routed, 16 pass: worst +350.1 ps setup (`lbg_solver_decode`) and +20.5 ps hold (`lbg_gmp_branch`), none; `lbg_solver_issue` routes with no violation and +48.9 ps setup but misses hold by 2.7 ps at one macro pin at the fast corner; 12 units not yet laid out | `make pnr-<unit>` for `lbg_regs`, `lbg_hb_interp`, `lbg_adapt_regs`, `lbg_magnitude`, `lbg_recip`, `lbg_gmp_branch`, `lbg_align_mac`, `lbg_align_select`, `lbg_align_gain`, `lbg_solver_conv`, `lbg_solver_decode`, `lbg_solver_seq`, `lbg_adapt_ctrl_regs`, `lbg_adapt_store_arb`, `lbg_fp32_fma`, `lbg_solver_issue` and `lbg_cfr_cpg` (the last laid out under the earlier constraints, timed under the present ones); `make pnr-table` |
+| synthesized netlist from X in Icarus, every tvalid, tready, pready, pslverr and irq known after reset | every control output known | not applicable | passes on the small build's `lbg_top` (2,060,714 cells, 68 clocks from reset, 5.4 GB, 3 minutes), on the RTL before the last adaptation-control change, and on the netlists of `lbg_regs` (3,918 cells, 200 random APB transfers) and `lbg_chain` (403,823 cells) | `make netlist-x`, `make netlist-x NETLIST_TOP=lbg_regs`, `make netlist-x NETLIST_TOP=lbg_chain` |
+| synthesized netlist, one top-level case with beam switches (`tx_off_edges`) | passes | not applicable | passes on the small build's `lbg_top`: 13,892 clocks, all 4,000 DAC beats and the chain counters equal to the model's (1 h 25 min in Icarus, 5.4 GB), on the RTL before the last adaptation-control change | `make netlist-test` |
 
 The CFR figures come from the design's DAC output in simulation, on 15 OFDM symbols (large) and
 31 (small) of the team's own generated signals. The solver figure comes from the solver's unit
 testbench, whose coefficients match the softfloatpy model bit for bit, on random Hermitian
 matrices of regularized conditions 1 to 1e6. The closed-loop figures are measured on the
-testbench plant's far-field main lobe, not on the engine's own estimate, and the large build's
-four-chain run has not been made. The large build's
-synthesis contains every unit, while the small build's figure predates the capture and
-adaptation RTL (see `doc/synthesis.rst`). Neither build has been laid out as a whole, because
-at 4.43 million cells (large) both are far past what the flow routes in reasonable time.
+testbench plant's far-field main lobe, not on the engine's own estimate. Both builds' syntheses
+contain every unit (see `doc/synthesis.rst`). Neither build has been laid out as a whole,
+because at 4.45 million cells (large) both are far past what the flow routes in reasonable time.
 `make pnr` therefore lays out the units of its `PNR_UNITS` variable one by one on the small
-build, from one config and one SDC. Units past about 60,000 cells go through their leaf
-modules: `lbg_align` through `lbg_align_mac` (one MAC of its correlator), `lbg_align_gain`,
-`lbg_align_select` and `lbg_farrow`, `lbg_neq_accum` through `lbg_neq_basis` (63,220
-cells, whole) and one `lbg_neq_mac`, and `lbg_solver` (61,940 cells) through its leaves, among
-them `lbg_solver_issue` (17,701 cells, its vector registers in ten register-file macros) and
+build, from one config and one SDC. Units past about 60,000 cells go through their leaf modules:
+`lbg_align` through `lbg_align_mac` (one MAC of its correlator), `lbg_align_gain`,
+`lbg_align_select` and `lbg_farrow`, `lbg_neq_accum` through `lbg_neq_basis` (63,220 cells,
+whole) and one `lbg_neq_mac`, and `lbg_solver` (61,940 cells) through its leaves, among them
+`lbg_solver_issue` (17,701 cells, its vector registers in ten register-file macros) and
 `lbg_fp32_fma`. `lbg_quality`, which has no leaves, is laid out with 2 of its 32 filter
 coefficients (`Taps = 2`), and `lbg_obs_model` (120,065 cells) through its error low-pass
-`lbg_obs_lowpass` (48,126 cells), so the equalizer and error stage in the module itself have
-no layout. So far `lbg_regs`, `lbg_magnitude`, `lbg_recip`, `lbg_gmp_branch`,
+`lbg_obs_lowpass` (48,126 cells), so the equalizer and error stage in the module itself have no
+layout. So far `lbg_regs`, `lbg_hb_interp`, `lbg_magnitude`, `lbg_recip`, `lbg_gmp_branch`,
 `lbg_align_mac`, `lbg_align_select`, `lbg_align_gain`, `lbg_solver_conv`, `lbg_solver_decode`,
-`lbg_solver_seq`, `lbg_adapt_ctrl_regs`, `lbg_adapt_store_arb` and `lbg_fp32_fma` have been
-routed under the present constraints and pass, `lbg_cfr_cpg` passes when its earlier layout is
-timed under them, `lbg_solver_issue` is routed with no violation but misses hold at the fast
-corner by 2.7 ps on one macro pin, and the other units have no layout on the present RTL yet
-(`doc/known_issues.rst`). `doc/synthesis.rst` gives the flow, the constraints and every
-figure.
+`lbg_solver_seq`, `lbg_adapt_regs`, `lbg_adapt_ctrl_regs`, `lbg_adapt_store_arb` and
+`lbg_fp32_fma` have been routed under the present constraints and pass, `lbg_cfr_cpg` passes
+when its earlier layout is timed under them, `lbg_solver_issue` is routed with no violation but
+misses hold at the fast corner by 2.7 ps on one macro pin, and the other units have no layout on
+the present RTL yet (`doc/known_issues.rst`). `doc/synthesis.rst` gives the flow, the
+constraints and every figure.
 
 ## Running
 
@@ -148,8 +147,10 @@ make sim SIM_BUILD=small   # top-level testbench, then build/sim_small/Vlbg_tb +
 python3 dv/run_tests.py -k 'top_small_*'   # a subset of the tests
 ```
 
-A clean `.ci/run` takes 83 minutes on two cores (`taskset -c 0,1`, a clean clone, an empty
-HOME), of which `make test` takes 59 and `make mutants` 18, against CI's limit of 120.
+A clean `.ci/run` took 86 minutes on two cores (`taskset -c 5,7`, a clean clone, an empty
+HOME, the other six cores busy with a closed loop, syntheses, a layout and a netlist
+simulation), of which `make test` took about 68 and `make mutants` about 12, against CI's limit
+of 120 and the half hour that the requirements aim at.
 
 `make lint` runs Verilator `-Wall` and slang on both builds, `make elab` reads both builds into
 Yosys and fails on a latch, a combinational loop, an undriven or a multiply driven net, and
