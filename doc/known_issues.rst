@@ -25,7 +25,9 @@ tests as known failures without failing the run.
        (``closed_loop_tb.py --one-beam``: beam 0 on chains 0 and 2, beam 1 on chains 1 and 3),
        because adapting both beams of every chain needs about 84 million clocks, twice the 38.9
        million (2 h 36 min) that the one-beam run took. So the large build's beam 0 is not
-       adapted on chains 1 and 3, nor beam 1 on chains 0 and 2. The large run rolled back 8 of
+       adapted on chains 1 and 3, nor beam 1 on chains 0 and 2. Both runs were made on the RTL
+       before the last change to the adaptation control, which touches only its chain-disable,
+       kill and timer paths, none of which the loop uses. The large run rolled back 8 of
        its 24 trials and the small run none of 12. On chain 2 the trials of iterations 5 and 6
        rolled back, so set 4 stayed on the air, 0.7 dB of ACLR above the -41.01 dBc that the
        model's loop reaches on the plant's own main-lobe error (below). The reference model's loop
