@@ -533,7 +533,9 @@ The following units of ``PNR_UNITS`` have no layout on the present RTL.
   shared machine and up to 9 GB, and the machine routed one or two of them at a time beside
   the syntheses. ``lbg_lut_compiler`` was stopped in its first router pass at 6.7 GB, to leave
   memory for the syntheses. A run of ``lbg_farrow`` stopped in synthesis, because its phase
-  table was above the flow's memory limit of the time, which has since been raised. An earlier layout of ``lbg_adapt_reader``, on
+  table was above the flow's memory limit of the time, which has since been raised, and a run
+  of ``lbg_beam_store`` was ended by the machine running out of memory in its first router
+  pass, at 7.7 GB beside three other layouts. An earlier layout of ``lbg_adapt_reader``, on
   older RTL, was ended by the machine running out of memory in detailed routing, at 8 GB.
 - ``lbg_neq_basis`` (63,220 cells) was not laid out, because a layout of its size needs about
   19 GB, more than the shared machine leaves free.
