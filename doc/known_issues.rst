@@ -141,7 +141,7 @@ tests as known failures without failing the run.
        the list and which large units go through their leaves or at a reduced size). Of them
        ``lbg_regs``, ``lbg_hb_interp``, ``lbg_magnitude``, ``lbg_recip``, ``lbg_gmp_branch``,
        ``lbg_align_mac``, ``lbg_align_select``, ``lbg_align_gain``, ``lbg_solver_conv``,
-       ``lbg_solver_decode``, ``lbg_solver_seq``, ``lbg_adapt_regs``, ``lbg_adapt_ctrl_regs``,
+       ``lbg_solver_decode``, ``lbg_solver_seq``, ``lbg_adapt_regs``, ``lbg_adapt_ctrl``, ``lbg_adapt_ctrl_regs``,
        ``lbg_adapt_store_arb`` and ``lbg_fp32_fma`` have been routed under the present constraints and pass at both
        corners, and ``lbg_cfr_cpg`` was routed under the earlier ones and passes when timed
        under the present ones. ``lbg_solver_issue`` (17,701 cells and ten register-file
@@ -152,8 +152,8 @@ tests as known failures without failing the run.
        running out of memory). A hold margin or a hold repair after routing has not been tried,
        and its detailed routing needs more than 10 GB. ``lbg_beam_switcher``,
        ``lbg_obs_lowpass``, ``lbg_neq_mac``, ``lbg_capture``, ``lbg_adapt_reader``,
-       ``lbg_lut_compiler``, ``lbg_beam_store``, ``lbg_quality``, ``lbg_farrow``,
-       ``lbg_adapt_ctrl`` and ``lbg_cfr_detect`` have no layout on the present RTL, because a
+       ``lbg_lut_compiler``, ``lbg_beam_store``, ``lbg_quality``, ``lbg_farrow`` and
+       ``lbg_cfr_detect`` have no layout on the present RTL, because a
        unit of 12,000 to 28,000 cells takes more than an hour and up to 9 GB of detailed routing
        on the shared machine. ``lbg_neq_basis`` (63,220 cells) has no leaf modules and no
        size parameter, so it is laid out whole, which needs about 19 GB. ``lbg_obs_model``

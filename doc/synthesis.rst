@@ -441,6 +441,16 @@ synthesis of the large build spends about 70 minutes in ABC, about half of it on
      - 0
      - 1 h 19 min
      - passed
+   * - ``make pnr-lbg_adapt_ctrl``
+     - ``lbg_adapt_ctrl``
+     - 11,723
+     - +533.2
+     - +79.7
+     - +960.5
+     - +35.3
+     - 0
+     - 33 min
+     - passed
    * - ``make pnr-lbg_solver_issue``
      - ``lbg_solver_issue``
      - 20,381 and 10 macros
@@ -478,7 +488,8 @@ time adds up the wall time of the flow's steps from their logs, without the fina
 for ``lbg_solver_seq`` and ``lbg_adapt_ctrl_regs``, 4 for ``lbg_solver_issue``) on the present
 RTL and constraints, up to four at a time on the shared 8-core machine, so most of their times
 were taken under load. ``lbg_hb_interp`` and ``lbg_adapt_regs`` ran on two cores of their own
-beside two syntheses, a closed-loop simulation and CI on the other six. Most of each run is
+beside two syntheses, a closed-loop simulation and CI on the other six, and ``lbg_adapt_ctrl``
+beside three other layouts, on the RTL with the last change to the adaptation control. Most of each run is
 detailed routing, and the largest process of a run peaked at 1.7 GB (``lbg_solver_conv``) to
 9.2 GB (``lbg_hb_interp``), and at 10.3 GB and more for ``lbg_solver_issue``. The last two
 rows come from earlier runs whose step logs were not kept, so their flow time is not recorded;
@@ -500,8 +511,9 @@ the seed in ``lbg_recip`` (``seed_q5`` to ``square_q6``, 28 cells deep), the
 12x12 partial products of ``lbg_fp32_fma_sum`` (22 cells deep) and the pulse products of the
 CPG (30 cells deep). In ``lbg_regs`` it is the read multiplexer into ``prdata`` (10 cells
 deep), in ``lbg_hb_interp`` the first adder level of the filter (``pre_q`` to ``high_tree``, 22
-cells deep) and in ``lbg_adapt_regs`` the window request port into the weight table's flops
-(14 cells deep). In ``lbg_solver_conv`` it is a flop driving an output port, and in
+cells deep) in ``lbg_adapt_regs`` the window request port into the weight table's flops
+(14 cells deep) and in ``lbg_adapt_ctrl`` the beam of the open iteration into the engine's
+take gate, an output port (17 cells deep). In ``lbg_solver_conv`` it is a flop driving an output port, and in
 ``lbg_adapt_store_arb`` the path from the input ``ctrl_arb_op`` through 4 cells to the output
 ``arb_ctrl_taken``, which carries both port budgets. In ``lbg_solver_seq`` it is the phase decode into
 the column counter (16 cells deep), and in ``lbg_adapt_ctrl_regs`` the window request port into
@@ -528,8 +540,7 @@ The following units of ``PNR_UNITS`` have no layout on the present RTL.
 
 - ``lbg_beam_switcher``, ``lbg_obs_lowpass``, ``lbg_neq_mac``, ``lbg_capture``,
   ``lbg_adapt_reader``, ``lbg_lut_compiler``, ``lbg_beam_store``, ``lbg_quality``
-  (``Taps = 2``), ``lbg_farrow``, ``lbg_adapt_ctrl`` and ``lbg_cfr_detect`` have no finished
-  layout. A unit of 12,000 to 28,000 cells takes more than an hour of detailed routing on the
+  (``Taps = 2``), ``lbg_farrow`` and ``lbg_cfr_detect`` have no finished layout. A unit of 12,000 to 28,000 cells takes more than an hour of detailed routing on the
   shared machine and up to 9 GB, and the machine routed one or two of them at a time beside
   the syntheses. ``lbg_lut_compiler`` was stopped in its first router pass at 6.7 GB, to leave
   memory for the syntheses. A run of ``lbg_farrow`` stopped in synthesis, because its phase
