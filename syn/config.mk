@@ -47,3 +47,8 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY ?= 0.55
 export MACRO_PLACE_HALO = 2 2
+
+# Hold repair aims at 15 ps rather than zero, because lbg_solver_issue missed hold at the fast
+# corner by 2.7 ps on a flop that drives a macro pin directly. The margin only makes repair
+# stricter.
+export HOLD_SLACK_MARGIN = 15

@@ -165,17 +165,20 @@ this order, with ``first`` on i = -18 and ``last`` on i = N+17. Beat i carries x
 reference sample 32+i and the equalized observation delayed onto that sample, ``o_d``. For every
 beat the error stage removes the gain of the coupler path with ``g_inv = 1/g``, keeps only the
 distortion against u and weights it onto the main lobe with the weight w of the capture's chain,
-beam and port. The main-lobe estimate then passes a fixed low-pass before it is compared with x:
+beam and port. The raw error of the main-lobe estimate against x then passes a fixed low-pass:
 
 .. code-block:: text
 
    d_p  = o_d * g_inv - u
    ml   = u + w * d_p
-   ml_f = lowpass(ml)
-   e    = ml_f - x
+   e    = lowpass(ml - x)
+   ml_q = x + e
 
 No second gain fit is made on ml. The distortion ``d_p`` is orthogonal to u, so e keeps the
-actuator's own linear gain at one. Exactly in integers and per component, with ``m`` the
+actuator's own linear gain at one. The low-pass acts on the difference, so its ripple and its
+stopband never act on x, and a distortion-free observation leaves in e only the rounding and the
+residual of the alignment (below). The quality monitor takes ``ml_q``, the main-lobe signal that
+goes with e. Exactly in integers and per component, with ``m`` the
 mantissas and ``E`` the exponent of ``g_inv`` (``lbg_cgain_t``) and w in Q2.14, every beat gives
 
 .. code-block:: text
@@ -189,11 +192,14 @@ mantissas and ``E`` the exponent of ``g_inv`` (``lbg_cgain_t``) and w in Q2.14, 
    d   = clamp(y - u, -32767, 32767)
    t.i = d.i * w.i - d.q * w.q
    t.q = d.i * w.q + d.q * w.i
-   ml  = clamp(u + floor((t + 8192) / 16384), -32768, 32767)
+   r   = floor((t + 8192) / 16384)
+   v   = clamp(u - x + r, -32768, 32767)
 
 The distortion saturates symmetrically at 32767, so every sum of two weight products fits 32
-bits. For example a gain of exactly one gives ``g_inv`` mantissas (65536, 0) with E = -16, so
-s = 14, y = o_d and d = o_d - u.
+bits. The raw error v is ``ml - x`` with ml never rounded or saturated on its own: u - x takes
+17 bits, r 18 bits and their sum 19 bits, and only the sum saturates to 16 bits. For example a
+gain of exactly one gives ``g_inv`` mantissas (65536, 0) with E = -16, so s = 14, y = o_d and
+d = o_d - u.
 
 The low-pass is a zero-phase symmetric FIR of 37 taps at the DPD rate with the coefficients
 c_k (k = -18 to 18, ``c_-k = c_k``) in Q1.17. For processed samples i = 0 to N-1 and per
@@ -201,15 +207,16 @@ component,
 
 .. code-block:: text
 
-   S(i)    = sum over k = -18..18 of c_|k| * ml(i+k)
-   ml_f(i) = clamp(floor((S(i) + 65536) / 131072), -32768, 32767)
-   e(i)    = clamp(ml_f(i) - x(i), -32768, 32767)
+   S(i)    = sum over k = -18..18 of c_|k| * v(i+k)
+   e(i)    = clamp(floor((S(i) + 65536) / 131072), -32768, 32767)
+   ml_q(i) = clamp(x(i) + e(i), -32768, 32767)
 
-so ml_f is the filtered ml rounded to whole units (halves upward) and saturated. Every ml(i+k)
-comes from a beat of the same pass, which is why the pass runs 18 samples beyond the processed
-ones at either end. The reference x is delayed to the centre of the filter and never filtered.
-The filter sees ml only after u has been added, so u needs no delay of its own. The basis
-functions of the accumulator are not filtered either. The coefficients c_0 to c_18 are
+so e is the filtered raw error rounded to whole units (halves upward) and saturated to 16 bits,
+and ``ml_q`` the 17-bit sum of x and e saturated to 16 bits. Every v(i+k) comes from a beat of
+the same pass, which is why the pass runs 18 samples beyond the processed ones at either end.
+The reference x is delayed to the centre of the filter and never filtered. The filter sees v
+only after u has been added, so u needs no delay of its own. The basis functions of the
+accumulator are not filtered either. The coefficients c_0 to c_18 are
 
 .. code-block:: text
 
@@ -221,14 +228,15 @@ DPD rate weighted 5, stopband from 0.46), kept in ``lbg_error_lowpass_pkg``. Qua
 gain lies within -0.040 to +0.040 dB of one up to 0.40 of the DPD rate and at -32.8 dB or
 below from 0.46 to 0.50, against the required +-0.05 dB and -30 dB, as ``python3
 rtl/adapt/gen_error_lowpass.py --check`` measures. The absolute values of the coefficients add
-up to 2.048, so S needs 35 bits and a sum near full scale can saturate ml_f.
+up to 2.048, so S needs 35 bits and a raw error near full scale can saturate e.
 
 The stage numbers the beats it takes from each ``first`` beat on, so beat b of a pass (b = 0 to
 N+35) carries processed sample b-18, and the beat that completes the filter span of processed
 sample i is beat i+36. Beats 0 to 35 give no output, and every later beat gives the output of
 processed sample b-36, so a pass gives exactly N outputs. A ``first`` beat restarts the count,
 also in the middle of a pass. The outputs go to ``lbg_quality`` as ``lbg_ml_beat_t`` beats (x(i),
-ml_f(i) and e(i), ``first`` on i = 0 and ``last`` on i = N-1), never stalled. The stage also
+``ml_q(i)`` in the ``ml`` field and e(i), ``first`` on i = 0 and ``last`` on i = N-1), never
+stalled. The stage also
 sends an ``lbg_xe_beat_t`` stream, valid and ready, toward the normal-equation accumulator: the
 seven history beats (``hist`` set, x of reference samples 25 to 31, e zero) and then one beat per
 processed sample with x(i) and e(i), ``last`` on i = N-1. For a capture that the control
@@ -254,12 +262,12 @@ pass.
 
 The low-pass is its own unit, ``lbg_obs_lowpass``. Its window of 37 samples and a delay line of
 x move only on beats that the stage takes, so a stalled accumulator changes the timing of the
-outputs but never their values. It adds each symmetric pair of ml, multiplies the 19 sums per
+outputs but never their values. It adds each symmetric pair of v, multiplies the 19 sums per
 component by the constant coefficients in 17x18-bit products, and adds the products in a tree
 of one level a clock. Each product is split into its low 17 bits and the rest, and the two parts
 are summed in separate trees of at most 23 bits, because ``floor((S + 2^16) / 2^17)`` is the sum
 of the high parts plus ``floor((sum of the low parts + 2^16) / 2^17)``. The whole filter takes
-eight clocks and e one more.
+eight clocks and ``ml_q`` one more.
 
 The unit testbench (``dv/unit/obs_model``, run by ``dv/unit/obs_model/run_obs_model.py``) plays
 37 apply passes through ``lbg_obs_model`` and checks every main-lobe and accumulator beat, and

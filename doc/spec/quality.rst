@@ -3,9 +3,12 @@ Quality monitor
 
 ``lbg_quality`` measures each processed capture from the main-lobe model's beats. It sums the
 energy of the wanted signal x and of the error e over every beat, filters the main-lobe
-estimate ml with the programmable channel filter, and sums the energy of the filter output
+signal ml with the programmable channel filter, and sums the energy of the filter output
 (inside) and of what the filter removes (outside). After the last beat it converts the sums to
 base-2 logarithms and reports NMSE, adjacent-channel power and the reference energy. The
+main-lobe signal of a beat is ``ml_q = x + e`` of the same sample, which the observation model
+forms after its error low-pass (error stage), so the adjacent-channel power is taken on the
+signal whose error the accumulator sees. The
 control compares two figures with a subtraction, so no divider is needed anywhere.
 
 .. list-table::

@@ -1,7 +1,7 @@
 // Error low-pass of the observation model
 //
-// A zero-phase FIR of LowpassTaps constant taps on the main-lobe estimate ml, with x carried
-// beside it to the filter centre, so the output of each beat is the filtered ml of the sample
+// A zero-phase FIR of LowpassTaps constant taps on the raw error ml - x, with x carried beside
+// it to the filter centre, so the output of each beat is the filtered error of the sample
 // LowpassHalf beats earlier together with that sample's x. The window and the x line move only
 // on valid beats. We add the symmetric pairs first and split every product into its low
 // LowpassCoeffFrac bits and the rest, so the rounding is exact and both adder trees stay narrow.
@@ -17,12 +17,12 @@ module lbg_obs_lowpass
     input logic rst_n,
 
     input logic                   model_lowpass_valid,
-    input lbg_iq_t                model_lowpass_ml,
+    input lbg_iq_t                model_lowpass_error,
     input lbg_iq_t                model_lowpass_x,
     input logic    [TagWidth-1:0] model_lowpass_tag,
 
     output logic                   lowpass_model_valid,
-    output lbg_iq_t                lowpass_model_ml,
+    output lbg_iq_t                lowpass_model_error,
     output lbg_iq_t                lowpass_model_x,
     output logic    [TagWidth-1:0] lowpass_model_tag
 );
@@ -92,7 +92,7 @@ module lbg_obs_lowpass
   pair_t pair_s1_q[Components][Pairs];
 
   always_comb begin
-    span[0] = model_lowpass_ml;
+    span[0] = model_lowpass_error;
     for (int j = 1; j < LowpassTaps; j++) begin
       span[j] = window_q[j-1];
     end
@@ -100,7 +100,7 @@ module lbg_obs_lowpass
 
   always_ff @(posedge clk) begin
     if (model_lowpass_valid) begin
-      window_q[0] <= model_lowpass_ml;
+      window_q[0] <= model_lowpass_error;
       for (int j = 1; j < Span; j++) begin
         window_q[j] <= window_q[j-1];
       end
@@ -211,7 +211,7 @@ module lbg_obs_lowpass
   logic [CarryWidth-1:0] carry_s7[Components];
   logic [LowWidth-1:0] unused_low_s7[Components];
   logic signed [OutSumWidth-1:0] out_sum_s7[Components];
-  lbg_iq_t ml_s8_q;
+  lbg_iq_t error_s8_q;
 
   always_comb begin
     for (int c = 0; c < Components; c++) begin
@@ -223,13 +223,13 @@ module lbg_obs_lowpass
 
   always_ff @(posedge clk) begin
     if (valid_q[StageRoot]) begin
-      ml_s8_q.i <= sat_sample(out_sum_s7[0]);
-      ml_s8_q.q <= sat_sample(out_sum_s7[1]);
+      error_s8_q.i <= sat_sample(out_sum_s7[0]);
+      error_s8_q.q <= sat_sample(out_sum_s7[1]);
     end
   end
 
   assign lowpass_model_valid = valid_q[Latency];
-  assign lowpass_model_ml = ml_s8_q;
+  assign lowpass_model_error = error_s8_q;
   assign lowpass_model_x = x_q[Latency];
   assign lowpass_model_tag = tag_q[Latency];
 

@@ -3,9 +3,11 @@
 // The equalizer filters the observation of every reader beat with the five complex taps of the
 // capture's chain and port, in a fixed seven-clock pipeline that the reader credits. The error
 // stage takes the aligned beats of the apply pass, removes the coupler gain with 1/g, keeps the
-// port distortion against u and weights it onto the main lobe. The main-lobe estimate passes
-// the error low-pass, so the pass carries LowpassHalf extra samples at either end, and only the
-// processed samples go on to the quality monitor as ml and e = ml - x. The same samples, behind
+// port distortion against u and weights it onto the main lobe. The raw error ml - x passes the
+// error low-pass, so the pass carries LowpassHalf extra samples at either end, and only the
+// processed samples go on to the quality monitor as e and the main-lobe signal x + e. We form
+// u - x beside the weight products and add the weighted distortion to it, so the raw error
+// saturates once and ml is never saturated on its own. The same samples, behind
 // seven history beats of x, go to the accumulator stream, whose queue is credited so that a slow
 // accumulator only slows the apply pass.
 module lbg_obs_model
@@ -57,7 +59,8 @@ module lbg_obs_model
   localparam int unsigned WeightRoundWidth = SumWidth - WeightDrop;
   // Adds after the products are kept to the width of their operands
   localparam int unsigned RoundWidth = ScaledWidth + 1;
-  localparam int unsigned MainWidth = WeightRoundWidth + 1;
+  localparam int unsigned DiffWidth = SampleWidth + 1;
+  localparam int unsigned RawWidth = WeightRoundWidth + 1;
   localparam int unsigned XeDepth = 32;
   localparam int unsigned HistDepth = 8;
   localparam int unsigned XeCountWidth = $clog2(XeDepth + 1);
@@ -76,7 +79,7 @@ module lbg_obs_model
   localparam int unsigned BeatCountWidth = $clog2(LowpassTaps + 1);
   localparam logic [BeatCountWidth-1:0] LeadCount = BeatCountWidth'(LeadBeats);
   localparam logic [BeatCountWidth-1:0] BeatCountFull = BeatCountWidth'(LowpassTaps);
-  // Stages from the take to ml, the last of them feeding the low-pass
+  // Stages from the take to the raw error, the last of them feeding the low-pass
   localparam int unsigned ModelStages = 10;
 
   typedef logic signed [SampleWidth-1:0] sample_t;
@@ -263,7 +266,9 @@ module lbg_obs_model
   logic signed [SumWidth-1:0] err_t_q_s7_q;
   logic signed [WeightRoundWidth-1:0] err_r_i_s8_q;
   logic signed [WeightRoundWidth-1:0] err_r_q_s8_q;
-  lbg_iq_t err_ml_s9_q;
+  logic signed [DiffWidth-1:0] err_ux_i_s8_q;
+  logic signed [DiffWidth-1:0] err_ux_q_s8_q;
+  lbg_iq_t err_raw_s9_q;
   logic [ModelStages-1:0] err_valid_q;
   err_side_t [ModelStages-1:0] err_side_q;
   logic [BeatCountWidth-1:0] err_beats_q;
@@ -273,8 +278,8 @@ module lbg_obs_model
   logic signed [RoundWidth-1:0] err_half_q;
   logic signed [RoundWidth-1:0] err_dist_i;
   logic signed [RoundWidth-1:0] err_dist_q;
-  logic signed [MainWidth-1:0] err_main_i;
-  logic signed [MainWidth-1:0] err_main_q;
+  logic signed [RawWidth-1:0] err_raw_i;
+  logic signed [RawWidth-1:0] err_raw_q;
 
   // The scale 2^(E+2) of g_inv becomes a right shift by s-1 with a final halving for the
   // rounding, or a left shift by -s. Shifts past the clamps give the same result.
@@ -369,8 +374,8 @@ module lbg_obs_model
   assign err_half_q = RoundWidth'(err_scaled_q_s3_q) + RoundWidth'(1);
   assign err_dist_i = RoundWidth'(err_y_i_s4_q) - RoundWidth'(err_side_q[4].u.i);
   assign err_dist_q = RoundWidth'(err_y_q_s4_q) - RoundWidth'(err_side_q[4].u.q);
-  assign err_main_i = MainWidth'(err_side_q[8].u.i) + MainWidth'(err_r_i_s8_q);
-  assign err_main_q = MainWidth'(err_side_q[8].u.q) + MainWidth'(err_r_q_s8_q);
+  assign err_raw_i = RawWidth'(err_ux_i_s8_q) + RawWidth'(err_r_i_s8_q);
+  assign err_raw_q = RawWidth'(err_ux_q_s8_q) + RawWidth'(err_r_q_s8_q);
 
   always_ff @(posedge clk) begin
     if (gain_right_q) begin
@@ -403,17 +408,23 @@ module lbg_obs_model
     err_r_q_s8_q <= WeightRoundWidth'((err_t_q_s7_q + WeightRound) >>> WeightDrop);
   end
 
-  // Main lobe
+  // u - x beside the weight products
   always_ff @(posedge clk) begin
-    err_ml_s9_q.i <= sat_sample(wide_t'(err_main_i));
-    err_ml_s9_q.q <= sat_sample(wide_t'(err_main_q));
+    err_ux_i_s8_q <= DiffWidth'(err_side_q[7].u.i) - DiffWidth'(err_side_q[7].x.i);
+    err_ux_q_s8_q <= DiffWidth'(err_side_q[7].u.q) - DiffWidth'(err_side_q[7].x.q);
+  end
+
+  // Raw error ml - x
+  always_ff @(posedge clk) begin
+    err_raw_s9_q.i <= sat_sample(wide_t'(err_raw_i));
+    err_raw_s9_q.q <= sat_sample(wide_t'(err_raw_q));
   end
 
   // Low-pass, with x taken to the filter centre beside it
   err_tag_t lowpass_tag_s9;
   err_tag_t lowpass_tag_s17;
   logic lowpass_valid_s17;
-  lbg_iq_t lowpass_ml_s17;
+  lbg_iq_t lowpass_e_s17;
   lbg_iq_t lowpass_x_s17;
 
   assign lowpass_tag_s9.output_beat = err_side_q[ModelStages-1].output_beat;
@@ -426,18 +437,18 @@ module lbg_obs_model
       .clk                (clk),
       .rst_n              (rst_n),
       .model_lowpass_valid(err_valid_q[ModelStages-1]),
-      .model_lowpass_ml   (err_ml_s9_q),
+      .model_lowpass_error(err_raw_s9_q),
       .model_lowpass_x    (err_side_q[ModelStages-1].x),
       .model_lowpass_tag  (lowpass_tag_s9),
       .lowpass_model_valid(lowpass_valid_s17),
-      .lowpass_model_ml   (lowpass_ml_s17),
+      .lowpass_model_error(lowpass_e_s17),
       .lowpass_model_x    (lowpass_x_s17),
       .lowpass_model_tag  (lowpass_tag_s17)
   );
 
-  // Error of the processed samples
-  logic signed [RoundWidth-1:0] err_error_i;
-  logic signed [RoundWidth-1:0] err_error_q;
+  // Main-lobe signal of the processed samples
+  logic signed [DiffWidth-1:0] err_main_i;
+  logic signed [DiffWidth-1:0] err_main_q;
   logic err_valid_s18_q;
   logic err_first_s18_q;
   logic err_last_s18_q;
@@ -445,8 +456,8 @@ module lbg_obs_model
   lbg_iq_t err_ml_s18_q;
   lbg_iq_t err_e_s18_q;
 
-  assign err_error_i = RoundWidth'(lowpass_ml_s17.i) - RoundWidth'(lowpass_x_s17.i);
-  assign err_error_q = RoundWidth'(lowpass_ml_s17.q) - RoundWidth'(lowpass_x_s17.q);
+  assign err_main_i = DiffWidth'(lowpass_x_s17.i) + DiffWidth'(lowpass_e_s17.i);
+  assign err_main_q = DiffWidth'(lowpass_x_s17.q) + DiffWidth'(lowpass_e_s17.q);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -461,9 +472,9 @@ module lbg_obs_model
       err_first_s18_q <= lowpass_tag_s17.output_first;
       err_last_s18_q <= lowpass_tag_s17.last;
       err_x_s18_q <= lowpass_x_s17;
-      err_ml_s18_q <= lowpass_ml_s17;
-      err_e_s18_q.i <= sat_sample(wide_t'(err_error_i));
-      err_e_s18_q.q <= sat_sample(wide_t'(err_error_q));
+      err_ml_s18_q.i <= sat_sample(wide_t'(err_main_i));
+      err_ml_s18_q.q <= sat_sample(wide_t'(err_main_q));
+      err_e_s18_q <= lowpass_e_s17;
     end
   end
 
