@@ -1027,10 +1027,10 @@ def trial_control(trial_captures, margin=0, tolerance=0, ports=(0,)):
     return control, x
 
 
-def trial_job(control, x, nmse, acp, port=0):
+def trial_job(control, x, nmse, acp, port=0, kill=None):
     generation = control.stores[0].generation[1]
     figures = fake_measurement(-2560 + nmse, -3000 + acp, 6000)
-    return control.job(adapt_ctrl.Capture(0, 1, generation, x, figures, port=port))
+    return control.job(adapt_ctrl.Capture(0, 1, generation, x, figures, port=port), kill=kill)
 
 
 @test
@@ -1166,6 +1166,144 @@ def ctrl_refused_store_ops():
         again = control.job(adapt_ctrl.Capture(0, 1, 0, x, measurement))
         assert again.kind == adapt_ctrl.ON_TRIAL and again.target == 8 and again.words == full
         assert control.counts["TRIAL_COUNT"] == 1 and control.counts["REFUSED_COUNT"] == 1
+
+
+@test
+def ctrl_refused_saturating_compile():
+    # a saturating compile stopped by a refused Write counts the saturated components of the
+    # entries written, and the control ignores that count
+    x = fake_x()
+    measurement = fake_measurement(-2560, -3000, 6000)
+    plain = adapt_ctrl.Control("small", ctrl_config(step=0x48000000))
+    plain.load(0, 1, gmp.identity_lut())
+    full = plain.job(adapt_ctrl.Capture(0, 1, 0, x, measurement))
+    assert full.kind == adapt_ctrl.ON_TRIAL and full.saturated > 0
+    assert plain.counts["SATURATION_COUNT"] == 1 and adapt_ctrl.IRQ_LOOP_SATURATION in plain.irq
+    spare = adapt_ctrl.lut_words(stimulus.pa_inverse_lut(np.random.default_rng(2)))
+    for entry in (0, 10, 63):
+        control = adapt_ctrl.Control("small", ctrl_config(step=0x48000000))
+        control.load(0, 1, gmp.identity_lut())
+        control.stores[0].contents[8] = list(spare)
+        control.refuse(0, adapt_ctrl.REFUSE_WRITE, entry)
+        outcome = control.job(adapt_ctrl.Capture(0, 1, 0, x, measurement))
+        assert outcome.kind == adapt_ctrl.REFUSED
+        assert outcome.words == full.words[:entry] + spare[entry:]
+        _, written = compiler.compile_slot(adapt_ctrl.lut_words(gmp.identity_lut()),
+                                           full.solve.coef, full.k_max, entry)
+        assert outcome.saturated == written <= full.saturated
+        assert {k: v for k, v in control.counts.items() if v} == {"REFUSED_COUNT": 1}
+        assert not control.irq
+    assert compiler.compile_slot(adapt_ctrl.lut_words(gmp.identity_lut()), full.solve.coef,
+                                 full.k_max, 0)[1] == 0
+
+
+def kill_control(**fields):
+    control = adapt_ctrl.Control("small", ctrl_config(**fields))
+    for slot in range(8):
+        control.load(0, slot, gmp.identity_lut())
+    return control
+
+
+def nonzero_counts(control):
+    return {k: v for k, v in control.counts.items() if v}
+
+
+@test
+def ctrl_kills_drop_the_waiting_op():
+    x = fake_x()
+    good = fake_measurement(-2560, -3000, 6000)
+    capture_1 = adapt_ctrl.Capture(0, 1, 0, x, good)
+
+    # during the measurement the Reserve has opened the iteration, which the cleanup drops
+    control = kill_control()
+    outcome = control.job(capture_1, kill=adapt_ctrl.KILL_MEASUREMENT)
+    assert outcome.kind == adapt_ctrl.INTERRUPTED and outcome.target == 8 and outcome.opened
+    assert control.stores[0].state[8] == adapt_ctrl.SLOT_TARGET
+    assert control.valid_bits(0, 1) == 0, "nothing of the capture is used"
+    control.abort()
+    assert control.stores[0].state[8] == adapt_ctrl.SLOT_FREE and control.iteration is None
+    assert control.beam_state(0, 1) == adapt_ctrl.IDLE and not nonzero_counts(control)
+
+    # a dropped Reserve reserves nothing
+    control = kill_control()
+    outcome = control.job(capture_1, kill=adapt_ctrl.KILL_OPEN)
+    assert outcome.kind == adapt_ctrl.INTERRUPTED and outcome.target is None
+    assert control.iteration is None and control.stores[0].state[8:] == [0, 0]
+    control.abort()
+    assert control.beam_state(0, 1) == adapt_ctrl.IDLE and not nonzero_counts(control)
+
+    # a dropped MapTrial leaves the compiled words in the spare that the cleanup frees
+    full = kill_control().job(capture_1).words
+    control = kill_control()
+    outcome = control.job(capture_1, kill=adapt_ctrl.KILL_MAP_TRIAL)
+    assert outcome.kind == adapt_ctrl.INTERRUPTED and outcome.words == full
+    assert control.stores[0].state[8] == adapt_ctrl.SLOT_TARGET
+    control.disable(0)
+    store = control.stores[0]
+    assert store.state[8] == adapt_ctrl.SLOT_FREE and store.contents[8] == full
+    assert store.map_word(1) == 1 and control.valid_bits(0, 1) == 0
+    assert not nonzero_counts(control) and not control.irq
+
+    # a Reserve answered after the kill opens an iteration for the cleanup to free
+    control = kill_control()
+    outcome = control.job(capture_1, kill=adapt_ctrl.KILL_OPEN_ANSWERED)
+    assert outcome.kind == adapt_ctrl.INTERRUPTED and outcome.target == 8
+    assert control.stores[0].state[8] == adapt_ctrl.SLOT_TARGET
+    control.abort()
+    assert control.stores[0].state[8:] == [0, 0] and not nonzero_counts(control)
+
+    # a MapTrial answered after the kill puts the set on trial, uncounted, and the cleanup
+    # rolls it back, which advances the generation twice
+    control = kill_control()
+    outcome = control.job(capture_1, kill=adapt_ctrl.KILL_MAP_TRIAL_ANSWERED)
+    assert outcome.kind == adapt_ctrl.INTERRUPTED and outcome.words == full
+    assert control.beam_state(0, 1) == adapt_ctrl.TRIAL and control.records[0][0] is not None
+    control.disable(0)
+    store = control.stores[0]
+    assert store.map_word(1) == 1 | (2 << 8) and store.state[8] == adapt_ctrl.SLOT_FREE
+    assert store.contents[8] == full and control.records[0] == [None, None]
+    assert not nonzero_counts(control) and not control.irq
+
+    # the Free of a low-power drop is left to the cleanup, and the cause is counted
+    control = kill_control(floor=0x7FFF)
+    outcome = control.job(capture_1, kill=adapt_ctrl.KILL_DROP)
+    assert outcome.kind == adapt_ctrl.LOW_POWER
+    assert control.stores[0].state[8] == adapt_ctrl.SLOT_TARGET
+    control.abort()
+    assert control.stores[0].state[8] == adapt_ctrl.SLOT_FREE
+    assert nonzero_counts(control) == {"LOW_POWER_COUNT": 1}
+
+    # an accepted trial whose Reserve is dropped stays accepted, with no iteration open
+    control, x = trial_control(1, tolerance=0x1000)
+    outcome = trial_job(control, x, -0x100, 0, kill=adapt_ctrl.KILL_REOPEN)
+    assert outcome.kind == adapt_ctrl.ACCEPTED and not outcome.opened and outcome.target is None
+    control.disable(0)
+    store = control.stores[0]
+    assert store.map_word(1) == 8 | (1 << 8) and store.state[1] == adapt_ctrl.SLOT_FREE
+    assert store.state[8] == adapt_ctrl.SLOT_MAPPED and control.iteration is None
+    assert nonzero_counts(control) == {"TRIAL_COUNT": 1, "ACCEPT_COUNT": 1}
+
+    # a kill in the clock of the decision counts nothing, and the cleanup rolls the trial back
+    for nmse in (-0x100, 0x100):
+        control, x = trial_control(1, tolerance=0x1000)
+        outcome = trial_job(control, x, nmse, 0, kill=adapt_ctrl.KILL_DECISION)
+        assert outcome.kind == adapt_ctrl.INTERRUPTED
+        assert control.records[0][0] is not None and control.records[0][0].counted == 0
+        control.abort()
+        store = control.stores[0]
+        assert store.map_word(1) == 1 | (2 << 8) and store.state[8] == adapt_ctrl.SLOT_FREE
+        assert control.records[0] == [None, None] and control.beam_state(0, 1) == adapt_ctrl.IDLE
+        assert nonzero_counts(control) == {"TRIAL_COUNT": 1}
+
+    # an iteration dropped by its timer and then killed ends with its spare FREE once
+    control = kill_control(captures=2)
+    assert control.job(capture_1).kind == adapt_ctrl.COLLECTED
+    control.iteration_timeout()
+    control.disable(0)
+    assert control.stores[0].state[8:] == [0, 0] and control.iteration is None
+    assert nonzero_counts(control) == {"ITER_TIMEOUT_COUNT": 1}
+    assert control.loop_status() == 0
+    assert control.loop_status(job=True, cleanup=True, latched=[0]) == 0x11001
 
 
 @test

@@ -43,6 +43,22 @@ REFUSED = "refused"
 REFUSE_WRITE = "write"
 REFUSE_MAP_TRIAL = "maptrial"
 
+# Points at which an abort, a loop disable or a chain disable ends a job, with the cleanup
+# following by abort() or disable(). The kill comes while the capture is measured, before the
+# op of the step named is handed to the store port (so the op is dropped), after that op was
+# handed over but before its answer (so it executes and is followed without counting), or in
+# the clock of a trial decision, whose Accept or Rollback is dropped.
+KILL_MEASUREMENT = "measurement"
+KILL_OPEN = "open"                      # the Reserve of a capture that opens an iteration
+KILL_OPEN_ANSWERED = "open answered"
+KILL_REOPEN = "reopen"                  # the Reserve that follows an accepted trial
+KILL_MAP_TRIAL = "maptrial"             # the MapTrial after a clean compile
+KILL_MAP_TRIAL_ANSWERED = "maptrial answered"
+KILL_DROP = "drop"                      # the Free of an iteration that its job drops
+KILL_DECISION = "decision"              # the decision of a trial's last capture
+KILLS = (KILL_MEASUREMENT, KILL_OPEN, KILL_OPEN_ANSWERED, KILL_REOPEN, KILL_MAP_TRIAL,
+         KILL_MAP_TRIAL_ANSWERED, KILL_DROP, KILL_DECISION)
+
 
 # Iteration arithmetic
 
@@ -200,6 +216,12 @@ SOLVE_STATUS_PIVOT = 1 << 0
 SOLVE_STATUS_NONFINITE = 1 << 1
 LOOP_CTRL_ENABLE = 1 << 0
 LOOP_CTRL_ABORT = 1 << 1
+LOOP_STATUS_JOB = 1 << 0
+LOOP_STATUS_OPEN = 1 << 1
+LOOP_STATUS_CLEANUP = 1 << 12
+LOOP_STATUS_LATCH_SHIFT = 16
+# Job, iteration, cleanup and the disable latches of LOOP_STATUS, bits 19:16 for every chain
+LOOP_STATUS_MASK = 0x000F1FFF
 TIMEOUT_RESET = 0x01000000
 FLOOR_RESET = 0x8000
 
@@ -369,6 +391,8 @@ class Control:
         self.solve_status = 0
         self.history = []
         self.refusals = {}
+        self.interrupted = False
+        self.kill = None
 
     def beam_state(self, chain, beam):
         return self.state.get((chain, beam), IDLE)
@@ -433,12 +457,16 @@ class Control:
         record = self.records[chain][t]
         return (0, 0) if record is None else (record.sum_nmse, record.sum_acp)
 
-    def loop_status(self, job=False):
-        """LOOP_STATUS with no cleanup running."""
+    def loop_status(self, job=False, cleanup=False, latched=()):
+        """LOOP_STATUS: a job in flight, the open iteration, an abort or loop-disable cleanup
+        running, and the chains whose disable latch holds."""
         it = self.iteration
+        value = int(job) * LOOP_STATUS_JOB | int(cleanup) * LOOP_STATUS_CLEANUP
+        for chain in latched:
+            value |= 1 << (LOOP_STATUS_LATCH_SHIFT + chain)
         if it is None:
-            return int(job)
-        return int(job) | 2 | (it.chain << 2) | (it.beam << 4) | (it.captures << 9)
+            return value
+        return value | LOOP_STATUS_OPEN | (it.chain << 2) | (it.beam << 4) | (it.captures << 9)
 
     # jobs
 
@@ -470,11 +498,15 @@ class Control:
                        words=store.contents.get(it.target), saturated=saturated, opened=opened,
                        k_max=k_max)
 
-    def job(self, capture, interrupted=False):
-        """One job. interrupted stands for an abort or a chain disable while the capture is
-        measured or the solver or the compiler works, which ends the job before MapTrial and
-        counts nothing."""
+    def job(self, capture, interrupted=False, kill=None):
+        """One job. interrupted stands for an abort or a chain disable while the solver or the
+        compiler works, which ends the job before MapTrial and counts nothing. kill names the
+        point (KILLS) at which an abort or a disable ends the job instead. Either way the caller
+        then runs the cleanup with abort() or disable()."""
+        assert kill is None or kill in KILLS, kill
+        assert not (interrupted and kill), "one kill a job"
         self.interrupted = interrupted
+        self.kill = kill
         outcome = self._job(capture)
         self.history.append((capture.chain, capture.beam, outcome.kind))
         return outcome
@@ -520,6 +552,10 @@ class Control:
         store.accept(cap.beam)
         self.count("ACCEPT_COUNT")
         self.state[key] = IDLE
+        if self.kill == KILL_REOPEN:
+            # the Accept was answered before the kill, the Reserve behind it is dropped
+            return Outcome(ACCEPTED, judged=True, accepted=True, counted=record.captures,
+                           sums=sums)
         target = self._reserve(*key)
         return Outcome(ACCEPTED, judged=True, accepted=True, target=target,
                        opened=target is not None, counted=record.captures, sums=sums)
@@ -541,11 +577,22 @@ class Control:
             return Outcome(OTHER_BEAM)
         state = self.beam_state(*key)
         opened = False
+        if state == IDLE and self.kill == KILL_OPEN:
+            # the Reserve is dropped before the store sees it, so no measurement starts
+            return Outcome(INTERRUPTED)
         if state == IDLE:
             if self._reserve(*key) is None:
                 self.count("DECLINE_COUNT")
                 return Outcome(NO_SPARE)
             opened = True
+            if self.kill == KILL_OPEN_ANSWERED:
+                # the iteration opens for the cleanup to free, and nothing is measured for it
+                return Outcome(INTERRUPTED, target=self.iteration.target, opened=True)
+
+        # the measurement completes with its results, and nothing of it is used
+        if self.kill == KILL_MEASUREMENT:
+            it = self.iteration
+            return Outcome(INTERRUPTED, target=None if it is None else it.target, opened=opened)
 
         # decision: an edge capture reaches nothing, so an iteration it opened stays open empty
         if cap.measurement.edge:
@@ -558,11 +605,14 @@ class Control:
         quality = (figures.nmse, figures.acp)
         if figures.ref_energy < cfg.floor:
             self.count("LOW_POWER_COUNT")
-            if state != TRIAL:
+            if state != TRIAL and self.kill != KILL_DROP:
                 self._drop_iteration()
             return Outcome(LOW_POWER)
 
-        # a trial capture is judged and never accumulated
+        # a trial capture is judged and never accumulated. A kill in the clock of the decision
+        # drops its op and counts nothing, and the cleanup rolls the trial back.
+        if state == TRIAL and self.kill == KILL_DECISION:
+            return Outcome(INTERRUPTED)
         if state == TRIAL:
             return self._judge(cap, quality)
         it = self.iteration
@@ -592,13 +642,15 @@ class Control:
             return Outcome(INTERRUPTED, target=it.target, solve=result, words=words,
                            opened=opened, k_max=k_max)
         if result.pivot_fail:
-            self._drop_iteration()
+            if self.kill != KILL_DROP:
+                self._drop_iteration()
             self.solve_status = SOLVE_STATUS_PIVOT
             self.count("PIVOT_FAIL_COUNT", IRQ_LOOP_PIVOT)
             return Outcome(PIVOT_FAIL, target=it.target, solve=result, opened=opened,
                            k_max=k_max)
         if result.nonfinite:
-            self._drop_iteration()
+            if self.kill != KILL_DROP:
+                self._drop_iteration()
             self.solve_status = SOLVE_STATUS_NONFINITE
             self.count("NONFINITE_COUNT", IRQ_LOOP_NONFINITE)
             return Outcome(NONFINITE, target=it.target, solve=result, opened=opened,
@@ -610,13 +662,19 @@ class Control:
             del self.refusals[cap.chain]
         if refusal == REFUSE_WRITE:
             # the compiler stops at the refused Write with entries 0 to entry-1 written, and its
-            # saturation count is not defined then, so we predict only a compile with none
-            if saturated:
-                raise ValueError("the saturation count of a compile that ends with an error "
-                                 "is not defined")
-            return self._refused(cap, result, source, words[:entry], 0, opened, k_max)
+            # count covers those entries only. The control ignores it for a compile that ends
+            # with an error.
+            _, written_saturated = compiler.compile_slot(store.contents[source], result.coef,
+                                                         k_max, entry)
+            return self._refused(cap, result, source, words[:entry], written_saturated, opened,
+                                 k_max)
         if saturated:
             self.count("SATURATION_COUNT", IRQ_LOOP_SATURATION)
+        if self.kill == KILL_MAP_TRIAL:
+            # the compile has written the whole TARGET slot, which the cleanup frees
+            store.contents[it.target] = words
+            return Outcome(INTERRUPTED, target=it.target, source=source, solve=result,
+                           words=words, saturated=saturated, opened=opened, k_max=k_max)
         if refusal == REFUSE_MAP_TRIAL:
             return self._refused(cap, result, source, words, saturated, opened, k_max)
         store.contents[it.target] = words
@@ -625,6 +683,10 @@ class Control:
         self.state[key] = TRIAL
         t = self.records[cap.chain].index(None)
         self.records[cap.chain][t] = TrialRecord(cap.beam, cfg.trial_captures)
+        if self.kill == KILL_MAP_TRIAL_ANSWERED:
+            # on trial for the cleanup to roll back, and not counted
+            return Outcome(INTERRUPTED, target=it.target, source=source, solve=result,
+                           words=words, saturated=saturated, opened=opened, k_max=k_max)
         self.count("TRIAL_COUNT", IRQ_LOOP_TRIAL)
         return Outcome(ON_TRIAL, target=it.target, source=source, solve=result, words=words,
                        saturated=saturated, opened=opened, k_max=k_max)

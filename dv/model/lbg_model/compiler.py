@@ -95,10 +95,12 @@ def compile_entry(old_word, coef, k, hold=LUT_ENTRIES - 1):
     return new_word, count, ops_by_chain
 
 
-def compile_slot(old_words, coef, k_max=LUT_ENTRIES - 1):
+def compile_slot(old_words, coef, k_max=LUT_ENTRIES - 1, written=LUT_ENTRIES):
     """New slot words (64 x 8 x (i, q)) and the saturation count of the compile.
 
-    Entries above h = min(k_max + 1, 63) take the update of entry h and are not counted.
+    Entries above h = min(k_max + 1, 63) take the update of entry h and are not counted. A
+    compile that a refused Write stops counts only the entries written before it, 0 to
+    written-1.
     """
     hold = hold_index(k_max)
     words = []
@@ -106,7 +108,7 @@ def compile_slot(old_words, coef, k_max=LUT_ENTRIES - 1):
     for k in range(LUT_ENTRIES):
         word, count, _ = compile_entry(old_words[k], coef, k, hold)
         words.append(word)
-        if k <= hold:
+        if k <= hold and k < written:
             total += count
     return words, total
 
