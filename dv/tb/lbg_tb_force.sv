@@ -1,4 +1,5 @@
-// Makes the beam store of a chain refuse the adaptation ops that the case names
+// Makes the beam store of a chain refuse the adaptation ops that the case names, holds a
+// control op at a chain's store port, and clocks the events that a timed write is placed against
 module lbg_tb_force (
     input logic clk,
     input logic rst_n
@@ -40,6 +41,121 @@ module lbg_tb_force (
         lbg_tb_force_pkg::refused[chain]++;
       end
     end
+  end
+
+  // A control op waits at the store port while the chain's arbiter sees no op, which is how it
+  // waits behind a request of the compiler. The arbiter's op input is forced to no op from the
+  // falling edge of the first clock the control offers a matching op, so the arbiter never
+  // takes it there, and released hold_clocks falling edges later, so the control's op, or
+  // whatever it offers by then, is taken from that clock on. Every op of the chain waits while
+  // the force lasts. Ops that pass before the hold are counted when the arbiter takes them. The
+  // bound checkers give an expired timer and a disabled chain's cleanup 64 clocks, so a hold
+  // stays well under that.
+  for (genvar chain = 0; chain < NumChains; chain++) begin : g_hold
+    lbg_adapt_ctrl_pkg::lbg_ctrl_op_t op;
+    logic offered;
+    logic matching;
+    logic taken;
+    int unsigned remaining = 0;
+
+    assign op = lbg_tb.u_dut.u_adapt.u_ctrl.ctrl_store_op;
+    assign offered = op.valid && op.chain == lbg_chain_id_t'(chain);
+    assign matching = offered && op.op == lbg_tb_force_pkg::hold_op[chain];
+    assign taken = lbg_tb.u_dut.u_adapt.g_store[chain].u_arb.arb_ctrl_taken;
+
+    always @(negedge clk) begin
+      if (lbg_tb_force_pkg::holding[chain]) begin
+        remaining--;
+        if (remaining == 0 || !rst_n) begin
+          release lbg_tb.u_dut.u_adapt.g_store[chain].u_arb.ctrl_arb_op;
+          lbg_tb_force_pkg::holding[chain] = 1'b0;
+          lbg_tb_pkg::lbg_tb_log::info($sformatf(
+                                       "store port of chain %0d released, %s offered",
+                                       chain,
+                                       offered ? op.op.name() : "no op"
+                                       ));
+        end
+      end else if (matching && rst_n && lbg_tb_force_pkg::hold_left[chain] != 0) begin
+        if (lbg_tb_force_pkg::hold_skip[chain] != 0) begin
+          if (taken) lbg_tb_force_pkg::hold_skip[chain]--;
+        end else begin
+          force lbg_tb.u_dut.u_adapt.g_store[chain].u_arb.ctrl_arb_op = '0;
+          lbg_tb_force_pkg::holding[chain] = 1'b1;
+          remaining = lbg_tb_force_pkg::hold_clocks[chain];
+          lbg_tb_force_pkg::hold_left[chain]--;
+          lbg_tb_force_pkg::held[chain]++;
+          lbg_tb_pkg::lbg_tb_log::info($sformatf(
+                                       "store port of chain %0d holds op %s for %0d clocks",
+                                       chain,
+                                       lbg_tb_force_pkg::hold_op[chain].name(),
+                                       remaining
+                                       ));
+        end
+      end
+    end
+  end
+
+  // Every adaptation request at the beam stores counted by op, and logged in verbose runs
+  for (genvar chain = 0; chain < NumChains; chain++) begin : g_log
+    lbg_store_req_t request;
+
+    assign request = lbg_tb.u_dut.g_chain[chain].u_chain.u_store.adapt_store_req;
+
+    always @(negedge clk) begin
+      if (request.valid && rst_n) lbg_tb_force_pkg::store_ops[chain][request.op]++;
+      if (lbg_tb_pkg::lbg_tb_log::verbose && request.valid && request.op != StoreOpRead
+          && request.op != StoreOpWrite)
+        lbg_tb_pkg::lbg_tb_log::info($sformatf(
+                                     "store %0d request %s beam %0d slot %0d",
+                                     chain,
+                                     request.op.name(),
+                                     request.beam,
+                                     request.slot
+                                     ));
+    end
+  end
+
+  // Falling edges counted, and the events that a timed write is placed against: the quality
+  // done pulse, the take of a queue head, a capture release, the accumulator's done pulse,
+  // solver and compiler starts, the compiler's done pulse, any answer on a store's adaptation
+  // port, a request on the adaptation engine's register window and a change of the chain
+  // enables that the engine sees
+  logic [lbg_tb_force_pkg::EventCount-1:0] happened;
+  logic [NumChains-1:0] store_answered;
+  logic [NumChains-1:0] enable_q = '0;
+
+  for (genvar chain = 0; chain < NumChains; chain++) begin : g_answer
+    assign store_answered[chain] =
+        lbg_tb.u_dut.g_chain[chain].u_chain.u_store.store_adapt_rsp.valid;
+  end
+
+  always_comb begin
+    happened = '0;
+    happened[lbg_tb_force_pkg::EventQuality] = lbg_tb.u_dut.u_adapt.u_quality.quality_adapt_done;
+    happened[lbg_tb_force_pkg::EventTake] = lbg_tb.u_dut.u_adapt.adapt_capture_head_ready;
+    happened[lbg_tb_force_pkg::EventRelease] = |lbg_tb.u_dut.u_adapt.adapt_capture_release;
+    happened[lbg_tb_force_pkg::EventAccum] = lbg_tb.u_dut.u_adapt.u_accum.accum_adapt_done;
+    happened[lbg_tb_force_pkg::EventSolve] = lbg_tb.u_dut.u_adapt.u_solver.adapt_solver_start;
+    happened[lbg_tb_force_pkg::EventCompile] = lbg_tb.u_dut.u_adapt.u_compiler.adapt_compiler_start;
+    happened[lbg_tb_force_pkg::EventCompileDone] =
+        lbg_tb.u_dut.u_adapt.u_compiler.compiler_adapt_done;
+    happened[lbg_tb_force_pkg::EventAnswer] = |store_answered;
+    happened[lbg_tb_force_pkg::EventRequest] = lbg_tb.u_dut.u_adapt.regs_adapt_win_req.valid;
+    happened[lbg_tb_force_pkg::EventEnable] =
+        lbg_tb.u_dut.u_adapt.regs_adapt_chain_enable != enable_q;
+  end
+
+  always @(negedge clk) begin
+    lbg_tb_force_pkg::clock++;
+    for (int k = 0; k < lbg_tb_force_pkg::EventCount; k++) begin
+      if (happened[k] === 1'b1 && rst_n) begin
+        lbg_tb_force_pkg::event_clock[k] = lbg_tb_force_pkg::clock;
+        lbg_tb_force_pkg::event_history[k][lbg_tb_force_pkg::event_count[k]
+            % lbg_tb_force_pkg::EventHistory] = lbg_tb_force_pkg::clock;
+        lbg_tb_force_pkg::event_count[k]++;
+      end
+    end
+    enable_q = lbg_tb.u_dut.u_adapt.regs_adapt_chain_enable;
   end
 
 endmodule

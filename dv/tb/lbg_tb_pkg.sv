@@ -22,6 +22,11 @@ package lbg_tb_pkg;
   // the rising edge that completes a transfer.
   localparam int unsigned SettleDelay = 1;
 
+  // The adaptation engine's window and CHAIN_ENABLE, where a timed write checks its landing
+  localparam logic [19:0] AdaptRangeFirst = 20'h08000;
+  localparam logic [19:0] AdaptRangeLast = 20'h0BFFF;
+  localparam logic [19:0] ChainEnableAddr = 20'h00010;
+
   typedef virtual lbg_tb_if tb_vif_t;
   typedef logic [ItemWidth-1:0] item_t;
   typedef logic [DacWidth-1:0] dac_beat_t;
@@ -1122,6 +1127,107 @@ package lbg_tb_pkg;
             ));
     endtask
 
+    task wait_hold(string where, int chain);
+      int unsigned waited;
+      waited = 0;
+      forever begin
+        @(negedge vif.clk);
+        #(SettleDelay);
+        if (lbg_tb_force_pkg::holding[chain]) break;
+        waited++;
+        if (waited > op_timeout)
+          timed_out($sformatf("%s, no op held at the store port of chain %0d", where, chain));
+      end
+    endtask
+
+    // A write whose setup cycle is offset - 1 clocks after the next pulse of an event, so a
+    // write to the adaptation engine's window arrives there offset clocks after the pulse, and a
+    // register write completes offset + 1 clocks after it and reaches the units at the end of
+    // that clock. The setup cycle follows the falling edge on which the transfer starts, so a
+    // start on the edge of the pulse's own clock gives an offset of 2.
+    task write_at(string where, string name, int unsigned offset, logic [ApbAddrWidth-1:0] addr,
+                  logic [ApbDataWidth-1:0] wdata);
+      lbg_tb_force_pkg::event_e kind;
+      int unsigned count;
+      int unsigned waited;
+      longint unsigned pulse;
+      longint unsigned arrival;
+      if (!lbg_tb_force_pkg::parse_event(name, kind)) begin
+        lbg_tb_log::error($sformatf("%s: unknown event %s", where, name));
+        return;
+      end
+      if (offset < 2) begin
+        lbg_tb_log::error($sformatf(
+                          "%s: a timed write starts 2 clocks or more after its event", where));
+        return;
+      end
+      count  = lbg_tb_force_pkg::event_count[kind];
+      waited = 0;
+      forever begin
+        @(negedge vif.clk);
+        #(SettleDelay);
+        if (lbg_tb_force_pkg::event_count[kind] != count) break;
+        waited++;
+        if (waited > op_timeout) timed_out($sformatf("%s, no %s event", where, name));
+      end
+      pulse = lbg_tb_force_pkg::event_clock[kind];
+      lbg_tb_force_pkg::timed_pulse = pulse;
+      repeat (offset - 2) @(negedge vif.clk);
+      apb_op(where, 1'b1, addr, wdata, 4'hF, 1'b0, 1'b0, '0, '0);
+
+      // the write must land where the case placed it, and a register write reaches the units
+      // only after its completing cycle, so the check waits one more clock
+      @(negedge vif.clk);
+      #(SettleDelay);
+      if (addr >= AdaptRangeFirst && addr <= AdaptRangeLast) begin
+        arrival = lbg_tb_force_pkg::event_clock[lbg_tb_force_pkg::EventRequest];
+        if (arrival != pulse + offset)
+          lbg_tb_log::error($sformatf(
+                            "%s: the write reached the window %0d clocks after %s, expected %0d",
+                            where,
+                            arrival - pulse,
+                            name,
+                            offset
+                            ));
+      end else if (addr == ChainEnableAddr) begin
+        arrival = lbg_tb_force_pkg::event_clock[lbg_tb_force_pkg::EventEnable];
+        if (arrival != pulse + offset + 2)
+          lbg_tb_log::error($sformatf(
+                            "%s: the engine saw the enable %0d clocks after %s, expected %0d",
+                            where,
+                            arrival - pulse,
+                            name,
+                            offset + 2
+                            ));
+      end
+    endtask
+
+    // One of the latest pulses of an event came exactly clocks after the pulse that the last
+    // timed write was placed against
+    function void check_after(string where, string name, int unsigned clocks);
+      lbg_tb_force_pkg::event_e kind;
+      bit found;
+      if (!lbg_tb_force_pkg::parse_event(name, kind)) begin
+        lbg_tb_log::error($sformatf("%s: unknown event %s", where, name));
+        return;
+      end
+      found = 1'b0;
+      for (int k = 0; k < lbg_tb_force_pkg::EventHistory; k++) begin
+        if (k < lbg_tb_force_pkg::event_count[kind]
+            && lbg_tb_force_pkg::event_history[kind][k] == lbg_tb_force_pkg::timed_pulse + clocks)
+          found = 1'b1;
+      end
+      if (!found)
+        lbg_tb_log::error($sformatf(
+                          "%s: no %s %0d clocks after the timed event, the last at %0d",
+                          where,
+                          name,
+                          clocks,
+                          longint'(lbg_tb_force_pkg::event_clock[kind])
+                              - longint'(lbg_tb_force_pkg::timed_pulse)
+                          ));
+    endfunction
+
     task wait_clocks(int unsigned count);
       repeat (count) @(negedge vif.clk);
     endtask
@@ -1307,6 +1413,7 @@ package lbg_tb_pkg;
       obs_beat_t obs_beats[$];
       int chain;
       lbg_tb_plant_pkg::lbg_plant plant;
+      lbg_store_op_e store_op;
 
       if (!load_script()) lbg_tb_log::finish("");
       foreach (lines[i]) begin
@@ -1533,6 +1640,63 @@ package lbg_tb_pkg;
                                 chain,
                                 args[1]
                                 ));
+          end
+          "hold": begin
+            if (valid_chain(chain, where)) begin
+              if (lbg_tb_force_pkg::parse_control_op(
+                      args[1], lbg_tb_force_pkg::hold_op[chain]
+                  )) begin
+                lbg_tb_force_pkg::hold_left[chain]   = 1;
+                lbg_tb_force_pkg::hold_clocks[chain] = args[2].atoi();
+                lbg_tb_force_pkg::hold_skip[chain]   = args[3].atoi();
+                if (lbg_tb_force_pkg::hold_clocks[chain] == 0)
+                  lbg_tb_log::error($sformatf("%s: a hold lasts at least one clock", where));
+              end else lbg_tb_log::error($sformatf("%s: unknown control op %s", where, args[1]));
+            end
+          end
+          "waithold": if (valid_chain(chain, where)) wait_hold(where, chain);
+          "holding": begin
+            #(SettleDelay);
+            if (valid_chain(chain, where) && lbg_tb_force_pkg::holding[chain] != value[1][0])
+              lbg_tb_log::error($sformatf(
+                                "%s: store port of chain %0d %s, expected %s",
+                                where,
+                                chain,
+                                lbg_tb_force_pkg::holding[chain] ? "held" : "not held",
+                                value[1][0] ? "held" : "not held"
+                                ));
+          end
+          "held": begin
+            if (valid_chain(chain, where) && lbg_tb_force_pkg::held[chain] != args[1].atoi())
+              lbg_tb_log::error($sformatf(
+                                "%s: %0d ops of chain %0d held by force, expected %s",
+                                where,
+                                lbg_tb_force_pkg::held[chain],
+                                chain,
+                                args[1]
+                                ));
+          end
+          "wrat":
+          write_at(where, args[0], args[1].atoi(), value[2][ApbAddrWidth-1:0], value[3][31:0]);
+          "evat": check_after(where, args[0], args[1].atoi());
+          "opsmark": begin
+            if (valid_chain(chain, where))
+              for (int k = 0; k < 8; k++) lbg_tb_force_pkg::store_ops[chain][k] = 0;
+          end
+          "opsseen": begin
+            if (valid_chain(chain, where)) begin
+              if (!lbg_tb_force_pkg::parse_control_op(args[1], store_op))
+                lbg_tb_log::error($sformatf("%s: unknown control op %s", where, args[1]));
+              else if (lbg_tb_force_pkg::store_ops[chain][store_op] != args[2].atoi())
+                lbg_tb_log::error($sformatf(
+                                  "%s: %0d %s requests at the store of chain %0d, expected %s",
+                                  where,
+                                  lbg_tb_force_pkg::store_ops[chain][store_op],
+                                  args[1],
+                                  chain,
+                                  args[2]
+                                  ));
+            end
           end
           "end": begin
             wait_feeders(where);
