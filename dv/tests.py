@@ -212,15 +212,21 @@ for _build in ("large", "small"):
                       "dv/tests/cases/regs_reset_values.txt", 2, 3),
              build=TOP_BUILD[_build]))
 
-# A MapTrial and a compile write that the testbench makes the beam store refuse, from their own
-# case generator
-REFUSAL_CASES = ["loop_maptrial_refused", "loop_compile_refused"]
-for _case in REFUSAL_CASES:
-    TESTS.append(
-        Test(f"top_small_{_case}",
-             f"python3 dv/model/gen_refusal_case.py --build small --case {_case} && "
-             + _top_run("small", f"top_small_{_case}", f"build/cases/small/{_case}", 1, 1),
-             build=TOP_BUILD["small"]))
+# A MapTrial and compile writes that the testbench makes the beam store refuse, and kills that
+# meet a control op at the store port or a trial decision, from their own case generators
+REFUSAL_CASES = ["loop_maptrial_refused", "loop_compile_refused",
+                 "loop_compile_refused_saturation"]
+KILL_CASES = ["loop_kill_open_abort", "loop_kill_reopen_disable", "loop_kill_maptrial_loop_off",
+              "loop_kill_drop_abort", "loop_kill_open_held", "loop_kill_maptrial_held",
+              "loop_kill_timeout_held", "loop_kill_accept_decision", "loop_kill_rollback_decision"]
+for _generator, _cases in (("gen_refusal_case.py", REFUSAL_CASES),
+                           ("gen_kill_cases.py", KILL_CASES)):
+    for _case in _cases:
+        TESTS.append(
+            Test(f"top_small_{_case}",
+                 f"python3 dv/model/{_generator} --build small --case {_case} && "
+                 + _top_run("small", f"top_small_{_case}", f"build/cases/small/{_case}", 1, 1),
+                 build=TOP_BUILD["small"]))
 
 # Register bank against the register table, and the package, header and table kept in step
 REGS_UNIT = {"large": "build/unit_regs/Vtb", "small": "build/unit_regs_small/Vtb"}

@@ -1914,9 +1914,10 @@ class Generator:
                 np.clip(np.round(obs.imag), -32767, 32766).astype(np.int64))
 
     def loop_measure(self, win, stream, cfg, control, generation=None, interrupted=False,
-                     port=1, before_job=None):
+                     port=1, before_job=None, kill=None):
         """Measures a window and runs its job on the control model. before_job sees the
-        measurement first and may change the control's settings."""
+        measurement first and may change the control's settings, and kill names the point at
+        which an abort or a disable ends the job (adapt_ctrl.KILLS)."""
         x, u, o = (fixed.unpack_iq(words) for words in win.buffers(stream))
         measurement = adapt.measure(x, u, o, adapt.Settings(count=cfg.count))
         if before_job is not None:
@@ -1924,7 +1925,7 @@ class Generator:
         store = control.stores[win.chain]
         generation = store.generation[win.beam] if generation is None else generation
         outcome = control.job(adapt_ctrl.Capture(win.chain, win.beam, generation, x,
-                                                 measurement, port=port), interrupted)
+                                                 measurement, port=port), interrupted, kill)
         return measurement, outcome
 
     def loop_fit_plant(self, win, stream, cfg, target, seed):
@@ -2133,8 +2134,11 @@ class Generator:
         else:
             case.op(f"wrerr {address:05X} {word:08X}", comment)
 
-    def loop_wait_cleanup(self, case):
-        case.op(f"poll {adapt_ctrl.LOOP_STATUS:05X} 00000000 00001003", "cleanup over, no job")
+    def loop_wait_cleanup(self, case, latches=False):
+        """Polls LOOP_STATUS until no job, iteration or cleanup is left, and with latches until
+        no chain's disable latch holds either."""
+        mask = 0x1003 | (0xF << adapt_ctrl.LOOP_STATUS_LATCH_SHIFT if latches else 0)
+        case.op(f"poll {adapt_ctrl.LOOP_STATUS:05X} 00000000 {mask:08X}", "cleanup over, no job")
 
     # both spares held by trials, a third beam declined at once, abort, then a full iteration
     def loop_spares(self):
@@ -2369,15 +2373,16 @@ class Generator:
                  f"wr {adapt_ctrl.LOOP_CTRL:05X} "
                  f"{adapt_ctrl.LOOP_CTRL_ENABLE | adapt_ctrl.LOOP_CTRL_ABORT:08X}  # abort during "
                  "the measurement"]
-        (win, measurement, outcome), = sc.part([dict(beam=a, interrupted=True, during=abort)])
-        assert outcome.kind == adapt_ctrl.INTERRUPTED
-
-        # The model's interrupted job stores the capture as the reference of its port, which
-        # the abort clears with every other valid bit
+        (win, measurement, outcome), = sc.part([dict(beam=a, kill=adapt_ctrl.KILL_MEASUREMENT,
+                                                     during=abort)])
+        assert outcome.kind == adapt_ctrl.INTERRUPTED and outcome.target == self.loop_spare(0)
+        assert control.valid_bits(sc.c, a) == 0
         control.abort()
-        self.loop_wait_cleanup(case)
+        self.loop_wait_cleanup(case, latches=True)
         sc.results(0, measurement, "the aborted measurement completes")
         sc.check([a], "nothing used, spare freed")
+        case.rd(adapt_ctrl.LOOP_STATUS, control.loop_status(), adapt_ctrl.LOOP_STATUS_MASK,
+                "no job, iteration, cleanup or latch")
         case.rd(adapt.ACCUM_STATUS, 0, 0x3F, "accumulator cleared by the abort")
         sc.finish()
 
@@ -2392,18 +2397,23 @@ class Generator:
                                 cfg, [a], 20000)
         sc.begin()
         case, c, control = sc.case, sc.c, sc.control
-        (win, measurement, outcome), = sc.part([dict(beam=a, interrupted=True)])
+        (win, measurement, outcome), = sc.part([dict(beam=a,
+                                                     kill=adapt_ctrl.KILL_MEASUREMENT)])
         assert outcome.kind == adapt_ctrl.INTERRUPTED and outcome.target == spare
+        latch = 1 << (adapt_ctrl.LOOP_STATUS_LATCH_SHIFT + c)
         case.op(f"drain {c}", "every beam of the part has left before the disable")
-        case.rd(adapt_ctrl.LOOP_STATUS, 0x3, 0x3, "job in flight, iteration open")
+        case.rd(adapt_ctrl.LOOP_STATUS, 0x3, 0x3 | latch, "job in flight, iteration open, "
+                "no latch")
         case.wr(regmap.CHAIN_ENABLE, 0, "disable during the measurement")
         control.disable(c)
         case.wait(40)
         case.wr(regmap.CHAIN_ENABLE, 1 << c, "enable again while the job still measures")
-        case.rd(adapt_ctrl.LOOP_STATUS, 0x1, 0x1, "job in flight")
+        case.rd(adapt_ctrl.LOOP_STATUS, 0x1 | latch, 0x1 | latch,
+                "job in flight, the latch holds after the enable")
         case.op(f"poll {adapt_ctrl.LOOP_STATUS:05X} 00000000 00000001", "job over")
         case.wait(200)
-        case.rd(adapt_ctrl.LOOP_STATUS, 0, 0x1003, "no iteration open")
+        case.rd(adapt_ctrl.LOOP_STATUS, control.loop_status(), adapt_ctrl.LOOP_STATUS_MASK,
+                "no iteration open, the latch cleared")
         sc.check([a], "iteration dropped by the disable, spare freed")
         sc.finish(feed_rest=False)
 
@@ -2456,10 +2466,13 @@ class Generator:
         sc.begin()
         case, c, control = sc.case, sc.c, sc.control
         store = control.stores[c]
-        (win, measurement, outcome), = sc.part([dict(beam=a, interrupted=True)])
+        (win, measurement, outcome), = sc.part([dict(beam=a,
+                                                     kill=adapt_ctrl.KILL_MEASUREMENT)])
         assert outcome.kind == adapt_ctrl.INTERRUPTED and outcome.target == spare
+        latch = 1 << (adapt_ctrl.LOOP_STATUS_LATCH_SHIFT + c)
         case.op(f"drain {c}", "every beam of the part has left before the disable")
-        case.rd(adapt_ctrl.LOOP_STATUS, 0x3, 0x3, "job in flight, iteration open")
+        case.rd(adapt_ctrl.LOOP_STATUS, 0x3, 0x3 | latch, "job in flight, iteration open, "
+                "no latch")
         case.wr(regmap.CHAIN_ENABLE, 0, "disable during the measurement")
         control.disable(c)
         assert store.state[spare] == 0
@@ -2472,9 +2485,12 @@ class Generator:
                 "slot and generation")
         case.rd(regmap.beam_reg(c, regmap.TRIAL + 4 * a), store.trial_word(a, False), 0x300,
                 "not on trial, and not busy for the killed job")
-        case.rd(adapt_ctrl.LOOP_STATUS, 0x1, 0x3, "the killed job still measures")
+        case.rd(adapt_ctrl.LOOP_STATUS, 0x1 | latch, 0x3 | latch,
+                "the killed job still measures, the latch holds")
         case.op(f"poll {adapt_ctrl.LOOP_STATUS:05X} 00000000 00000001", "job over")
         case.wr(regmap.CHAIN_ENABLE, 1 << c, "enable again")
+        case.rd(adapt_ctrl.LOOP_STATUS, control.loop_status(), adapt_ctrl.LOOP_STATUS_MASK,
+                "no job or iteration, the latch cleared")
         sc.check([a], "iteration dropped by the disable, spare freed")
         sc.finish(feed_rest=False)
 
@@ -3262,10 +3278,10 @@ class LoopScenario:
                 for beam in self.luts if store.map[beam] in store.contents}
 
     def part(self, dwells, port=None):
-        """Feeds one part. dwells are dicts with beam, capture (default True) and plant, and
-        during, script lines run while the part is fed. The part's observation comes from port
-        (default the port of the part before). Returns the job outcomes of its captures in
-        completion order."""
+        """Feeds one part. dwells are dicts with beam, capture (default True) and plant, kill
+        (the point at which its job is killed, adapt_ctrl.KILLS), and during, script lines run
+        while the part is fed. The part's observation comes from port (default the port of the
+        part before). Returns the job outcomes of its captures in completion order."""
         gen = self.gen
         start = self.position
         if port is not None and port != self.port:
@@ -3319,7 +3335,7 @@ class LoopScenario:
                     assert self.control.remap(self.c, win.beam, slot)
             measurement, outcome = gen.loop_measure(win, stream, self.cfg, self.control,
                                                     generation, interrupted, self.port,
-                                                    dwell.get("before_job"))
+                                                    dwell.get("before_job"), dwell.get("kill"))
             if self.control.stores[self.c].map[win.beam] != before:
                 changed.add(win.beam)
             outcomes.append((win, measurement, outcome))

@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Generates the top-level cases of a MapTrial and a compile write that the beam store refuses."""
+"""Generates the top-level cases of a MapTrial and compile writes that the beam store refuses."""
 
 import argparse
 import sys
@@ -14,10 +14,14 @@ from lbg_model.params import BUILDS, CAPTURE_STATE_IDLE  # noqa: E402
 # The compile write refused, past the hold index of these captures, so the slot keeps compiled
 # entries on both sides of h and old ones above the refused write
 REFUSED_ENTRY = 40
+# The compile write refused in a saturating compile, below its hold index and above the first
+# entries that saturate, so the compiler has counted saturated components when it stops
+SATURATED_REFUSED_ENTRY = 28
 
 
-def refused_iteration(gen, sc, refusal, label):
-    """One iteration whose op the store refuses, checked against the control model."""
+def refused_iteration(gen, sc, refusal, label, saturated=False):
+    """One iteration whose op the store refuses, checked against the control model. saturated
+    says whether the compile has written saturated components before the refusal."""
     a = 1
     case, c, control = sc.case, sc.c, sc.control
     store = control.stores[c]
@@ -25,13 +29,13 @@ def refused_iteration(gen, sc, refusal, label):
     map_before = store.map_word(a)
     (win, measurement, outcome), = sc.part([dict(beam=a)])
     assert outcome.kind == adapt_ctrl.REFUSED and outcome.target == spare, outcome.kind
-    assert not outcome.saturated
+    assert bool(outcome.saturated) == saturated, outcome.saturated
     gen.loop_wait_cleanup(case)
     case.op(f"refused {c} 1", f"one {refusal} refused by force")
     assert store.map_word(a) == map_before and store.state[spare] == adapt_ctrl.SLOT_FREE
     assert control.beam_state(c, a) == adapt_ctrl.IDLE and not store.on_trial(a)
-    case.rd(adapt_ctrl.LOOP_STATUS, control.loop_status(), 0x1FFF,
-            "no job, no iteration, no cleanup")
+    case.rd(adapt_ctrl.LOOP_STATUS, control.loop_status(), adapt_ctrl.LOOP_STATUS_MASK,
+            "no job, no iteration, no cleanup, no latch")
     sc.results(0, measurement, "the capture of the refused iteration")
     gen.slot_status(case, 0, CAPTURE_STATE_IDLE, 0, False, "released by the control")
     sc.check([a], f"{refusal} refused: TARGET freed, beam IDLE on its set, nothing committed")
@@ -92,8 +96,39 @@ def loop_compile_refused(gen):
     sc.finish()
 
 
+def loop_compile_refused_saturation(gen):
+    name = "loop_compile_refused_saturation"
+    spare = gen.loop_spare(0)
+    cfg = gen.loop_config(step=gen_cases.LOOP_SATURATING_STEP)
+    sc = gen.loop_scenario(name, f"a compile that saturates is stopped by a refused write of "
+                           f"entry {SATURATED_REFUSED_ENTRY} after it has written saturated "
+                           "entries, the control neither counts nor flags that saturation, then "
+                           "the next iteration's saturating compile is counted and goes on trial",
+                           1453, cfg, [1], 34000)
+    case, c, control = sc.case, sc.c, sc.control
+    old = stimulus.pa_inverse_lut(sc.rng)
+    control.load(c, spare, old)
+    sc.begin(before=lambda case: case.load_lut(c, spare, old))
+    control.refuse(c, adapt_ctrl.REFUSE_WRITE, SATURATED_REFUSED_ENTRY)
+    case.op(f"refuse {c} write 1 {SATURATED_REFUSED_ENTRY}",
+            f"the store refuses the compile write of entry {SATURATED_REFUSED_ENTRY}")
+    outcome = refused_iteration(gen, sc, "saturating compile write", "partly_compiled", True)
+    assert outcome.k_max + 1 >= SATURATED_REFUSED_ENTRY, outcome.k_max
+    assert control.counts["SATURATION_COUNT"] == 0 and not control.irq
+    kept = adapt_ctrl.lut_words(old)
+    assert outcome.words[SATURATED_REFUSED_ENTRY:] == kept[SATURATED_REFUSED_ENTRY:]
+    sc.meta["refused_entry"] = SATURATED_REFUSED_ENTRY
+    sc.meta["k_max"] = outcome.k_max
+    sc.meta["saturated_written"] = outcome.saturated
+    next_iteration(gen, sc)
+    assert control.counts["SATURATION_COUNT"] == 1
+    assert control.irq == {adapt_ctrl.IRQ_LOOP_SATURATION, adapt_ctrl.IRQ_LOOP_TRIAL}
+    sc.finish()
+
+
 CASES = {"loop_maptrial_refused": loop_maptrial_refused,
-         "loop_compile_refused": loop_compile_refused}
+         "loop_compile_refused": loop_compile_refused,
+         "loop_compile_refused_saturation": loop_compile_refused_saturation}
 
 
 def main():

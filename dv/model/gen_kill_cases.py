@@ -1,0 +1,433 @@
+#!/usr/bin/env python3
+"""Generates the top-level cases of an abort, a loop disable or a chain disable that meets a
+control op before or after its hand-over to the store port, or the clock of a trial decision."""
+
+import argparse
+import sys
+from pathlib import Path
+
+sys.path.insert(0, str(Path(__file__).resolve().parent))
+
+import gen_cases  # noqa: E402
+from gen_cases import enable_and_commit  # noqa: E402
+from lbg_model import adapt, adapt_ctrl, hb, regmap  # noqa: E402
+from lbg_model.params import BUILDS, CAPTURE_STATE_IDLE  # noqa: E402
+
+# Clocks the store port holds an op, many more than a kill's write and a read after it, and
+# well under the 64 clocks that the bound checkers give an expired timer or a cleanup
+HOLD_CLOCKS = 40
+
+# Kill timing from the adaptation control section. A write whose setup cycle is K-1 clocks
+# after an event reaches the adaptation window K clocks after it (Q), so the kill of an abort
+# or a loop disable starts in Y = Q+1, and a CHAIN_ENABLE write completes in W = K+1 clocks
+# after it, so the kill of a chain disable starts in Y = W+1.
+#
+# The next take follows the release of a job's capture by one clock (T = E+2), and the
+# Reserve of a capture that opens an iteration is decided in T+1 and handed over in T+2, so an
+# abort that arrives in T+1 drops it.
+OPEN_AFTER_RELEASE = 2
+# A trial decision in R' = R+2 sends Accept, which is answered in R'+5 = R+7. The Reserve behind
+# it is decided in that answer clock, as the Free after a refused MapTrial is decided in the
+# MapTrial's answer clock, and handed over in R+8, so a disable that completes in R+7 drops it.
+# A kill from R+7 on would meet the Accept's answer instead.
+REOPEN_AFTER_QUALITY = 6
+ACCEPT_ANSWER_AFTER_QUALITY = 7
+# A compile started in s is done in d = s + 5,146 (w = 5), where MapTrial is decided and then
+# handed over in d+1, so a loop disable that arrives in d drops it.
+COMPILE_CLOCKS = 5146
+# A used capture decides in R' = R_a + 2, where a low-power drop decides its Free, handed over
+# in R'+1, so an abort that arrives in R' drops it.
+DROP_AFTER_ACCUM = 2
+# The trial decision of a trial capture is in R' = R+2, and a kill written there drops the
+# Accept or Rollback, which would be handed over in R'+1.
+DECISION_AFTER_QUALITY = 2
+
+BEAM = 1
+OTHER = 2
+ABORT = adapt_ctrl.LOOP_CTRL_ENABLE | adapt_ctrl.LOOP_CTRL_ABORT
+LATCH = 1 << adapt_ctrl.LOOP_STATUS_LATCH_SHIFT
+
+
+def loop_ctrl_line(value, comment):
+    return f"wr {adapt_ctrl.LOOP_CTRL:05X} {value:08X}  # {comment}"
+
+
+def timed(event, offset, address, value, comment):
+    return f"wrat {event} {offset} {address:05X} {value:08X}  # {comment}"
+
+
+def hold(case, c, op, comment):
+    case.op(f"hold {c} {op} {HOLD_CLOCKS}", comment)
+
+
+def held_kill(c, write):
+    """Waits until the store port holds the op, kills and checks that the hold still lasts."""
+    return [f"waithold {c}", write, f"holding {c} 1"]
+
+
+def ops_seen(case, c, counts):
+    for op, count in counts.items():
+        case.op(f"opsseen {c} {op} {count}", f"{op} requests at the store since the mark")
+
+
+def status(case, control, comment, **fields):
+    case.rd(adapt_ctrl.LOOP_STATUS, control.loop_status(**fields), adapt_ctrl.LOOP_STATUS_MASK,
+            comment)
+
+
+def no_measurement(gen, case, slot):
+    case.rd(adapt.result_reg(slot, adapt.RES_STATUS), 0, adapt.RES_VALID,
+            "released without a measurement")
+    gen.slot_status(case, slot, CAPTURE_STATE_IDLE, 0, False, "released by the control")
+
+
+def released(gen, sc, slot, measurement, comment):
+    sc.results(slot, measurement, comment)
+    gen.slot_status(sc.case, slot, CAPTURE_STATE_IDLE, 0, False, "released by the control")
+
+
+def next_iteration(sc, label, beams=(BEAM,)):
+    """A capture of the beam opens an iteration that goes on trial."""
+    (win, measurement, outcome), = sc.part([dict(beam=BEAM)])
+    assert outcome.kind == adapt_ctrl.ON_TRIAL, outcome.kind
+    sc.wait_beam(BEAM, "the next iteration goes on trial")
+    sc.results(0, measurement, "the capture of the next iteration")
+    sc.check(list(beams), "on trial after the kill")
+    sc.readback(outcome.target, label)
+    return outcome
+
+
+def after_disable(gen, sc, seed, cfg, beams=(BEAM,)):
+    """The scenario that goes on once the chain is enabled again, from sample 0."""
+    enable_and_commit(sc.case, [sc.c])
+    after = gen.loop_scenario(f"{sc.name}_after", "", seed, cfg, list(beams), 20000, after=sc)
+    after.begin()
+    return after
+
+
+def first_trial(sc, beam, spare):
+    (win, measurement, outcome), = sc.part([dict(beam=beam)])
+    assert outcome.kind == adapt_ctrl.ON_TRIAL and outcome.target == spare, outcome.kind
+    sc.wait_beam(beam, "on trial")
+    return outcome
+
+
+# Ops cut off before their hand-over
+
+def loop_kill_open_abort(gen):
+    name = "loop_kill_open_abort"
+    cfg = gen.loop_config(trial_captures=2)
+    sc = gen.loop_scenario(name, "abort that arrives the clock after the take of a capture that "
+                           "opens an iteration, queued behind the counted trial capture of "
+                           "another beam, so its Reserve is dropped and it is released without "
+                           "a measurement, the other trial is rolled back by the cleanup, then "
+                           "the next iteration goes on trial", 1460, cfg, [BEAM, OTHER], 48000)
+    sc.begin()
+    case, c, control = sc.case, sc.c, sc.control
+    spare = gen.loop_spare(0)
+    first_trial(sc, OTHER, spare)
+    case.op(f"opsmark {c}")
+    kill = [timed("release", OPEN_AFTER_RELEASE, adapt_ctrl.LOOP_CTRL, ABORT,
+                  "abort the clock after the take"),
+            "evat take 1  # the capture was taken the clock after the release"]
+    jobs = sc.part([dict(beam=OTHER, gap=1000),
+                    dict(beam=BEAM, kill=adapt_ctrl.KILL_OPEN, during=kill)])
+    assert [o.kind for _, _, o in jobs] == [adapt_ctrl.COUNTED, adapt_ctrl.INTERRUPTED]
+    control.abort()
+    gen.loop_wait_cleanup(case, latches=True)
+    ops_seen(case, c, {"reserve": 0, "rollback": 1})
+    case.rd(adapt_ctrl.LOOP_CTRL, adapt_ctrl.LOOP_CTRL_ENABLE, comment="abort reads 0")
+    released(gen, sc, 0, jobs[0][1], "the counted trial capture")
+    no_measurement(gen, case, 1)
+    sc.check([BEAM, OTHER], "Reserve dropped, the other trial rolled back, nothing counted")
+    status(case, control, "no job, iteration, cleanup or latch")
+    next_iteration(sc, "after_kill", (BEAM, OTHER))
+    sc.finish()
+
+
+def loop_kill_reopen_disable(gen):
+    name = "loop_kill_reopen_disable"
+    cfg = gen.loop_config(tolerance=0x1000)
+    sc = gen.loop_scenario(name, "chain disable that starts in the clock the Reserve after an "
+                           "accepted trial would be handed over, so the trial stays accepted "
+                           "with no iteration open, then after the enable the next iteration "
+                           "goes on trial", 1461, cfg, [BEAM], 34000)
+    sc.begin()
+    case, c, control = sc.case, sc.c, sc.control
+    store = control.stores[c]
+    spare = gen.loop_spare(0)
+    first_trial(sc, BEAM, spare)
+    case.op(f"opsmark {c}")
+    kill = [timed("quality", REOPEN_AFTER_QUALITY, regmap.CHAIN_ENABLE, 0,
+                  "disable as the Reserve would be handed over"),
+            f"evat answer {ACCEPT_ANSWER_AFTER_QUALITY}  # Accept answered in R+7"]
+    (win, measurement, outcome), = sc.part([dict(beam=BEAM, kill=adapt_ctrl.KILL_REOPEN,
+                                                 during=kill)])
+    assert outcome.kind == adapt_ctrl.ACCEPTED and not outcome.opened, outcome.kind
+    control.disable(c)
+    sc.finish(feed_rest=False, save=False)
+    gen.loop_wait_cleanup(case, latches=True)
+    ops_seen(case, c, {"accept": 1, "reserve": 0, "free": 0})
+    assert store.map[BEAM] == spare and store.state[BEAM] == adapt_ctrl.SLOT_FREE
+    released(gen, sc, 0, measurement, "the accepted trial capture")
+    sc.check([BEAM], "accepted, the Reserve dropped, the predecessor FREE")
+    status(case, control, "no job, iteration or latch")
+    after = after_disable(gen, sc, 1462, cfg)
+    outcome = next_iteration(after, "after_kill")
+    assert outcome.target == BEAM and outcome.source == spare
+    after.finish()
+
+
+def loop_kill_maptrial_loop_off(gen):
+    name = "loop_kill_maptrial_loop_off"
+    cfg = gen.loop_config()
+    spare = gen.loop_spare(0)
+    sc = gen.loop_scenario(name, "loop disable that arrives in the compiler's done clock, so the "
+                           "MapTrial is dropped and the cleanup frees the TARGET slot with the "
+                           "compiled words, then the next iteration goes on trial", 1463, cfg,
+                           [BEAM], 34000)
+    sc.begin()
+    case, c, control = sc.case, sc.c, sc.control
+    store = control.stores[c]
+    map_before = store.map_word(BEAM)
+    case.op(f"opsmark {c}")
+    kill = [timed("compile", COMPILE_CLOCKS, adapt_ctrl.LOOP_CTRL, 0,
+                  "loop off in the compiler's done clock"),
+            f"evat compiledone {COMPILE_CLOCKS}  # the compile's length"]
+    (win, measurement, outcome), = sc.part([dict(beam=BEAM, kill=adapt_ctrl.KILL_MAP_TRIAL,
+                                                 during=kill)])
+    assert outcome.kind == adapt_ctrl.INTERRUPTED and outcome.target == spare
+    assert not outcome.saturated
+    control.abort()
+    gen.loop_wait_cleanup(case, latches=True)
+    ops_seen(case, c, {"reserve": 1, "maptrial": 0, "free": 1})
+    assert store.map_word(BEAM) == map_before and store.state[spare] == adapt_ctrl.SLOT_FREE
+    released(gen, sc, 0, measurement, "the capture of the killed iteration")
+    sc.check([BEAM], "MapTrial dropped, TARGET freed, beam IDLE on its set, nothing committed")
+    status(case, control, "no job, iteration, cleanup or latch")
+    sc.readback(spare, "compiled_unmapped")
+    case.wr(adapt_ctrl.LOOP_CTRL, adapt_ctrl.LOOP_CTRL_ENABLE, "loop on again")
+    outcome = next_iteration(sc, "after_kill")
+    assert outcome.target == spare
+    sc.finish()
+
+
+def loop_kill_drop_abort(gen):
+    name = "loop_kill_drop_abort"
+    cfg = gen.loop_config(floor=0x7FFF)
+    spare = gen.loop_spare(0)
+    sc = gen.loop_scenario(name, "abort that arrives in the decision clock of a low-power capture "
+                           "that opened an iteration, so the Free of the drop is dropped and the "
+                           "cleanup frees the spare once, then the next iteration goes on trial",
+                           1468, cfg, [BEAM], 34000)
+    sc.begin()
+    case, c, control = sc.case, sc.c, sc.control
+    case.op(f"opsmark {c}")
+    kill = [timed("accum", DROP_AFTER_ACCUM, adapt_ctrl.LOOP_CTRL, ABORT,
+                  "abort in the decision clock")]
+    (win, measurement, outcome), = sc.part([dict(beam=BEAM, kill=adapt_ctrl.KILL_DROP,
+                                                 during=kill)])
+    assert outcome.kind == adapt_ctrl.LOW_POWER
+    assert control.stores[c].state[spare] == adapt_ctrl.SLOT_TARGET
+    control.abort()
+    gen.loop_wait_cleanup(case, latches=True)
+    ops_seen(case, c, {"reserve": 1, "free": 1})
+    released(gen, sc, 0, measurement, "the low-power capture")
+    sc.check([BEAM], "the drop's Free left to the cleanup, the spare FREE, low power counted")
+    status(case, control, "no job, iteration, cleanup or latch")
+    case.wr(adapt_ctrl.LOOP_ENERGY_FLOOR, adapt_ctrl.FLOOR_RESET, "no floor")
+    control.config.floor = -0x8000
+    next_iteration(sc, "after_kill")
+    sc.finish()
+
+
+# Ops handed over before the kill and answered after it
+
+def loop_kill_open_held(gen):
+    name = "loop_kill_open_held"
+    sc = gen.loop_scenario(name, "loop disable while the Reserve of a capture that opens an "
+                           "iteration waits at the store port after its hand-over, so the "
+                           "Reserve executes and the cleanup frees the spare, nothing is "
+                           "measured or counted, then the next iteration goes on trial", 1469,
+                           gen.loop_config(), [BEAM], 34000)
+    sc.begin()
+    case, c, control = sc.case, sc.c, sc.control
+    hold(case, c, "reserve", "the store port holds the next Reserve")
+    case.op(f"opsmark {c}")
+    kill = held_kill(c, loop_ctrl_line(0, "loop off while the Reserve waits"))
+    (win, measurement, outcome), = sc.part([dict(beam=BEAM, kill=adapt_ctrl.KILL_OPEN_ANSWERED,
+                                                 during=kill)])
+    assert outcome.kind == adapt_ctrl.INTERRUPTED and outcome.target == gen.loop_spare(0)
+    control.abort()
+    gen.loop_wait_cleanup(case, latches=True)
+    case.op(f"held {c} 1")
+    ops_seen(case, c, {"reserve": 1, "free": 1})
+    no_measurement(gen, case, 0)
+    sc.check([BEAM], "the Reserve answered after the kill, its spare freed by the cleanup")
+    status(case, control, "no job, iteration, cleanup or latch")
+    case.wr(adapt_ctrl.LOOP_CTRL, adapt_ctrl.LOOP_CTRL_ENABLE, "loop on again")
+    next_iteration(sc, "after_kill")
+    sc.finish()
+
+
+def loop_kill_maptrial_held(gen):
+    name = "loop_kill_maptrial_held"
+    cfg = gen.loop_config()
+    spare = gen.loop_spare(0)
+    sc = gen.loop_scenario(name, "chain disable while the MapTrial of a compiled set waits at the "
+                           "store port after its hand-over, so the set goes on trial uncounted "
+                           "and the cleanup rolls it back, then after the enable the next "
+                           "iteration goes on trial", 1463, cfg, [BEAM], 20000)
+    sc.begin()
+    case, c, control = sc.case, sc.c, sc.control
+    store = control.stores[c]
+    slot_before = store.map[BEAM]
+    hold(case, c, "maptrial", "the store port holds the MapTrial")
+    case.op(f"opsmark {c}")
+    (win, measurement, outcome), = sc.part([dict(beam=BEAM,
+                                                 kill=adapt_ctrl.KILL_MAP_TRIAL_ANSWERED)])
+    assert outcome.kind == adapt_ctrl.INTERRUPTED and outcome.target == spare
+    sc.finish(feed_rest=False, save=False)
+    for line in held_kill(c, f"wr {regmap.CHAIN_ENABLE:05X} 00000000  # disable while the "
+                          "MapTrial waits"):
+        case.op(line)
+    control.disable(c)
+    case.rd(adapt_ctrl.LOOP_STATUS, LATCH << c, LATCH << c,
+            "the latch holds while the MapTrial waits")
+    case.op(f"holding {c} 1")
+    gen.loop_wait_cleanup(case, latches=True)
+    case.op(f"held {c} 1")
+    ops_seen(case, c, {"maptrial": 1, "rollback": 1, "free": 0})
+    assert store.map[BEAM] == slot_before and store.generation[BEAM] == 2
+    assert store.state[spare] == adapt_ctrl.SLOT_FREE
+    released(gen, sc, 0, measurement, "the capture of the killed iteration")
+    sc.check([BEAM], "MapTrial answered after the kill, rolled back by the cleanup, uncounted")
+    status(case, control, "no job, iteration or latch")
+    sc.readback(spare, "compiled_rolled_back")
+    after = after_disable(gen, sc, 1464, cfg)
+    outcome = next_iteration(after, "after_kill")
+    assert outcome.target == spare
+    after.finish()
+
+
+def loop_kill_timeout_held(gen):
+    name = "loop_kill_timeout_held"
+    cfg = gen.loop_config(captures=2)
+    spare = gen.loop_spare(0)
+    sc = gen.loop_scenario(name, "loop disable while the Free of an iteration that its timer "
+                           "dropped waits at the store port, so the Free executes and is "
+                           "counted, the spare ends FREE, then the next iteration goes on trial",
+                           1465, cfg, [BEAM], 34000)
+    sc.begin()
+    case, c, control = sc.case, sc.c, sc.control
+    (win, measurement, outcome), = sc.part([dict(beam=BEAM)])
+    assert outcome.kind == adapt_ctrl.COLLECTED and outcome.target == spare
+    case.op(f"poll {adapt_ctrl.LOOP_STATUS:05X} {control.loop_status():08X} "
+            f"{adapt_ctrl.LOOP_STATUS_MASK:08X}", "iteration open with one capture, no job")
+    sc.results(0, measurement, "the first capture of the iteration")
+    case.wait(1000)
+    hold(case, c, "free", "the store port holds the next Free")
+    case.wr(adapt_ctrl.LOOP_ITER_TIMEOUT, 256, "below the clocks already waited")
+    control.iteration_timeout()
+    for line in held_kill(c, loop_ctrl_line(0, "loop off while the Free waits")):
+        case.op(line)
+    control.abort()
+    gen.loop_wait_cleanup(case, latches=True)
+    case.op(f"held {c} 1")
+    sc.check([BEAM], "iteration dropped by its timer, the spare FREE")
+    status(case, control, "no job, iteration, cleanup or latch")
+    case.wr(adapt_ctrl.LOOP_ITER_TIMEOUT, adapt_ctrl.TIMEOUT_RESET)
+    case.wr(adapt_ctrl.LOOP_CAPTURES, 1)
+    control.config.captures = 1
+    case.wr(adapt_ctrl.LOOP_CTRL, adapt_ctrl.LOOP_CTRL_ENABLE, "loop on again")
+    next_iteration(sc, "after_kill")
+    sc.finish()
+
+
+# Kills in the clock of a trial decision
+
+def decision_case(gen, name, description, seed, cfg, write, accepted):
+    """A kill written in the clock of the decision of a trial's only capture."""
+    sc = gen.loop_scenario(name, description, seed, cfg, [BEAM], 48000)
+    sc.begin()
+    case, c, control = sc.case, sc.c, sc.control
+    store = control.stores[c]
+    spare = gen.loop_spare(0)
+    first_trial(sc, BEAM, spare)
+    sc.check([BEAM], "on trial")
+
+    # the decision that the kill cuts off
+    record = control.records[c][0]
+    reference = control.reference[(c, BEAM, sc.port)]
+    case.op(f"opsmark {c}")
+    kill = [timed("quality", DECISION_AFTER_QUALITY, adapt_ctrl.LOOP_CTRL, write,
+                  "written in the clock of the trial decision")]
+    (win, measurement, outcome), = sc.part([dict(beam=BEAM, kill=adapt_ctrl.KILL_DECISION,
+                                                 during=kill)])
+    assert outcome.kind == adapt_ctrl.INTERRUPTED
+    quality = measurement.quality
+    sums = (quality.nmse - reference[0], quality.acp - reference[1])
+    assert adapt_ctrl.accepts(*sums, record.captures, cfg.margin, cfg.tolerance) == accepted
+    sc.meta["decision"] = (accepted, sums)
+    control.abort()
+    gen.loop_wait_cleanup(case, latches=True)
+    ops_seen(case, c, {"accept": 0, "rollback": 1, "reserve": 0})
+    assert store.map[BEAM] == BEAM and store.state[spare] == adapt_ctrl.SLOT_FREE
+    released(gen, sc, 0, measurement, "the judged trial capture")
+    sc.check([BEAM], "the decision's op dropped, nothing counted, the trial rolled back by the "
+             "cleanup")
+    status(case, control, "no job, iteration, cleanup or latch")
+    return sc
+
+
+def loop_kill_accept_decision(gen):
+    cfg = gen.loop_config(tolerance=0x1000)
+    sc = decision_case(gen, "loop_kill_accept_decision", "abort written in the clock of the "
+                       "decision that accepts a trial, so the Accept is dropped, nothing is "
+                       "counted and the cleanup rolls the trial back, then the next iteration "
+                       "goes on trial", 1466, cfg, ABORT, True)
+    next_iteration(sc, "after_kill")
+    sc.finish()
+
+
+def loop_kill_rollback_decision(gen):
+    cfg = gen.loop_config(margin=0x2000)
+    sc = decision_case(gen, "loop_kill_rollback_decision", "loop disabled in the clock of the "
+                       "decision that rolls a trial back, so the Rollback is dropped, nothing is "
+                       "counted and the cleanup rolls the trial back, then the next iteration "
+                       "goes on trial", 1467, cfg, 0, False)
+    sc.case.wr(adapt_ctrl.LOOP_CTRL, adapt_ctrl.LOOP_CTRL_ENABLE, "loop on again")
+    next_iteration(sc, "after_kill")
+    sc.finish()
+
+
+CASES = {"loop_kill_open_abort": loop_kill_open_abort,
+         "loop_kill_reopen_disable": loop_kill_reopen_disable,
+         "loop_kill_maptrial_loop_off": loop_kill_maptrial_loop_off,
+         "loop_kill_drop_abort": loop_kill_drop_abort,
+         "loop_kill_open_held": loop_kill_open_held,
+         "loop_kill_maptrial_held": loop_kill_maptrial_held,
+         "loop_kill_timeout_held": loop_kill_timeout_held,
+         "loop_kill_accept_decision": loop_kill_accept_decision,
+         "loop_kill_rollback_decision": loop_kill_rollback_decision}
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--out", default=str(gen_cases.DEFAULT_ROOT), help="root of build/cases")
+    parser.add_argument("--build", choices=sorted(BUILDS), action="append")
+    parser.add_argument("--case", choices=sorted(CASES), action="append")
+    args = parser.parse_args()
+
+    coeffs = hb.coefficients_from_spec()
+    for build_name in args.build or sorted(BUILDS):
+        generator = gen_cases.Generator(build_name, args.out, coeffs)
+        for name in args.case or sorted(CASES):
+            CASES[name](generator)
+        for folder in generator.written:
+            print(f"wrote {folder}")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
