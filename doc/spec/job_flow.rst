@@ -389,6 +389,25 @@ ended. For example, with the first capture of beam 1 measured for its new iterat
 a disable and an enable 40 clocks later end the job, free slot 8 and make beam 1 IDLE within a
 few clocks of the disable, and the measurement then completes unused.
 
+Bit 16+c of ``LOOP_STATUS`` shows the latch of chain c. A ``CHAIN_ENABLE`` write that completes
+in clock W (register section) reaches the control at the end of W, so the control sees the new
+bit from W+1. The latch is set in every clock in which the chain's bit is low and the chain has
+work: an open iteration of the chain, a trial of the chain, or a loop job that holds a capture of
+the chain, also a killed job that only completes its measurement or its solve. It is cleared in
+the first clock in which the chain has none of that work and no cleanup or timer op of the
+control, of any chain, is outstanding (from the clock after its decision to the clock of its
+answer), whether the chain's bit is low or high again by then. In both cases the bit reads the new value from the next clock. A chain that has no work
+while its bit is low never sets its latch, so its bit of ``LOOP_STATUS`` stays 0. Bit 12 is
+separate and shows only the cleanup of an abort or a loop disable.
+
+For example, with an iteration of beam 1 open on spare 8, no job in flight and the op port free,
+a disable written in W makes the control decide the Free in W+1, the store answers it in W+6 and
+the iteration is gone from W+7. Bit 16 then reads 1 from W+2 to W+7 and 0 from W+8, whatever the
+enable does after W. With a job of the chain measuring in W, the bit stays 1 until the clock
+after that job has ended, which can be a whole measurement later. A capture of a disabled chain
+that is taken in clock T while the latch is clear (it was queued before the disable) is
+discarded, and its job sets the bit for clocks T+2 and T+3.
+
 The beam store's window lets firmware write every slot of a disabled
 chain, so in ``lbg_top`` every window request of chain c is held back while ``CHAIN_ENABLE`` of c
 is low and the control still has work on that chain's store: an iteration, a trial, an op, or a
@@ -482,8 +501,9 @@ refused with an error and leaves the register as it was. The trial sums are in t
 bits, saturate at ``0xFFFF`` and are cleared by ``LOOP_COUNT_CLEAR``. An event decided in clock
 d is in its counter from clock d+2, and a clear on the same clock wins. ``LOOP_STATUS`` shows
 whether a job is in flight, whether an iteration is open, its chain, beam and captures
-accumulated so far (chain, beam and captures read 0 while no iteration is open), and whether
-an abort or disable cleanup runs. Beam records are indexed by
+accumulated so far (chain, beam and captures read 0 while no iteration is open), whether an
+abort or loop-disable cleanup runs (bit 12), and for every chain whether its disable latch holds
+(bit 16+c, see "Abort and chain disable"). Beam records are indexed by
 i = 16*c + b for chain c and beam b, so the small build uses i = 0 to 7.
 
 Offsets are from ``0x08000``.
@@ -535,7 +555,8 @@ Offsets are from ``0x08000``.
      - ``LOOP_STATUS``
      - RO
      - ``0``
-     - 0 job, 1 open, 3:2 chain, 8:4 beam, 11:9 captures, 12 cleanup
+     - 0 job, 1 open, 3:2 chain, 8:4 beam, 11:9 captures, 12 cleanup, 19:16 chain cleanup (bit
+       16+c for chain c, 0 for a chain the build does not have)
    * - ``0x060 + 4*c``
      - ``LOOP_BEAM_ENABLE``
      - RW
