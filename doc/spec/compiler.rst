@@ -108,7 +108,9 @@ So -0, subnormals and values below 0.5 in magnitude give 0, 2.5 gives 2, -32768.
 keeps the old value, so a corrupt coefficient can never reach the air as a full-scale step.
 ``compiler_adapt_sat_count`` counts the counted components of entries 0 to h of the compile
 (0 to 1,024). Entries above h are converted and written by the same rules but never counted.
-The count clears at the start and holds its value after the done pulse.
+An entry's components are added when its Write is answered with ``ok`` = 1, so from the clock
+after each such answer the count covers exactly the entries written so far. The count clears at
+the start, is complete in the clock of the done pulse and holds its value after it.
 
 Schedule
 ~~~~~~~~
@@ -158,13 +160,16 @@ clock E+1 on, FMA results that arrive from E+1 on are discarded, and once the la
 in flight has returned, ``compiler_adapt_done`` and ``compiler_adapt_error`` pulse together
 (at most ``FmaLatency`` + 2 clocks after E). Since writes go out in entry order, the TARGET slot
 then holds new words exactly in the entries whose Write was answered with ``ok`` = 1, which are
-entries 0 to w-1 for some w, and its old contents everywhere else. The saturation count is not
-defined after an error.
+entries 0 to w-1 for some w, and its old contents everywhere else. The saturation count covers
+the same entries 0 to w-1 (those of them at or below h), so it describes what the TARGET slot
+holds. Components of entries that were converted but not written are never counted. For
+example, a refusal of Write(20) with h = 31 leaves the count of the saturated components of
+entries 0 to 19.
 
 ``adapt_compiler_abort`` high while busy stops the compile the same way from the next clock on.
 The compiler waits for the answer of a store request that is out and for the FMA results in
-flight, and then ``compiler_adapt_busy`` falls without a done pulse. What has been written
-follows the same rule as for an error.
+flight, and then ``compiler_adapt_busy`` falls without a done pulse. What has been written,
+and the saturation count, follow the same rule as for an error.
 
 A reset ends a compile at once and drops the answer of a store request that is out. That
 request may already have reached the slot RAM, so after a reset the TARGET slot holds new words
@@ -247,7 +252,7 @@ Ports
    * - ``compiler_adapt_sat_count``
      - logic [10:0]
      - out
-     - components saturated or NaN in this compile
+     - components saturated or NaN in the entries written so far
 
 Every output is a flop, and busy is low in the clock of the done pulse. The FMA tag of a
 request is ``{1'b0, step, j}``, and the compiler matches each result to its chain by the tag,

@@ -199,8 +199,9 @@ compile runs on it. ``SOLVE_STATUS`` shows which of the two ended the last solve
 set with the counters, from clock d+2 for a solve whose done pulse is in clock d, and are
 cleared from clock s+2 for a solve started in clock s. After a successful solve the compiler is
 started in the clock after the solver's done pulse with the capture's chain, the beam's current
-slot as the source and the TARGET slot. A compile that reports saturated entries counts and
-flags saturation as above. After a clean compile the control sends MapTrial. When it is
+slot as the source and the TARGET slot. A compile that ends without an error and reports a
+saturation count above 0 counts and flags saturation as above, in its done clock. After a clean
+compile the control sends MapTrial. When it is
 answered with ``ok`` = 1 the beam is on TRIAL from the clock after the answer, its predecessor is
 the slot it was mapped to, the generation has advanced, ``TRIAL_COUNT`` advances, ``LOOP_TRIAL``
 is set and the trial timer starts from zero. The iteration closes in the same clock.
@@ -213,7 +214,10 @@ error (the store answered a Write with ``ok`` = 0), decided in the compiler's do
 MapTrial answered with ``ok`` = 0 in clock M, decided in M, end the iteration the same way. The
 control sends Free of the TARGET slot (for the MapTrial it arrives in M+3, executes in M+4 and is
 answered in M+5), and from the clock after the Free's answer the iteration is closed and the
-beam is IDLE. ``REFUSED_COUNT`` advances and no interrupt bit is set. Nothing is committed: the
+beam is IDLE. ``REFUSED_COUNT`` advances and no interrupt bit is set. The saturation count of
+a compile that ends with an error covers only the entries written before the refusal, of a set
+that never goes on trial, so the control ignores it: ``SATURATION_COUNT`` does not advance and
+``LOOP_SATURATION`` is not set, whatever the count. Nothing is committed: the
 beam stays mapped to the slot its iteration measured, which stays on air, its generation does
 not change, ``TRIAL_COUNT`` does not advance and ``LOOP_TRIAL`` is not set. The TARGET slot is
 FREE again from the clock after the Free executes, with whatever the compile wrote into it. The
