@@ -165,8 +165,9 @@ values.
    in clock R, the new sums and the limits in R+1, and compare them in R', so every compare takes
    its operands from flops. A counted capture is in its record from R'+1 (k + 1 and the new
    sums in ``BEAM_STATE`` and ``TRIAL_NMSE_SUM``, ``TRIAL_ACP_SUM``). The record of a decided
-   trial keeps k = K and its final sums until its Accept or Rollback is answered, and is cleared
-   in the clock of that answer. On acceptance the control sends Accept (the predecessor becomes FREE,
+   trial keeps k = K and its final sums until its Accept or Rollback (or the Rollback of a
+   cleanup, see "Abort and chain disable") is answered, and is cleared in the clock of that
+   answer. On acceptance the control sends Accept (the predecessor becomes FREE,
    ``ACCEPT_COUNT`` advances) and then Reserve, which takes the lowest FREE slot and opens the
    beam's next iteration with no capture accumulated, with the Reserve rules above (valid bits
    cleared in the answer clock, accumulator cleared two clocks later). If a REMAP took the freed
@@ -380,8 +381,9 @@ every beam on trial, chain by chain and beam by beam in increasing order, and re
 beam to IDLE. These ops wait only for an aborted compile to end, never for a measurement or a
 solve of the killed job, whose measurement completes in the background. The job's capture slot
 is released when that job ends. Every reference valid bit and every trial record is cleared. No
-take happens until the cleanup has ended and the killed job is over, and the datapath keeps
-running.
+take happens from clock Q+1 until the cleanup has ended and the killed job is over, and the
+datapath keeps running. A capture taken in clock Q is classified in Q+1 by a killed job, so it
+counts nothing either, not even as a discard.
 
 A chain whose ``CHAIN_ENABLE`` bit is low gets the same cleanup for its own work only: the job in
 flight if it holds a capture of that chain, the open iteration if it is that chain's, and the
@@ -400,9 +402,10 @@ work: an open iteration of the chain, a trial of the chain, or a loop job that h
 the chain, also a killed job that only completes its measurement or its solve. It is cleared in
 the first clock in which the chain has none of that work and no cleanup or timer op of the
 control, of any chain, is outstanding (from the clock after its decision to the clock of its
-answer), whether the chain's bit is low or high again by then. In both cases the bit reads the new value from the next clock. A chain that has no work
-while its bit is low never sets its latch, so its bit of ``LOOP_STATUS`` stays 0. Bit 12 is
-separate and shows only the cleanup of an abort or a loop disable.
+answer), whether the chain's bit is low or high again by then. In both cases the bit reads the
+new value from the next clock. A chain that has no work while its bit is low never sets its
+latch, so its bit of ``LOOP_STATUS`` stays 0. Bit 12 is separate and shows only the cleanup of
+an abort or a loop disable.
 
 For example, with an iteration of beam 1 open on spare 8, no job in flight and the op port free,
 a disable written in W makes the control decide the Free in W+1, the store answers it in W+6 and
@@ -411,6 +414,54 @@ enable does after W. With a job of the chain measuring in W, the bit stays 1 unt
 after that job has ended, which can be a whole measurement later. A capture of a disabled chain
 that is taken in clock T while the latch is clear (it was queued before the disable) is
 discarded, and its job sets the bit for clocks T+2 and T+3.
+
+We call Y the first clock in which a job is killed, Q+1 for an abort or a loop disable written
+in Q and W+1 for a disable of the job's chain written in W. The control decides a job op in
+clock x and hands it to the store port in x+1 when its op register is free. A cleanup or timer
+op that the control decided earlier holds the register until the clock of its answer, and the
+job's op is then handed over in the clock after that answer. Such an op can be decided as late
+as clock x itself. An op whose hand-over clock is Y
+or later is dropped. The Reserve of a capture that opens an iteration is decided in T+1 even
+when Y = T+1 and then dropped, and every other op is not decided at all when Y = x. The
+outcome depends on the op that is cut off.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Op decided and not handed over by Y
+     - Outcome
+   * - Reserve of a capture that opens an iteration
+     - no slot is taken, the beam stays IDLE and the capture is released without a measurement,
+       as a declined capture but with ``DECLINE_COUNT`` unchanged
+   * - Reserve after an accepted trial
+     - the Accept has executed, so the predecessor is FREE and the beam is IDLE on the accepted
+       set, and no iteration opens. ``ACCEPT_COUNT`` advanced, because the Accept was answered
+       before Y
+   * - MapTrial
+     - nothing is committed. The cleanup frees the TARGET slot, the beam is IDLE on its old set
+       with its generation unchanged, and ``TRIAL_COUNT`` and ``LOOP_TRIAL`` are unchanged
+   * - Free of an iteration that its job drops (stale or low-power capture, pivot failure,
+       coefficient not finite, compile error, refused MapTrial)
+     - the cleanup sends the Free instead and the beam is IDLE. The counter and interrupt bit
+       of the cause were decided before Y and are set as usual
+   * - Accept or Rollback of a decided trial
+     - the beam stays on TRIAL, its record keeps k = K and its final sums, and the cleanup rolls
+       it back. ``ACCEPT_COUNT``, ``ROLLBACK_COUNT`` and ``LOOP_ROLLBACK`` are unchanged
+
+A job killed in the decision clock R' of a trial capture, or earlier, does not judge it, so the
+record keeps its count and sums until the cleanup rolls the trial back. An op handed over before
+Y and answered in Y or later executes, and the control follows its answer without counting it.
+An Accept answered in Y or later therefore leaves the predecessor FREE and the beam IDLE on the accepted set with
+``ACCEPT_COUNT`` unchanged and no Reserve after it. A Rollback leaves the beam IDLE with
+``ROLLBACK_COUNT`` and ``LOOP_ROLLBACK`` unchanged, a MapTrial answered with ``ok`` = 1 puts the
+beam on TRIAL for the cleanup to roll back with ``TRIAL_COUNT`` unchanged, and a Reserve answered
+with ``ok`` = 1 opens an iteration for the cleanup to free, and a MapTrial answered with
+``ok`` = 0 leaves the TARGET slot for the cleanup to free with ``REFUSED_COUNT`` unchanged. The
+ops of a cleanup count nothing and set no interrupt bit. A timer op decided before Y is answered
+and counted as the timer rules say, and from Y on no timer op is decided for work of a chain
+that the kill cleans up, because its cleanup ops come first. In every case each slot of the chain ends FREE, MAPPED or on trial exactly as
+the beam states show once the cleanup has ended, and the next capture that the engine takes is
+classified against beams that are all IDLE.
 
 The beam store's window lets firmware write every slot of a disabled
 chain, so in ``lbg_top`` every window request of chain c is held back while ``CHAIN_ENABLE`` of c
