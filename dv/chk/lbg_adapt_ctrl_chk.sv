@@ -263,6 +263,35 @@ module lbg_adapt_ctrl_chk
           disabled_wait_q
       );
 
+    // LOOP_STATUS shows the disable latch: set the clock after a disabled clock with work,
+    // cleared only the clock after a clock without work
+    logic chain_latch;
+    logic chain_busy;
+
+    assign chain_latch = ctrl_regs_status.chain_cleanup[c];
+    assign chain_busy  = chain_owns || chain_job[c];
+
+    chain_latch_sets :
+    assert property (@(posedge clk) disable iff (!rst_n || !active_q)
+        !chain_enable[c] && chain_busy |=> chain_latch)
+    else $error("lbg_adapt_ctrl: chain %0d disabled with work but its latch reads 0", c);
+
+    chain_latch_rises :
+    assert property (@(posedge clk) disable iff (!rst_n || !active_q) $rose(
+        chain_latch
+    ) |-> $past(
+        !chain_enable[c] && chain_busy
+    ))
+    else $error("lbg_adapt_ctrl: chain %0d latch set without a disable with work", c);
+
+    chain_latch_falls :
+    assert property (@(posedge clk) disable iff (!rst_n || !active_q) $fell(
+        chain_latch
+    ) |-> $past(
+        !chain_busy
+    ))
+    else $error("lbg_adapt_ctrl: chain %0d latch cleared while the chain has work", c);
+
     // A trial whose timer has reached its timeout is rolled back within a few ops
     for (genvar t = 0; t < NumSpares; t++) begin : g_trial
       int unsigned trial_overdue_q;

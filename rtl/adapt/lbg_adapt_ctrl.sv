@@ -188,6 +188,7 @@ module lbg_adapt_ctrl
   logic                                    cleanup;
   logic                                    chain_cleanup             [NumChains];
   logic                                    chain_cleanup_pending;
+  logic             [       NumChains-1:0] chain_cleanup_held;
   logic                                    iter_counting;
   logic                                    iter_expired;
   logic                                    trial_held                [NumChains] [NumSpares];
@@ -324,6 +325,7 @@ module lbg_adapt_ctrl
       .cleanup(cleanup),
       .chain_cleanup(chain_cleanup),
       .chain_cleanup_pending(chain_cleanup_pending),
+      .chain_cleanup_held(chain_cleanup_held),
       .iter_counting(iter_counting),
       .iter_expired(iter_expired),
       .trial_held(trial_held),
@@ -828,6 +830,7 @@ module lbg_adapt_ctrl
     ctrl_regs_status.beam = iter_open_q ? iter_beam_q : '0;
     ctrl_regs_status.captures = iter_open_q ? iter_captures_q : '0;
     ctrl_regs_status.cleanup = cleanup;
+    ctrl_regs_status.chain_cleanup = chain_cleanup_held;
   end
 
   // The head's valid is the take, answers carry no data for table ops, and the job machine

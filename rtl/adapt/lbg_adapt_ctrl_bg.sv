@@ -43,19 +43,20 @@ module lbg_adapt_ctrl_bg
     output logic         op_busy,
 
     // Background state
-    output logic            bg_want,
-    output logic            bg_idle,
-    output logic            bg_rsp,
-    output lbg_bg_purpose_e bg_purpose,
-    output lbg_chain_id_t   bg_chain,
-    output lbg_beam_id_t    bg_beam,
-    output logic            cleanup,
-    output logic            chain_cleanup        [NumChains],
-    output logic            chain_cleanup_pending,
-    output logic            iter_counting,
-    output logic            iter_expired,
-    output logic            trial_held           [NumChains][NumSpares],
-    output logic            trial_expired        [NumChains][NumSpares]
+    output logic                            bg_want,
+    output logic                            bg_idle,
+    output logic                            bg_rsp,
+    output lbg_bg_purpose_e                 bg_purpose,
+    output lbg_chain_id_t                   bg_chain,
+    output lbg_beam_id_t                    bg_beam,
+    output logic                            cleanup,
+    output logic                            chain_cleanup        [NumChains],
+    output logic                            chain_cleanup_pending,
+    output logic            [NumChains-1:0] chain_cleanup_held,
+    output logic                            iter_counting,
+    output logic                            iter_expired,
+    output logic                            trial_held           [NumChains][NumSpares],
+    output logic                            trial_expired        [NumChains][NumSpares]
 );
 
   localparam int unsigned ChainBits = (NumChains > 1) ? $clog2(NumChains) : 1;
@@ -131,6 +132,7 @@ module lbg_adapt_ctrl_bg
   end
 
   assign chain_cleanup_pending = |chain_cleanup_q;
+  assign chain_cleanup_held = chain_cleanup_q;
 
   // Timers
   assign iter_counting = iter_open && !job_active && iter_collecting;

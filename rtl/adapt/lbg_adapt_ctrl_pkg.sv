@@ -92,6 +92,7 @@ package lbg_adapt_ctrl_pkg;
     lbg_beam_id_t             beam;
     logic [CapturesWidth-1:0] captures;
     logic                     cleanup;
+    logic [NumChains-1:0]     chain_cleanup;
   } lbg_loop_status_t;
 
   // What a background op of the control is for

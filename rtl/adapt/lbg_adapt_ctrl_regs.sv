@@ -62,12 +62,13 @@ module lbg_adapt_ctrl_regs
   localparam int unsigned RefBeamLsb = 4;
   localparam int unsigned RefPortLsb = 2;
 
-  // Fields of BEAM_STATE and SOLVE_STATUS
+  // Fields of BEAM_STATE, SOLVE_STATUS and LOOP_STATUS
   localparam int unsigned ViewValidLsb = 4;
   localparam int unsigned ViewPredecessorLsb = 8;
   localparam int unsigned ViewGenerationLsb = 16;
   localparam int unsigned ViewJudgedLsb = 24;
   localparam int unsigned ViewRecordLsb = 27;
+  localparam int unsigned StatusChainCleanupLsb = 16;
   localparam int unsigned PositiveBit = LogWidth - 1;
 
   // Counter order follows the offsets from 0x080
@@ -205,6 +206,7 @@ module lbg_adapt_ctrl_regs
           reg_rdata[8:4] = ctrl_regs_status.beam;
           reg_rdata[11:9] = ctrl_regs_status.captures;
           reg_rdata[12] = ctrl_regs_status.cleanup;
+          reg_rdata[StatusChainCleanupLsb+:NumChains] = ctrl_regs_status.chain_cleanup;
         end
         CountClearOffset: ;
         default: reg_known = 1'b0;
