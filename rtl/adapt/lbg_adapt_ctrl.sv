@@ -767,7 +767,7 @@ module lbg_adapt_ctrl
     event_next.solve_start = solver_start_q;
     event_next.saturation = (solver_start_q && accum_ctrl_saturated)
         || (job_state_q == JobCompile && !job_killed && compiler_ctrl_done
-            && compiler_ctrl_saturated);
+            && !compiler_ctrl_error && compiler_ctrl_saturated);
     event_next.iteration_timeout = bg_rsp && bg_purpose == BgIterationTimeout;
     event_next.trial_timeout = bg_rsp && bg_purpose == BgTrialTimeout && store_ctrl_rsp.ok;
   end

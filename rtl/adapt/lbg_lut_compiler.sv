@@ -5,7 +5,7 @@
 // rounds of the 16 chains of one entry, one request a clock, while the store port reads the
 // next word and writes the last finished one in between. Above the hold entry, one past the
 // accumulator's highest populated index, every entry evaluates the polynomial at the hold entry
-// and leaves the saturation count alone.
+// and leaves the saturation count alone. An entry adds to the count when its Write is answered.
 module lbg_lut_compiler
   import lbg_pkg::*;
   import lbg_adapt_pkg::*;
@@ -402,6 +402,8 @@ module lbg_lut_compiler
   logic [$clog2(Chains):0] word_count_q;
   logic [LutIndexWidth-1:0] word_entry_q;
   logic word_counted_q;
+  logic [$clog2(Chains):0] word_sat_q;
+  logic [$clog2(Chains):0] write_sat_q;
   logic [SatCountWidth-1:0] sat_count_q;
   logic read_answer;
   logic write_answer;
@@ -459,26 +461,35 @@ module lbg_lut_compiler
     end
   end
 
+  // A word's saturated components count once its Write is answered ok, so after an error or an
+  // abort the count covers exactly the entries the TARGET slot holds
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       word_state_q <= WordFree;
       word_count_q <= '0;
+      word_sat_q   <= '0;
+      write_sat_q  <= '0;
       sat_count_q  <= '0;
     end else if (start) begin
       word_state_q <= WordFree;
       word_count_q <= '0;
+      word_sat_q   <= '0;
+      write_sat_q  <= '0;
       sat_count_q  <= '0;
     end else begin
       if (round_start && round_final) begin
         word_state_q <= WordFilling;
         word_count_q <= '0;
+        word_sat_q   <= '0;
       end else if (issue_write) begin
         word_state_q <= WordFree;
+        write_sat_q  <= word_sat_q;
       end else if (convert_valid_q) begin
         word_count_q <= word_count_q + 1'b1;
         if (word_count_q == ($clog2(Chains) + 1)'(Chains - 1)) word_state_q <= WordFull;
+        if (convert_count_q && word_counted_q) word_sat_q <= word_sat_q + 1'b1;
       end
-      if (convert_valid_q && convert_count_q && word_counted_q) sat_count_q <= sat_count_q + 1'b1;
+      if (write_answer) sat_count_q <= sat_count_q + SatCountWidth'(write_sat_q);
     end
   end
 
