@@ -152,6 +152,8 @@ def build_cases(rng, build):
     add("small", "random", extra_max=0, k_max=0)
     add("large", "random", extra_max=2, k_max=62)
     add("large", "random", extra_max=0, k_max=TOP_ENTRY)
+    # refused while saturating, so the count after the error is not 0
+    add("large", "random", extra_max=2, refuse=rng.randrange(60, 100))
     return cases
 
 
@@ -354,6 +356,14 @@ def check_case(case, run):
             break
     if len(run["mem"]) != len(case.slots) * ENTRIES:
         errors.append(f"slot dump has {len(run['mem'])} words")
+
+    # After a refusal the count covers the written entries 0 to w-1 up to h
+    if refused and done is not None and run["reset"] is None:
+        want = sum(compiler.compile_entry(case.slots[case.source][k], case.coef, k, case.hold)[1]
+                   for k in range(min(written, case.hold + 1)))
+        if done[2] != want:
+            errors.append(f"saturation count {done[2]} after the refusal, expected {want} for "
+                          f"entries 0 to {min(written, case.hold + 1) - 1}")
     return errors, written
 
 
