@@ -5,6 +5,8 @@ bind lbg_adapt lbg_adapt_ctrl_chk u_adapt_ctrl_chk (
     .ctrl_regs_view      (ctrl_regs_view),
     .ctrl_regs_trial     (ctrl_regs_trial),
     .loop_enable         (cfg_ctrl_loop.enable),
+    .loop_abort          (cfg_ctrl_abort),
+    .take                (take),
     .ctrl_regs_status    (ctrl_regs_status),
     .ctrl_capture_busy   (ctrl_capture_busy),
     .ctrl_capture_release(ctrl_capture_release),

@@ -15,6 +15,8 @@ module lbg_adapt_ctrl_chk
     input lbg_beam_view_t   [ NumChains-1:0][ NumBeams-1:0] ctrl_regs_view,
     input lbg_trial_rec_t   [ NumChains-1:0][NumSpares-1:0] ctrl_regs_trial,
     input logic                                             loop_enable,
+    input logic                                             loop_abort,
+    input logic                                             take,
     input lbg_loop_status_t                                 ctrl_regs_status,
     input lbg_slot_mask_t                                   ctrl_capture_busy,
     input lbg_slot_mask_t                                   ctrl_capture_release,
@@ -139,6 +141,45 @@ module lbg_adapt_ctrl_chk
   trial_records_cleared :
   assert property (@(posedge clk) disable iff (!rst_n || !active_q) records_clear)
   else $error("lbg_adapt_ctrl: a free trial record keeps a count or a sum");
+
+  // A finished cleanup leaves no iteration, no trial and every beam IDLE
+  logic all_idle;
+  logic [NumChains-1:0] chain_idle;
+
+  always_comb begin
+    for (int c = 0; c < NumChains; c++) begin
+      chain_idle[c] = 1'b1;
+      for (int b = 0; b < NumBeams; b++) begin
+        if (ctrl_regs_view[c][b].state != BeamIdle) begin
+          chain_idle[c] = 1'b0;
+        end
+      end
+      for (int t = 0; t < NumSpares; t++) begin
+        if (ctrl_regs_trial[c][t].valid) begin
+          chain_idle[c] = 1'b0;
+        end
+      end
+    end
+    all_idle = &chain_idle && !ctrl_regs_status.open;
+  end
+
+  cleanup_leaves_idle :
+  assert property (@(posedge clk) disable iff (!rst_n || !active_q) $fell(
+      ctrl_regs_status.cleanup
+  ) |-> all_idle)
+  else $error("lbg_adapt_ctrl: abort cleanup ended with a beam that is not IDLE");
+
+  // An abort holds the take from the clock after its write, and its references read 0 one
+  // clock later, as for a loop disable
+  no_take_in_abort :
+  assert property (@(posedge clk) disable iff (!rst_n || !active_q) loop_abort |-> !take)
+  else $error("lbg_adapt_ctrl: capture taken in the first clock of an abort");
+
+  refs_cleared_by_abort :
+  assert property (@(posedge clk) disable iff (!rst_n || !active_q) $past(
+      loop_abort
+  ) |-> refs_clear)
+  else $error("lbg_adapt_ctrl: a reference is valid the clock after an abort took effect");
 
   // With the loop disabled no reference is valid, one clock after the disable
   refs_cleared_when_disabled :
@@ -291,6 +332,12 @@ module lbg_adapt_ctrl_chk
         !chain_busy
     ))
     else $error("lbg_adapt_ctrl: chain %0d latch cleared while the chain has work", c);
+
+    chain_latch_leaves_idle :
+    assert property (@(posedge clk) disable iff (!rst_n || !active_q) $fell(
+        chain_latch
+    ) |-> chain_idle[c] && !chain_owns)
+    else $error("lbg_adapt_ctrl: chain %0d disable cleanup ended with a beam that is not IDLE", c);
 
     // A trial whose timer has reached its timeout is rolled back within a few ops
     for (genvar t = 0; t < NumSpares; t++) begin : g_trial

@@ -332,9 +332,9 @@ module lbg_adapt_ctrl
       .trial_expired(trial_expired)
   );
 
-  // Take gate
+  // Take gate. The abort pulse holds the take too, because the cleanup flop only follows it.
   assign ctrl_engine_take_allow = job_state_q == JobIdle && !release_q && bg_idle
-      && !bg_want && !cleanup && !chain_cleanup_pending;
+      && !bg_want && !cleanup && !regs_ctrl_abort && !chain_cleanup_pending;
 
   // Engine controls
   assign ctrl_engine_go = (job_state_q == JobClassify
@@ -651,7 +651,7 @@ module lbg_adapt_ctrl
       .regs_ctrl_enable(regs_ctrl_cfg.enable),
       .regs_ctrl_chain_enable(regs_ctrl_chain_enable),
       .regs_ctrl_trial_captures(regs_ctrl_cfg.trial_captures),
-      .cleanup(cleanup),
+      .cleanup(cleanup || regs_ctrl_abort),
       .regs_store_win_req(regs_store_win_req),
       .store_regs_win_rsp(store_regs_win_rsp),
       .job_chain(job_chain),
@@ -740,7 +740,7 @@ module lbg_adapt_ctrl
   always_comb begin
     event_next = '0;
     event_next.discard = (job_state_q == JobClassify && regs_ctrl_cfg.enable
-        && regs_ctrl_cfg.beam_enable[jc][jb]
+        && regs_ctrl_cfg.beam_enable[jc][jb] && !regs_ctrl_abort
         && (!regs_ctrl_chain_enable[jc] || job_stale || (iter_open_q && !job_on_iteration)
             || job_beam_state == BeamSolving))
         || (job_state_q == JobDecide && !job_killed && job_stale);

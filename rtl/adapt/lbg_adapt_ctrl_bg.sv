@@ -112,7 +112,8 @@ module lbg_adapt_ctrl_bg
       for (int k = 0; k < NumSpares; k++) begin
         chain_work[c] = chain_work[c] || trial[c][k].valid;
       end
-      chain_cleanup[c] = cleanup_q || !regs_ctrl_chain_enable[c] || chain_cleanup_q[c];
+      chain_cleanup[c] = cleanup_q || regs_ctrl_abort || !regs_ctrl_cfg.enable
+          || !regs_ctrl_chain_enable[c] || chain_cleanup_q[c];
     end
   end
 
