@@ -233,10 +233,13 @@ tests as known failures without failing the run.
        interrupt bit and that nothing is committed, and then that the next iteration goes on
        trial. Both pass, and ``make coverage`` now hits the control's branch for a compile that
        ends with an error. A kill that arrives while a job's op waits for the store port drops
-       the op, and that branch (and a kill in the clock of a trial decision) has no case and no
-       hit in ``make coverage``. The compiler section leaves its saturation count undefined after an error, so the model
-       predicts a refused compile write only for a compile with no saturated entry, and what
-       the control counts for a saturating compile that ends with an error is not tested.
+       the op, and that branch (and a kill in the clock of a trial decision) has no top-level
+       case. The cover points ``kill_drop_*`` and ``kill_decide_*`` of ``lbg_cover_ctrl``, which
+       are not in the test plan, show in the coverage report whether a run reaches them. The
+       compiler's saturation count after an error covers the entries written, and
+       ``unit_compiler`` checks it on a refused compile that saturates. The model's refused
+       compile has no saturated entry, so that the control neither counts nor flags the
+       saturation of a compile that ends with an error has no top-level case.
    * - edge lags
      - weakness
      - A capture whose integer lag lies on lag 0 or 63 of the search is rejected, so a true

@@ -73,7 +73,12 @@ bind lbg_adapt_ctrl lbg_cover_ctrl u_cover_ctrl (
     .compiler_abort (ctrl_compiler_abort),
     .judge          (job_table_judge),
     .judge_last     (judge_last_q),
-    .trial_captures (table_job_trial.captures)
+    .trial_captures (table_job_trial.captures),
+    .op_drop        (job_state_q == JobWait && job_killed && job_op_q.valid),
+    .op_purpose     (3'(job_purpose_q)),
+    .decide_killed  (job_state_q == JobDecide && job_killed && !job_rejected),
+    .decide_trial   (job_trial_q && job_ref_valid && judge_last_q),
+    .trial_accept   (job_accept)
 );
 
 bind lbg_regs lbg_cover_regs u_cover_regs (

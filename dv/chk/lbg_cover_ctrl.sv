@@ -18,8 +18,21 @@ module lbg_cover_ctrl
     input logic                  compiler_abort,
     input logic                  judge,
     input logic                  judge_last,
-    input logic            [2:0] trial_captures
+    input logic            [2:0] trial_captures,
+    input logic                  op_drop,
+    input logic            [2:0] op_purpose,
+    input logic                  decide_killed,
+    input logic                  decide_trial,
+    input logic                  trial_accept
 );
+
+  // Purpose codes of a job op, in the order of the control's own list
+  localparam logic [2:0] PurposeOpen = 3'd0;
+  localparam logic [2:0] PurposeAccept = 3'd1;
+  localparam logic [2:0] PurposeReopen = 3'd2;
+  localparam logic [2:0] PurposeRollback = 3'd3;
+  localparam logic [2:0] PurposeDrop = 3'd4;
+  localparam logic [2:0] PurposeMap = 3'd5;
 
   logic measured_only;
   logic joined;
@@ -83,5 +96,25 @@ module lbg_cover_ctrl
   cover property (@(posedge clk) disable iff (!rst_n) solver_abort);
   cov_loop_abort_compile :
   cover property (@(posedge clk) disable iff (!rst_n) compiler_abort);
+
+  // A kill that drops a job op before it reaches the store port, op by op, and a kill in the
+  // decision clock of a trial. They are not in the test plan, so the coverage report lists
+  // them with the other checker covers.
+  kill_drop_reserve :
+  cover property (@(posedge clk) disable iff (!rst_n) op_drop && op_purpose == PurposeOpen);
+  kill_drop_reopen :
+  cover property (@(posedge clk) disable iff (!rst_n) op_drop && op_purpose == PurposeReopen);
+  kill_drop_map :
+  cover property (@(posedge clk) disable iff (!rst_n) op_drop && op_purpose == PurposeMap);
+  kill_drop_free :
+  cover property (@(posedge clk) disable iff (!rst_n) op_drop && op_purpose == PurposeDrop);
+  kill_drop_accept :
+  cover property (@(posedge clk) disable iff (!rst_n) op_drop && op_purpose == PurposeAccept);
+  kill_drop_rollback :
+  cover property (@(posedge clk) disable iff (!rst_n) op_drop && op_purpose == PurposeRollback);
+  kill_decide_accept :
+  cover property (@(posedge clk) disable iff (!rst_n) decide_killed && decide_trial && trial_accept);
+  kill_decide_rollback :
+  cover property (@(posedge clk) disable iff (!rst_n) decide_killed && decide_trial && !trial_accept);
 
 endmodule
