@@ -421,9 +421,10 @@ clock x and hands it to the store port in x+1 when its op register is free. A cl
 op that the control decided earlier holds the register until the clock of its answer, and the
 job's op is then handed over in the clock after that answer. Such an op can be decided as late
 as clock x itself. An op whose hand-over clock is Y
-or later is dropped. The Reserve of a capture that opens an iteration is decided in T+1 even
-when Y = T+1 and then dropped, and every other op is not decided at all when Y = x. The
-outcome depends on the op that is cut off.
+or later is dropped. After an abort with Y = T+1, the Reserve of a capture that would open an
+iteration is still decided in T+1 and then dropped, while a loop or chain disable seen in T+1
+makes the capture measured only or discarded by the classification table. Every other op is not
+decided at all when Y = x. The outcome depends on the op that is cut off.
 
 .. list-table::
    :header-rows: 1
