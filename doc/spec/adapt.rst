@@ -273,18 +273,19 @@ The unit testbench (``dv/unit/obs_model``, run by ``dv/unit/obs_model/run_obs_mo
 37 apply passes through ``lbg_obs_model`` and checks every main-lobe and accumulator beat, and
 the clock it comes in, against a model of this section. The passes cover every exponent range
 of ``g_inv``, random gaps in the apply pass, an accumulator side that stalls at random or takes
-a beat every 27 clocks, full-scale samples that saturate ml_f, passes of 1, 2 and 8,064
-samples, a pass cut short and restarted by the next first beat, and resets in mid-pass and
-within the first 36 beats. Complex tones of amplitude 20,000 through a unit gain and weight
-(so ml is the tone) give the gains of ml_f below, as ``python3
-dv/unit/obs_model/run_obs_model.py --seed 1`` (test ``unit_obs_model``) measures them.
+a beat every 27 clocks, full-scale samples that saturate v, e and ``ml_q``, beats whose ml lies
+beyond 16 bits while v does not, passes of 1, 2 and 8,064 samples, a pass cut short and
+restarted by the next first beat, and resets in mid-pass and within the first 36 beats.
+Complex tones of amplitude 20,000 in u and ``o_d`` with x = 0 and a unit gain and weight (so v
+is the tone) give the gains of e below, as ``python3 dv/unit/obs_model/run_obs_model.py --seed
+1`` (test ``unit_obs_model``) measures them.
 
 .. list-table::
    :header-rows: 1
 
    * - Tone (of the DPD rate)
      - Gain of the coefficients (dB)
-     - Measured on ml_f (dB)
+     - Measured on e (dB)
    * - 0.10
      - -0.017
      - -0.017

@@ -199,7 +199,7 @@ sample i (0 to N-1) at lag k pairs x and u of reference sample 32+i with observa
 
 * the actuator branch delays reach x back to reference sample 32+i-7 (the history pass reads
   reference samples 25 to 31 for processed samples 0 to 6),
-* the error low-pass of the observation model filters the main-lobe estimate of processed
+* the error low-pass of the observation model filters the raw error ``ml - x`` of processed
   samples i-18 to i+18, so the alignment's apply pass delivers x, u and the delayed observation
   of processed samples -18 to N+17,
 * the Farrow filter of a processed sample reaches 7 observation samples before it and 8 after

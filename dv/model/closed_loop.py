@@ -118,7 +118,8 @@ def threshold_code(above_db):
     return int(round(32768 * 10 ** ((RMS_DBFS + above_db) / 20)))
 
 
-# The error low-pass replaced by the identity (a diagnosis of what it gains)
+# The error low-pass replaced by the identity, so e is the raw error v of the same sample
+# and the monitor takes x + v (a diagnosis of what the filter gains)
 LOWPASS_BYPASS = (1 << obs_model.LOWPASS_FRAC,) + (0,) * obs_model.LOWPASS_HALF
 
 
@@ -478,6 +479,7 @@ class Loop:
             t = stream.triggers[number]
             return aligned[t + processed.start:t + processed.stop] - x_p
         window = align.apply_window(self.args.count)
+        x_a = x[0][window] + 1j * x[1][window]
         u_a = u[0][window] + 1j * u[1][window]
         taps = np.array([complex(*tap) for tap in self.eq[target.chain, port]]) / 2 ** 14
         o_c = o[0] + 1j * o[1]
@@ -485,10 +487,10 @@ class Loop:
         equalized = sum(taps[k] * padded[4 - k:4 - k + len(o_c)] for k in range(5))
         delay, gain, _ = plant.best_delay(u[0] + 1j * u[1], equalized, margin=64, span=70)
         o_d = plant.shift(equalized, delay)[window]
-        ml = u_a + self.weight_float[target.beam, port] * (o_d / gain - u_a)
-        half = np.asarray(self.lowpass or obs_model.lowpass_coefficients(), dtype=float)
-        taps = np.concatenate((half[:0:-1], half)) / 2 ** obs_model.LOWPASS_FRAC
-        return np.convolve(ml, taps, mode="valid") - x_p
+        coefficients = self.lowpass or obs_model.lowpass_coefficients()
+        _, e = obs_model.error_float(x_a, u_a, o_d, gain, self.weight_float[target.beam, port],
+                                     coefficients)
+        return e
 
     def measure_capture(self, target, stream, number, port=None):
         """Engine measurement of capture number of a stream, on the given port or port number
@@ -865,7 +867,8 @@ def main():
     parser.add_argument("--weight", type=polar,
                         help="load w = MAG or MAG,DEG instead of the calibrated weights")
     parser.add_argument("--lowpass-bypass", action="store_true",
-                        help="replace the error low-pass by the identity (diagnosis)")
+                        help="replace the error low-pass by the identity, e = ml - x "
+                        "unfiltered (diagnosis)")
     parser.add_argument("--float", action="append", default=[],
                         choices=FLOAT_STAGES,
                         help="replace a bit-exact stage by a float stand-in (diagnosis)")

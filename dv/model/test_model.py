@@ -511,12 +511,20 @@ def error_stage_unit_gain():
     assert np.array_equal(ml[0], o[0]) and np.array_equal(ml[1], o[1])
     ml = obs_model.main_lobe(u, o, (65536, 0, -16), (0, 0))
     assert np.array_equal(ml[0], u[0]) and np.array_equal(ml[1], u[1])
-    # g_inv = 2 and w = 0.5j: d = 2o - u saturated at 32767, ml = u + floor((t + 8192)/16384)
-    ml = obs_model.main_lobe(u, o, (65536, 0, -15), (0, 0x2000))
+    # g_inv = 2 and w = 0.5j: d = 2o - u saturated at 32767, r = floor((t + 8192)/16384)
+    v = obs_model.raw_error(x, u, o, (65536, 0, -15), (0, 0x2000))
     d_i = np.clip(2 * o[0] - u[0], -32767, 32767)
     d_q = np.clip(2 * o[1] - u[1], -32767, 32767)
-    assert np.array_equal(ml[0], np.clip(u[0] + ((-d_q * 0x2000 + 8192) >> 14), -32768, 32767))
-    assert np.array_equal(ml[1], np.clip(u[1] + ((d_i * 0x2000 + 8192) >> 14), -32768, 32767))
+    assert np.array_equal(v[0], np.clip(u[0] - x[0] + ((-d_q * 0x2000 + 8192) >> 14),
+                                        -32768, 32767))
+    assert np.array_equal(v[1], np.clip(u[1] - x[1] + ((d_i * 0x2000 + 8192) >> 14),
+                                        -32768, 32767))
+    # ml is never saturated on its own: u + r past full scale with x near it leaves v exact
+    far = (np.array([30000, -30000, 32767, -32768]), np.array([0, 0, 32767, -32768]))
+    near = (np.array([30000, -30000, -32768, 32767]), np.array([0, 0, 0, 0]))
+    v = obs_model.raw_error(near, far, far, (65536, 0, -15), (0x4000, 0))
+    assert list(v[0]) == [30000, -30000, 32767, -32768], v
+    assert list(v[1]) == [0, 0, 32767, -32768], v
 
 
 @test
@@ -544,15 +552,28 @@ def error_lowpass_hand_cases():
     # one hand-computed sample of a ramp: S(i) = sum_k c_|k| (i + k) = i * DC gain
     ramp = np.arange(-100, -100 + 37, dtype=np.int64)
     assert obs_model.lowpass((ramp, ramp))[0][0] == (dc * -82 + (1 << 16)) >> 17
-    # e = ml_f - x with x delayed to the filter's centre and never filtered
+    # e = lowpass(v) and ml_q = x + e with x delayed to the filter's centre and never filtered
     rng = np.random.default_rng(27)
     x = stimulus.random_samples(rng, 136, 16000)
     u = stimulus.random_samples(rng, 136, 16000)
     o = stimulus.random_samples(rng, 136, 16000)
-    ml_f, e = obs_model.error_stage(x, u, o, (65536, 0, -16), (0x4000, 0))
-    assert len(e[0]) == 100
-    assert np.array_equal(ml_f[0], obs_model.lowpass(o)[0])
-    assert np.array_equal(e[1], np.clip(ml_f[1] - x[1][half:half + 100], -32768, 32767))
+    ml_q, e = obs_model.error_stage(x, u, o, (65536, 0, -16), (0x4000, 0))
+    assert len(e[0]) == 100 and len(ml_q[0]) == 100
+    v = tuple(np.clip(o[k] - x[k], -32768, 32767) for k in range(2))
+    assert np.array_equal(e[0], obs_model.lowpass(v)[0])
+    assert np.array_equal(ml_q[1], np.clip(e[1] + x[1][half:half + 100], -32768, 32767))
+    # with o = u the weight acts on nothing, so v = u - x, and with u = x as well e = 0 and
+    # ml_q = x, whatever the filter
+    ml_q, e = obs_model.error_stage(x, u, u, (65536, 0, -16), (0x2000, 0x1000))
+    v = tuple(u[k] - x[k] for k in range(2))
+    assert np.array_equal(e[0], obs_model.lowpass(v)[0])
+    ml_q, e = obs_model.error_stage(x, x, x, (65536, 0, -16), (0x2000, 0x1000))
+    assert not e[0].any() and not e[1].any()
+    assert np.array_equal(ml_q[0], x[0][half:half + 100])
+    # the identity as coefficients gives e = v of the same sample
+    identity = (1 << obs_model.LOWPASS_FRAC,) + (0,) * half
+    ml_q, e = obs_model.error_stage(x, u, o, (65536, 0, -16), (0x4000, 0), identity)
+    assert np.array_equal(e[0], np.clip(o[0] - x[0], -32768, 32767)[half:half + 100])
 
 
 @test
@@ -679,8 +700,8 @@ def dr13_error_measures_the_main_lobe_in_fixed_point():
         g_sum = (int(np.sum(o[0] * u[0] + o[1] * u[1])), int(np.sum(o[1] * u[0] - o[0] * u[1])))
         gain, gain_inv, _ = align.gain_fit(g_sum, int(np.sum(u[0] ** 2 + u[1] ** 2)))
         # the stage before its low-pass, which DR-13 is about
-        ml = obs_model.main_lobe(u, o, (gain_inv.re, gain_inv.im, gain_inv.exp), weight)
-        figures = quality.measure(x, ml, tuple(fixed.sat16(m - v) for m, v in zip(ml, x)))
+        v = obs_model.raw_error(x, u, o, (gain_inv.re, gain_inv.im, gain_inv.exp), weight)
+        figures = quality.measure(x, tuple(fixed.sat16(a + b) for a, b in zip(x, v)), v)
         x_c, o_c = x[0] + 1j * x[1], o[0] + 1j * o[1]
         old = CALIBRATED_WEIGHT * (o_c / gain.value - x_c)
         results[name] = (10 * math.log10(2) * figures.nmse / 256, nmse_db(old, x_c))

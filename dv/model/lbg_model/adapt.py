@@ -79,8 +79,9 @@ class Settings:
 
 @dataclass
 class Measurement:
-    """The figures of a capture, ml and e of the processed samples as the quality monitor and
-    the accumulator see them (ml after the error low-pass), and o_d of the apply pass's beats."""
+    """The figures of a capture, ml (the monitor's main-lobe signal x + e) and e of the
+    processed samples as the quality monitor and the accumulator see them, and o_d of the apply
+    pass's beats."""
     alignment: object
     quality: object
     ml: tuple

@@ -61,7 +61,7 @@ def scale(p, s):
 
 
 def main_lobe(u, o_d, gain_inv, weight):
-    """ml of every beat.
+    """ml = u + r of every beat, never rounded or saturated on its own (19 bits).
 
     u and o_d are (I, Q) pairs of arrays, gain_inv the lbg_cgain_t of 1/g as
     (re, im, exp) and weight (I, Q) in Q2.14.
@@ -79,36 +79,43 @@ def main_lobe(u, o_d, gain_inv, weight):
     d_q = fixed.clamp(y_q - u_q, -32767, 32767)
     t_i = d_i * w_i - d_q * w_q
     t_q = d_i * w_q + d_q * w_i
-    return fixed.sat16(u_i + ((t_i + 8192) >> 14)), fixed.sat16(u_q + ((t_q + 8192) >> 14))
+    return u_i + ((t_i + 8192) >> 14), u_q + ((t_q + 8192) >> 14)
 
 
-def lowpass(ml, coefficients=None):
-    """ml_f(i) = clamp(floor((sum_k c_|k| ml(i+k) + 2^16) / 2^17)) for the len - 36 samples
-    whose span of 18 samples either side lies inside ml, an (I, Q) pair."""
+def raw_error(x, u, o_d, gain_inv, weight):
+    """v = clamp(u - x + r), the raw error ml - x of every beat, saturated once to 16 bits."""
+    ml = main_lobe(u, o_d, gain_inv, weight)
+    return tuple(fixed.sat16(m - fixed.as_int(v)) for m, v in zip(ml, x))
+
+
+def lowpass(v, coefficients=None):
+    """e(i) = clamp(floor((sum_k c_|k| v(i+k) + 2^16) / 2^17)) for the len - 36 samples
+    whose span of 18 samples either side lies inside v, an (I, Q) pair."""
     c = lowpass_coefficients() if coefficients is None else coefficients
     out = []
-    for v in ml:
-        v = fixed.as_int(v)
-        count = len(v) - 2 * LOWPASS_HALF
-        centre = v[LOWPASS_HALF:LOWPASS_HALF + count]
+    for part in v:
+        part = fixed.as_int(part)
+        count = len(part) - 2 * LOWPASS_HALF
+        centre = part[LOWPASS_HALF:LOWPASS_HALF + count]
         total = c[0] * centre
         for k in range(1, LOWPASS_HALF + 1):
-            total = total + c[k] * (v[LOWPASS_HALF - k:LOWPASS_HALF - k + count]
-                                    + v[LOWPASS_HALF + k:LOWPASS_HALF + k + count])
+            total = total + c[k] * (part[LOWPASS_HALF - k:LOWPASS_HALF - k + count]
+                                    + part[LOWPASS_HALF + k:LOWPASS_HALF + k + count])
         out.append(fixed.sat16((total + (1 << (LOWPASS_FRAC - 1))) >> LOWPASS_FRAC))
     return tuple(out)
 
 
 def error_stage(x, u, o_d, gain_inv, weight, coefficients=None):
-    """ml_f and e of the processed samples from the apply pass's beats.
+    """ml_q = x + e and e of the processed samples from the apply pass's beats.
 
     x, u and o_d are (I, Q) pairs of the N + 36 beats of processed samples -18 to N + 17,
-    and ml_f and e have the N samples 0 to N - 1.
+    and ml_q and e have the N samples 0 to N - 1, with x taken at the filter's centre. The
+    identity as coefficients (c_0 = 2^17, the others zero) gives e = v of the same sample.
     """
-    ml_f = lowpass(main_lobe(u, o_d, gain_inv, weight), coefficients)
-    count = len(ml_f[0])
-    x_p = [fixed.as_int(v)[LOWPASS_HALF:LOWPASS_HALF + count] for v in x]
-    return ml_f, tuple(fixed.sat16(f - v) for f, v in zip(ml_f, x_p))
+    e = lowpass(raw_error(x, u, o_d, gain_inv, weight), coefficients)
+    count = len(e[0])
+    x_c = [fixed.as_int(v)[LOWPASS_HALF:LOWPASS_HALF + count] for v in x]
+    return tuple(fixed.sat16(v + f) for v, f in zip(x_c, e)), e
 
 
 def lowpass_response(frequencies, coefficients=None):
@@ -120,12 +127,18 @@ def lowpass_response(frequencies, coefficients=None):
     return c[0] + 2 * np.cos(2 * np.pi * np.outer(frequencies, k)) @ c[1:]
 
 
-def error_float(x, u, o_d, gain, weight):
-    """The stage before the low-pass in complex floating point: d_p = o_d/g - u, ml = u + w d_p,
-    and ml - x."""
+def error_float(x, u, o_d, gain, weight, coefficients=None):
+    """The error stage in complex floating point: d_p = o_d/g - u, ml = u + w d_p and the raw
+    error ml - x of every sample. With low-pass coefficients (c_0 to c_18 in Q1.17) it gives
+    instead x + e and e = lowpass(ml - x) of the len - 36 samples at the filter's centre."""
     d_p = o_d / gain - u
     ml = u + weight * d_p
-    return ml, ml - x
+    if coefficients is None:
+        return ml, ml - x
+    half = np.asarray(coefficients, dtype=float) / 2 ** LOWPASS_FRAC
+    taps = np.concatenate((half[:0:-1], half))
+    e = np.convolve(ml - x, taps, mode="valid")
+    return x[LOWPASS_HALF:LOWPASS_HALF + len(e)] + e, e
 
 
 def ls_gain(o, u):

@@ -37,8 +37,8 @@ def s16(value):
     return clamp(value, -32768, 32767)
 
 
-def main_lobe(od, u, gain, weight):
-    """ml of one beat, per the integer formulas of the error stage."""
+def main_lobe(u, od, gain, weight):
+    """ml = u + r of one beat, per the integer formulas of the error stage, never saturated."""
     m_re, m_im, exp = gain
     p_i = (od[0] * m_re) // 4 - (od[1] * m_im) // 4
     p_q = (od[0] * m_im) // 4 + (od[1] * m_re) // 4
@@ -50,14 +50,20 @@ def main_lobe(od, u, gain, weight):
     d = [clamp(y[c] - u[c], -32767, 32767) for c in range(2)]
     t_i = d[0] * weight[0] - d[1] * weight[1]
     t_q = d[0] * weight[1] + d[1] * weight[0]
-    return tuple(s16(u[c] + (t + 8192) // 16384) for c, t in enumerate((t_i, t_q)))
+    return tuple(u[c] + (t + 8192) // 16384 for c, t in enumerate((t_i, t_q)))
 
 
-def lowpass(ml, i):
-    """ml_f of processed sample i, with ml indexed from processed sample -HALF."""
+def raw_error(x, u, od, gain, weight):
+    """v = clamp(u - x + r) of one beat."""
+    ml = main_lobe(u, od, gain, weight)
+    return tuple(s16(ml[c] - x[c]) for c in range(2))
+
+
+def lowpass(v, i):
+    """e of processed sample i, with v indexed from processed sample -HALF."""
     out = []
     for c in range(2):
-        total = sum(COEFFS[abs(k)] * ml[i + k + HALF][c] for k in range(-HALF, HALF + 1))
+        total = sum(COEFFS[abs(k)] * v[i + k + HALF][c] for k in range(-HALF, HALF + 1))
         out.append(s16((total + 65536) // 131072))
     return tuple(out)
 
@@ -80,6 +86,7 @@ class Pass:
     reset_beat: int = -1         # reset while this beat is offered
     cut: int = 0                 # beats driven without a last, then the next pass follows
     tone: float = None
+    raw: list = field(default_factory=list)
     expected_quality: list = field(default_factory=list)
     expected_accum: list = field(default_factory=list)
 
@@ -87,16 +94,16 @@ class Pass:
         return self.cut if self.cut else len(self.beats)
 
     def model(self):
-        ml = [main_lobe(od, u, self.gain, self.weight) for (x, u, od) in self.beats]
+        self.raw = [raw_error(x, u, od, self.gain, self.weight) for (x, u, od) in self.beats]
         outputs = self.driven() - LEAD_BEATS
         self.expected_quality = []
         self.expected_accum = [(1, 0, h, (0, 0)) for h in self.hist]
         for i in range(max(outputs, 0)):
             x = self.beats[i + HALF][0]
-            ml_f = lowpass(ml, i)
-            e = tuple(s16(ml_f[c] - x[c]) for c in range(2))
+            e = lowpass(self.raw, i)
+            ml_q = tuple(s16(x[c] + e[c]) for c in range(2))
             last = int(not self.cut and i == self.count - 1)
-            self.expected_quality.append((int(i == 0), last, x, ml_f, e))
+            self.expected_quality.append((int(i == 0), last, x, ml_q, e))
             self.expected_accum.append((0, last, x, e))
 
 
@@ -149,18 +156,21 @@ def random_pass(rng, name, count, kind, **options):
 
 
 def tone_pass(rng, name, freq, count=2048, amplitude=20000.0, **options):
-    """u = o_d = x = a complex tone, unit gain and weight, so ml is the tone itself."""
+    """u = o_d = a complex tone and x = 0, unit gain and weight, so v is the tone itself and e
+    the tone through the low-pass."""
     beats = []
     for n in range(-HALF, count + HALF):
         z = amplitude * cmath.exp(2j * math.pi * freq * n)
         tone = (round(z.real), round(z.imag))
-        beats.append((tone, tone, tone))
+        beats.append(((0, 0), tone, tone))
     return Pass(name, count, (65536, 0, -16), (16384, 0), history(rng), beats, tone=freq,
                 **options)
 
 
 def full_scale_pass(rng, name, count, **options):
-    """Unit gain and weight with u = o_d at full scale, so ml reaches every saturation."""
+    """Unit gain and weight with u = o_d at full scale, so v, e and ml_q reach every
+    saturation. Over the first two filter spans x is -u, so v = 2u follows the signs of the
+    coefficients and saturates e both ways."""
     beats = []
     pattern = [32767 if c >= 0 else -32768 for c in COEFFS[:0:-1] + COEFFS]
     for n in range(count + LEAD_BEATS):
@@ -168,9 +178,11 @@ def full_scale_pass(rng, name, count, **options):
             sign = 1 if n < len(pattern) else -1
             v = pattern[n % len(pattern)] * sign
             u = (clamp(v, -32768, 32767), clamp(-v, -32768, 32767))
+            x = (-u[0] // 2, -u[1] // 2)
         else:
             u = (rng.choice([-32768, 32767, -32767]), rng.choice([-32768, 32767, 0]))
-        x = random_iq(rng) if rng.random() < 0.5 else (-u[0] if u[0] > -32768 else 32767, u[1])
+            x = random_iq(rng) if rng.random() < 0.5 else (-u[0] if u[0] > -32768 else 32767,
+                                                            u[1])
         beats.append((x, u, u))
     return Pass(name, count, (65536, 0, -16), (16384, 0), history(rng), beats, **options)
 
@@ -347,7 +359,7 @@ def check(passes, takes, quality, accum, events, checker):
                            f"pass {p.name} sample {i}: main-lobe beat in clock {cycle}, "
                            f"beat {i + LEAD_BEATS} taken in {take}")
             if p.tone is not None:
-                measured.setdefault(k, []).append(ml)
+                measured.setdefault(k, []).append(e)
         elif kind == "X":
             offer, take_cycle, hist, last, x, e = accum[value]
             place = accum_stream.next_beat()
@@ -378,16 +390,27 @@ def check(passes, takes, quality, accum, events, checker):
             quality_stream.check_complete(k, checker)
             accum_stream.check_complete(k, checker)
 
-    # The credit held beats back where the accumulator is slow, and ml_f saturated
+    # The credit held beats back where the accumulator is slow, and v, e and ml_q saturated
     held = sum(1 for (offer, take) in takes.values() if take > offer)
     paced = [k for k, p in enumerate(passes) if p.stall == ACCUM_PACED]
     paced_held = sum(1 for (k, b), (offer, take) in takes.items() if k in paced and take > offer)
-    saturated = sum(1 for p in passes for q in p.expected_quality
-                    for v in q[3] if v in (-32768, 32767))
+    full = (-32768, 32767)
+    # ml past 16 bits with v inside them, where a saturated ml would give another v
+    beyond = sum(1 for p in passes for (x, u, od), r in zip(p.beats, p.raw) for c in range(2)
+                 if r[c] not in full
+                 and not -32768 <= main_lobe(u, od, p.gain, p.weight)[c] <= 32767)
+    saturated = {
+        "v": sum(1 for p in passes for r in p.raw for v in r if v in full),
+        "e": sum(1 for p in passes for q in p.expected_quality for v in q[4] if v in full),
+        "ml_q": sum(1 for p in passes for q in p.expected_quality for v in q[3] if v in full),
+    }
     print(f"{held} beats held back by the credit ({paced_held} at the accumulator's rate), "
-          f"{saturated} saturated ml_f components")
+          + ", ".join(f"{count} saturated {name}" for name, count in saturated.items())
+          + f" components, {beyond} components of ml past 16 bits with v inside")
     checker.expect(paced_held > 0, "the accumulator's rate never held an apply beat")
-    checker.expect(saturated > 0, "no pass saturates ml_f")
+    checker.expect(beyond > 0, "no beat has ml past 16 bits with v inside them")
+    for name, count in saturated.items():
+        checker.expect(count > 0, f"no pass saturates {name}")
 
     # Without gaps or stalls the stage takes every beat in the clock it is offered
     for k, p in enumerate(passes):
@@ -399,16 +422,16 @@ def check(passes, takes, quality, accum, events, checker):
 
 
 def tone_report(passes, measured, checker):
-    print("tone      expected    measured   (gain of ml_f against ml, dB)")
+    print("tone      expected    measured   (gain of e against v, dB)")
     for k, p in enumerate(passes):
         if p.tone is None:
             continue
-        ml_f = measured.get(k, [])
-        checker.expect(len(ml_f) == p.count, f"{p.name}: {len(ml_f)} outputs")
-        if not ml_f:
+        e = measured.get(k, [])
+        checker.expect(len(e) == p.count, f"{p.name}: {len(e)} outputs")
+        if not e:
             continue
-        ref = [20000.0 * cmath.exp(2j * math.pi * p.tone * n) for n in range(len(ml_f))]
-        num = sum(complex(*v) * r.conjugate() for v, r in zip(ml_f, ref))
+        ref = [20000.0 * cmath.exp(2j * math.pi * p.tone * n) for n in range(len(e))]
+        num = sum(complex(*v) * r.conjugate() for v, r in zip(e, ref))
         gain = num / sum(abs(r) ** 2 for r in ref)
         gain_db = 20.0 * math.log10(max(abs(gain), 1e-12))
         want_db = 20.0 * math.log10(abs(response(p.tone)))

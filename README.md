@@ -67,10 +67,11 @@ list.
   16 complex MACs, refinement to 1/64 sample on a 16-tap least-squares cubic Farrow filter
   designed up to 0.40 of the DPD rate, a least-squares complex gain, a per-port 5-tap equalizer
   and per-beam, per-port main-lobe weight (`ml = u + w(o/g - u)`), a fixed 37-tap zero-phase
-  low-pass on `ml` before `e = ml - x`, and NMSE, adjacent-channel power and reference energy as
-  base-2 logarithms, in 27,288 to 27,294 clocks for 8,064 samples. A capture whose correlation
-  peak lies on the first or last lag of the search ends at once with its own reason and counter,
-  before anything of it reaches the accumulator. Results stay readable per capture slot.
+  low-pass on the raw error (`e = LP(ml - x)`), and NMSE, adjacent-channel power and reference
+  energy as base-2 logarithms, in 27,288 to 27,294 clocks for 8,064 samples. A capture whose
+  correlation peak lies on the first or last lag of the search ends at once with its own reason
+  and counter, before anything of it reaches the accumulator. Results stay readable per capture
+  slot.
 - Adaptation back end: the normal-equation accumulator (40 basis functions, 860 complex
   products a sample on 32 MACs at 27 clocks a sample, 48-bit saturating sums), a pipelined
   binary32 FMA (13 clocks, bit exact to SoftFloat), an LDL^H solver with two double-binary32
