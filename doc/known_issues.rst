@@ -244,13 +244,20 @@ tests as known failures without failing the run.
        Firmware keeps the loop delay between about 0.5 and 62.5 samples of the search with
        ``CAP_DELAY``. A capture whose correlations are all zero ends on lag 0 and so carries the
        edge flag together with the no-peak flag.
-   * - error low-pass ripple
+   * - distortion-free residual
      - weakness
-     - The reference x is delayed but not filtered, so the low-pass ripple of about 0.04 dB
-       appears in e. On a distortion-free observation it limits the error to about -50 dB of
-       the signal in the small build (-64 dB without the filter), and the loop fits that ripple
-       into the memory taps. The model's test of a distortion-free plant
-       (``ctrl_distortion_free_plant_gives_no_update``) allows 96 LSB of update for it.
+     - The error low-pass filters the raw error ``ml - x``, so its ripple no longer reaches e,
+       where it used to limit a distortion-free observation to about -50 dB of the signal. Such
+       an observation now leaves in e the rounding, about -78 dB of the signal, and the Farrow
+       filter's error at the capture's phase scaled by w. At a half-sample delay with w = 0.75
+       at 23 degrees and N = 1,024 (case ``loop_distortion_free``) the engine measures an NMSE
+       of -71.2 dB in both builds. The loop fits that residual into its taps: the update of an
+       identity set from that capture reaches 9 LSB in the small build and 10 LSB in the large
+       one, against a unit gain of 16,384 and within the error stage section's bound (15.8 and
+       17.0 LSB at most). ``make test`` measures it in ``top_small_loop_distortion_free`` and
+       ``top_large_loop_distortion_free``, and ``model_selftest``
+       (``ctrl_distortion_free_plant_gives_no_update``, 12.25 samples, w = 1) checks the same
+       bound at -71.3 dB and 11 LSB.
    * - test-only model repair
      - weakness
      - The reference model has no operation for an abort during a measurement. Its interrupted

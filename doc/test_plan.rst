@@ -196,6 +196,14 @@ Adaptation loop
        at lag 62 and one at lag 20 complete it, and the set matches the model bit for bit; a
        trial capture at lag 0 is not judged, and ``LOOP_COUNT_CLEAR`` clears the counters
      - DR-25
+   * - ``loop_distortion_free`` (tests ``top_small_loop_distortion_free`` and
+       ``top_large_loop_distortion_free``)
+     - an identity set observed as an exact delayed and scaled copy of u (12.5 samples, no
+       distortion or noise) with a weight of 0.75 at 23 degrees; one iteration compiles a set
+       that matches the model bit for bit, and the generator checks that every LUT component
+       of its update lies within the error stage section's distortion-free bound (the model's
+       ``ctrl_distortion_free_plant_gives_no_update`` checks the same bound at 12.25 samples)
+     - DR-28
    * - ``loop_trial_regs``
      - reset values of the trial, compile and solve registers and of ``EDGE_LAG_COUNT`` and
        ``REFUSED_COUNT``, the beam record layout with ``BEAM_REF`` in its own range, and

@@ -308,6 +308,23 @@ is the tone) give the gains of e below, as ``python3 dv/unit/obs_model/run_obs_m
 The test requires a passband tone within 0.002 dB of the coefficients' gain and within 0.05 dB
 of one, with no phase shift, and a stopband tone 30 dB down or more.
 
+A distortion-free observation (o an exact delayed and scaled copy of u) leaves in e only the
+rounding of the front end and the residual of the alignment, which is u through the response
+error of the Farrow filter at the capture's phase and of the equalizer against the coupler
+path, scaled by w. Because the solve and the compiler are linear in e apart from their own
+rounding, the update that one such capture gives an identity set must stay within
+``|U(r)| + 6 sigma + 1`` LSB in every LUT component. U(r) is the update that the capture's
+normal equations (with the programmed regularization, step and column shifts) give in float64
+for the residual r alone, the error stage computed without rounding from the capture's buffers,
+the Farrow phase taps of ``lbg_farrow_coeffs_pkg``, the equalizer taps and ``g_inv``. sigma is
+the update's standard deviation for white rounding noise in e, whose variance adds the
+roundings of the equalizer, the Farrow filter, y, r and e where they round (1/12 LSB^2 a
+component each) through the gains 1/|g| and |w| and the low-pass's largest passband gain. The
+last LSB is the compiler's rounding. The model's self-test
+``ctrl_distortion_free_plant_gives_no_update`` and the top-level case ``loop_distortion_free``
+check every component against this bound, and the reference model's README gives their
+figures.
+
 Clock count
 ~~~~~~~~~~~
 

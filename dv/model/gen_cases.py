@@ -11,7 +11,7 @@ import numpy as np
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 
 from lbg_model import (adapt, adapt_ctrl, capture, chain, compiler, fixed, hb,  # noqa: E402
-                       obs_model, quality, regmap, solver, stimulus)
+                       obs_model, quality, regmap, solver, stimulus, update_bound)
 from lbg_model.beam import Command  # noqa: E402
 from lbg_model.casefile import Case, counter_checks  # noqa: E402
 from lbg_model.gmp import identity_lut  # noqa: E402
@@ -3168,6 +3168,70 @@ class Generator:
         return LoopScenario(self, name, description, seed, cfg, beams, total, port, ports, level,
                             after)
 
+    # one iteration on a distortion-free observation of an identity set: u delayed by a half
+    # sample, the Farrow filter's worst phase, and scaled, with no noise and a weight of 0.75 at
+    # 23 degrees, so e holds only rounding and the alignment's residual, and every component of
+    # the compiled update must stay within the bound that these give
+    def loop_distortion_free(self):
+        name = "loop_distortion_free"
+        case = Case(name, self.build, "one iteration on a distortion-free observation of an "
+                    "identity set, the update within the bound of rounding and the alignment's "
+                    "residual")
+        rng = np.random.default_rng(1461)
+        c = self.capture_chain(2)
+        port = 1
+        beam = 2
+        settle, delay = LOOP_SETTLE, PLAY_DELAY + 3
+        cfg = self.loop_config()
+        weight = q14(0.75 * np.exp(0.4j))
+        settings = adapt.Settings(count=cfg.count, weight=weight)
+        control = adapt_ctrl.Control(self.build, cfg)
+        luts = {beam: identity_lut()}
+        control.load(c, beam, luts[beam])
+        win = self.window(c, beam, 1001, settle, delay)
+        commands = [Command(win.start, beam, True)]
+        x_i, x_q = self.loop_ofdm(rng, win.t + CAPTURE_SAMPLES + 4000)
+        plant = dict(lag=12.5, gain=0.8 * np.exp(0.4j), noise_db=None)
+
+        # the expected job and the bound of its update
+        stream, y = self.loop_run(x_i, x_q, commands, [(0, luts)])
+        self.loop_plant(stream, [(win, plant)], 1461)
+        x, u, o = (fixed.unpack_iq(words) for words in win.buffers(stream))
+        assert np.array_equal(x[0], u[0]) and np.array_equal(x[1], u[1]), "u is x at identity"
+        measurement = adapt.measure(x, u, o, settings)
+        found = (measurement.alignment.lag, measurement.alignment.frac)
+        assert found == (12, 32), (name, found)
+        outcome = control.job(adapt_ctrl.Capture(c, beam, 0, x, measurement, port=port))
+        assert outcome.kind == adapt_ctrl.ON_TRIAL, (name, outcome.kind)
+        change = adapt_ctrl.words_lut(outcome.words) - luts[beam]
+        bound = update_bound.distortion_free_bound(x, u, o, measurement, settings, cfg)
+        beyond = bound.check(change)
+        assert not len(beyond), (name, "update beyond the distortion-free bound",
+                                 [(tuple(int(v) for v in k), int(change[tuple(k)]),
+                                   float(bound.limit[tuple(k)])) for k in beyond[:8]])
+
+        self.loop_begin(case, c, settle, delay, luts, cfg, port)
+        case.wr(adapt.weight_address(c, beam, port), adapt.iq_word(weight),
+                "weight 0.75 at 23 degrees")
+        self.loop_files(case, c, name, stream, y, commands, port)
+        case.tx(c, f"{name}_a", x_i, x_q)
+        case.op(f"waittx {c}")
+        self.loop_wait_state(case, c, beam, adapt_ctrl.TRIAL, control.stores[c].generation[beam],
+                             "the update on trial")
+        self.check_results(case, 0, measurement, "the distortion-free capture")
+        self.loop_state_checks(case, control, c, [beam], range(self.build.slots), "on trial")
+        self.loop_counter_checks(case, control)
+        self.loop_slot_readback(case, c, outcome.target, outcome.words, f"{name}_trial")
+        case.op(f"drain {c}")
+        self.slot_status(case, 0, CAPTURE_STATE_IDLE, 0, False, "released by the control")
+        self.save(case, {"nmse_db": adapt_ctrl.nmse_db(measurement.quality.nmse),
+                         "residual_db": float(bound.residual_db),
+                         "rounding_db": float(bound.rounding_db),
+                         "largest_update": int(np.abs(change).max()),
+                         "largest_bound": float(bound.limit.max()),
+                         "least_margin": float(np.min(bound.limit - np.abs(change))),
+                         "k_max": int(outcome.k_max)})
+
 
 
 LOOP_SPACER = 7
@@ -3469,7 +3533,8 @@ CASES = ["regs_reset", "hb_passthrough", "hb_tones", "cfr_ofdm", "cfr_stress", "
          "loop_trial_port", "loop_margin_one", "loop_margin_four", "loop_reload_noref",
          "loop_trial_one_port", "loop_held_compile", "loop_nonfinite", "loop_port_figures",
          "adapt_lowpass_tones", "loop_edge_lags",
-         "loop_disable_pulse", "loop_timeout_lowered", "loop_disable_window"]
+         "loop_disable_pulse", "loop_timeout_lowered", "loop_disable_window",
+         "loop_distortion_free"]
 
 
 def main():

@@ -5,6 +5,7 @@ import math
 import re
 import sys
 import traceback
+from dataclasses import replace
 from pathlib import Path
 
 import numpy as np
@@ -14,7 +15,7 @@ sys.path.insert(0, str(Path(__file__).resolve().parent))
 
 from lbg_model import (accum, adapt, adapt_ctrl, align, beam, capture, cfr, chain,  # noqa: E402
                        compiler, farrow, fixed, fp32, gmp, hb, job_timing, obs_model, primitives,
-                       quality, regmap, solver, stimulus)
+                       quality, regmap, solver, stimulus, update_bound)
 from lbg_model.beam import Command  # noqa: E402
 from lbg_model.params import BEAM_TX_OFF, REPO_ROOT  # noqa: E402
 
@@ -740,8 +741,10 @@ def measurement_of_a_clean_capture():
 CTRL_REGULARIZATION = 0x4B800000  # 2^24, about 1e-3 of the diagonal at -14 dBFS and N = 1024
 
 
-def ctrl_capture(rng, lut, distortion, delay=12.25, gain=0.8 * np.exp(0.4j), seed=3):
-    """One capture of an OFDM dwell through lut, observed through a memoryless plant."""
+def ctrl_capture(rng, lut, distortion, delay=12.25, gain=0.8 * np.exp(0.4j), seed=3,
+                 noise_db=-65.0, buffers=False):
+    """One capture of an OFDM dwell through lut, observed through a memoryless plant, and with
+    buffers its u and o as well."""
     build = "small"
     win = capture.Window(0, 2, 1001, 256, 27, 24, 1)
     carrier = stimulus.CARRIERS[build]
@@ -755,13 +758,15 @@ def ctrl_capture(rng, lut, distortion, delay=12.25, gain=0.8 * np.exp(0.4j), see
     u = (fixed.as_int(result.a[0]) + 1j * fixed.as_int(result.a[1])) / 32768.0
     driven = u - distortion * u * np.abs(u) ** 2
     obs = gain * stimulus.fractional_delay(driven, delay + win.shift) * 32768.0
-    noise = 10 ** (-65 / 20) * np.sqrt(np.mean(np.abs(obs) ** 2) / 2)
-    obs = obs + noise * (rng.normal(size=len(obs)) + 1j * rng.normal(size=len(obs)))
+    if noise_db is not None:
+        noise = 10 ** (noise_db / 20) * np.sqrt(np.mean(np.abs(obs) ** 2) / 2)
+        obs = obs + noise * (rng.normal(size=len(obs)) + 1j * rng.normal(size=len(obs)))
     o = (np.clip(np.round(obs.real), -32767, 32766).astype(np.int64),
          np.clip(np.round(obs.imag), -32767, 32766).astype(np.int64))
     stream = capture.Stream(result.c2, result.a, o, result)
     x, u_b, o_b = (fixed.unpack_iq(words) for words in win.buffers(stream))
-    return x, adapt.measure(x, u_b, o_b, adapt.Settings(count=1024))
+    measurement = adapt.measure(x, u_b, o_b, adapt.Settings(count=1024))
+    return (x, measurement, u_b, o_b) if buffers else (x, measurement)
 
 
 def ctrl_config(**fields):
@@ -834,22 +839,42 @@ def ctrl_iteration_improves_and_is_deterministic():
 
 @test
 def ctrl_distortion_free_plant_gives_no_update():
-    rng = np.random.default_rng(7)
+    # u delayed by 12.25 samples and scaled, without noise: e holds only the rounding and the
+    # Farrow filter's error at 16/64, and every LUT component of the update stays within the
+    # bound that these give
     lut = gmp.identity_lut()
-    x, first = ctrl_capture(rng, lut, 0.0)
-    control = adapt_ctrl.Control("small", ctrl_config())
+    x, first, u, o = ctrl_capture(None, lut, 0.0, noise_db=None, buffers=True)
+    assert (first.alignment.lag, first.alignment.frac) == (12, 16)
+    cfg = ctrl_config()
+    control = adapt_ctrl.Control("small", cfg)
     control.load(0, 2, lut)
     outcome = control.job(adapt_ctrl.Capture(0, 2, 0, x, first))
     assert outcome.kind == adapt_ctrl.ON_TRIAL
-    # The residual 1/128-sample alignment and Farrow errors and the passband ripple of the error
-    # low-pass (+-0.04 dB, about -50 dB of NMSE on this capture, since x is not filtered) act as
-    # a short linear filter, which the memory taps fit, so the update is flat in the entry, not
-    # zero. Without the low-pass the spread is 16.
     change = adapt_ctrl.words_lut(outcome.words) - lut
-    assert np.abs(change).max() <= 300, np.abs(change).max()
-    used = change[:, :41, :]
-    spread = (used.max(axis=1) - used.min(axis=1)).max()
-    assert spread <= 96, spread
+    bound = update_bound.distortion_free_bound(x, u, o, first, adapt.Settings(count=1024), cfg)
+    beyond = bound.check(change)
+    assert not len(beyond), [(tuple(k), change[tuple(k)], bound.limit[tuple(k)]) for k in beyond]
+    assert bound.residual_db < -70.0 and bound.limit.max() < 30, (bound.residual_db,
+                                                                 bound.limit.max())
+    assert 0 < np.abs(change).max(), "the residual gives some update"
+    # the bound's linear map on the model's own e gives the compiled update
+    mapping, _ = update_bound.update_map(x, cfg, adapt_ctrl.Capture.x_delay,
+                                         adapt_ctrl.Capture.mag_delay)
+    linear = mapping @ (first.e[0] + 1j * first.e[1])
+    assert np.abs(np.stack((linear.real, linear.imag), axis=-1) - change).max() <= 1.0
+
+    # the low-pass on ml alone, e = LP(ml) - x, puts its ripple on x into e and breaks the bound
+    window = align.apply_window(1024)
+    gain_inv = first.alignment.gain_inv
+    ml = obs_model.main_lobe(tuple(v[window] for v in u), first.o_d,
+                             (gain_inv.re, gain_inv.im, gain_inv.exp), (obs_model.ONE_Q14, 0))
+    filtered = obs_model.lowpass(tuple(fixed.sat16(v) for v in ml))
+    centre = slice(adapt.PROC_REF_START, adapt.PROC_REF_START + 1024)
+    ripple = replace(first, e=tuple(fixed.sat16(f - v[centre]) for f, v in zip(filtered, x)))
+    control = adapt_ctrl.Control("small", cfg)
+    control.load(0, 2, lut)
+    outcome = control.job(adapt_ctrl.Capture(0, 2, 0, x, ripple))
+    assert len(bound.check(adapt_ctrl.words_lut(outcome.words) - lut)), "the ripple fits in"
 
 
 @test
