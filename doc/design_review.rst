@@ -4,7 +4,8 @@ Design review
 The plan of the block was reviewed before design work, a second review of the changed plan
 added DR-13 to DR-18, a review of the per-port trial decision and the compile range added
 DR-19 to DR-23, and a review of the longer Farrow filter and the solver's vector registers
-added DR-24 to DR-27. Each finding below is a failing case worked through the plan, with the
+added DR-24 to DR-27, and a review of the error low-pass placement added DR-28 to DR-30. Each
+finding below is a failing case worked through the plan, with the
 change made to the plan and the test or run that covers it. Where a part of the check has not
 been run, the row says so.
 
@@ -257,6 +258,7 @@ been run, the row says so.
        rate, at least 30 dB down from 0.46) before e and the quality monitor, with x and u
        delayed to match, and the apply pass delivers the 18 samples either side that it needs.
        The closed-loop figure is taken against the ideal-delay loop with the same low-pass.
+       DR-28 later moved the filter onto the raw error ``ml - x``.
      - the model tests ``error_lowpass_hand_cases`` and ``error_lowpass_response_and_tones``
        (the formula on an impulse, a constant, a ramp and full scale, the response of the
        package's coefficients, tones at 0.05, 0.25, 0.39 and 0.47 of the DPD rate),
@@ -305,3 +307,42 @@ been run, the row says so.
        the scoreboard allows through both read ports and as destinations, bit for bit against
        the model, and the wrapper's assertions ``read_a_meets_write`` and
        ``read_b_meets_write`` (``lbg_ram_2r1w_chk``) in every test that runs the solver
+   * - DR-28
+     - On a distortion-free plant with the actuator at identity, ``e = LP(ml) - x`` is the
+       low-pass ripple on x, about -50 dB of the signal in the small build, so the loop moves
+       the memory taps away from identity, and the distortion-free model test needed an
+       allowance of 96 LSB of update.
+     - medium
+     - The low-pass filters the raw error, ``e = LP(ml - x)``, with x delayed to the filter
+       centre, and the quality monitor's main-lobe signal is ``x + e`` of the same sample. A
+       distortion-free observation then leaves only rounding and the alignment's residual in
+       e, and the update is bounded by those figures.
+     - the model test ``ctrl_distortion_free_plant_gives_no_update`` (every compiled component
+       within the bound of the error stage section, which the old placement breaks), the
+       top-level cases ``loop_distortion_free`` of both builds (identity set, an exact copy of u
+       at 12.5 samples with w of 0.75 at 23 degrees, one iteration on trial, the compiled slot
+       bit for bit against the model and within the bound), ``unit_obs_model`` and
+       ``unit_obs_model_seed2``, the reference model's loop against the ideal-delay loop
+       (``make closed-loop-model``) and ``make closed-loop``
+   * - DR-29
+     - The monitor's adjacent-channel power was still taken on ml. At a half-sample delay with
+       w of 1.2 at -23 degrees, a trial set that cancels the distortion near 0.5 of the DPD rate
+       leaves ml about 0.58 of the distortion there (0.19 with w of 0.75), while the reference
+       capture shows about none, so the figure rises where the set improved and can roll back a
+       good set.
+     - medium
+     - Adjacent-channel power is taken on ``x + e``.
+     - every ``adapt_`` and ``loop_`` case of both builds (the result registers bit for bit
+       against the model, which takes the power on ``x + e``), and the reference model's loop
+       at a half-sample delay with w of 0.75 and of 1.2 at -23 degrees (``make
+       closed-loop-model``)
+   * - DR-30
+     - The plan allowed a low-pass of about 31 taps in the buffers, but a filter flat within
+       0.05 dB to 0.40 of the DPD rate and 30 dB down from 0.46 needs 33 to 39 taps. The
+       observation side needs N + 63 + 20 + (T - 1) samples of the 8,192 held, so T can reach
+       45 at N = 8,064.
+     - low
+     - The limit is stated as 45 taps, and the 37-tap filter lies within it.
+     - the bound checker of the capture reader (``lbg_adapt_reader_chk``) in every top-level
+       case, and ``adapt_lag62`` of both builds (lag 62, the largest that is processed since
+       DR-25, at N = 8,064)

@@ -219,7 +219,10 @@ carries x beside u from reference sample 14 on, but only x of the samples in its
 The bounds come from 32 - 18 - 7 - 2 = 5 at the start and 32 + (N - 1) + 63 + 18 + 8 + 2 =
 N + 122 at the end. N = 8,064 is the largest count that the buffers allow with room to spare:
 5 samples are unused at the start of the observation buffer and 5 at its end, so N could reach
-8,069 before the observation window left the buffer. The correlation search works on the first
+8,069 before the observation window left the buffer. The error low-pass may have up to 45 taps
+at N = 8,064. Every two taps beyond 37 widen the u and observation windows by one sample at
+either end, so at 45 taps one sample is left unused at either end of the observation buffer.
+The correlation search works on the first
 1,024 processed samples whatever N, and its windows lie inside these for every N. The
 alignment section lists every sample that each pass reads, including those that only fill the
 Farrow filter, and all of them lie inside the buffers.
