@@ -165,8 +165,9 @@ values.
    in clock R, the new sums and the limits in R+1, and compare them in R', so every compare takes
    its operands from flops. A counted capture is in its record from R'+1 (k + 1 and the new
    sums in ``BEAM_STATE`` and ``TRIAL_NMSE_SUM``, ``TRIAL_ACP_SUM``). The record of a decided
-   trial keeps k = K and its final sums until its Accept or Rollback is answered, and is cleared
-   in the clock of that answer. On acceptance the control sends Accept (the predecessor becomes FREE,
+   trial keeps k = K and its final sums until its Accept or Rollback (or the Rollback of a
+   cleanup, see "Abort and chain disable") is answered, and is cleared in the clock of that
+   answer. On acceptance the control sends Accept (the predecessor becomes FREE,
    ``ACCEPT_COUNT`` advances) and then Reserve, which takes the lowest FREE slot and opens the
    beam's next iteration with no capture accumulated, with the Reserve rules above (valid bits
    cleared in the answer clock, accumulator cleared two clocks later). If a REMAP took the freed
@@ -199,8 +200,9 @@ compile runs on it. ``SOLVE_STATUS`` shows which of the two ended the last solve
 set with the counters, from clock d+2 for a solve whose done pulse is in clock d, and are
 cleared from clock s+2 for a solve started in clock s. After a successful solve the compiler is
 started in the clock after the solver's done pulse with the capture's chain, the beam's current
-slot as the source and the TARGET slot. A compile that reports saturated entries counts and
-flags saturation as above. After a clean compile the control sends MapTrial. When it is
+slot as the source and the TARGET slot. A compile that ends without an error and reports a
+saturation count above 0 counts and flags saturation as above, in its done clock. After a clean
+compile the control sends MapTrial. When it is
 answered with ``ok`` = 1 the beam is on TRIAL from the clock after the answer, its predecessor is
 the slot it was mapped to, the generation has advanced, ``TRIAL_COUNT`` advances, ``LOOP_TRIAL``
 is set and the trial timer starts from zero. The iteration closes in the same clock.
@@ -213,7 +215,10 @@ error (the store answered a Write with ``ok`` = 0), decided in the compiler's do
 MapTrial answered with ``ok`` = 0 in clock M, decided in M, end the iteration the same way. The
 control sends Free of the TARGET slot (for the MapTrial it arrives in M+3, executes in M+4 and is
 answered in M+5), and from the clock after the Free's answer the iteration is closed and the
-beam is IDLE. ``REFUSED_COUNT`` advances and no interrupt bit is set. Nothing is committed: the
+beam is IDLE. ``REFUSED_COUNT`` advances and no interrupt bit is set. The saturation count of
+a compile that ends with an error covers only the entries written before the refusal, of a set
+that never goes on trial, so the control ignores it: ``SATURATION_COUNT`` does not advance and
+``LOOP_SATURATION`` is not set, whatever the count. Nothing is committed: the
 beam stays mapped to the slot its iteration measured, which stays on air, its generation does
 not change, ``TRIAL_COUNT`` does not advance and ``LOOP_TRIAL`` is not set. The TARGET slot is
 FREE again from the clock after the Free executes, with whatever the compile wrote into it. The
@@ -376,8 +381,9 @@ every beam on trial, chain by chain and beam by beam in increasing order, and re
 beam to IDLE. These ops wait only for an aborted compile to end, never for a measurement or a
 solve of the killed job, whose measurement completes in the background. The job's capture slot
 is released when that job ends. Every reference valid bit and every trial record is cleared. No
-take happens until the cleanup has ended and the killed job is over, and the datapath keeps
-running.
+take happens from clock Q+1 until the cleanup has ended and the killed job is over, and the
+datapath keeps running. A capture taken in clock Q is classified in Q+1 by a killed job, so it
+counts nothing either, not even as a discard.
 
 A chain whose ``CHAIN_ENABLE`` bit is low gets the same cleanup for its own work only: the job in
 flight if it holds a capture of that chain, the open iteration if it is that chain's, and the
@@ -388,6 +394,75 @@ clock gets the whole cleanup, also when ``CHAIN_ENABLE`` is set again before the
 ended. For example, with the first capture of beam 1 measured for its new iteration on spare 8,
 a disable and an enable 40 clocks later end the job, free slot 8 and make beam 1 IDLE within a
 few clocks of the disable, and the measurement then completes unused.
+
+Bit 16+c of ``LOOP_STATUS`` shows the latch of chain c. A ``CHAIN_ENABLE`` write that completes
+in clock W (register section) reaches the control at the end of W, so the control sees the new
+bit from W+1. The latch is set in every clock in which the chain's bit is low and the chain has
+work: an open iteration of the chain, a trial of the chain, or a loop job that holds a capture of
+the chain, also a killed job that only completes its measurement or its solve. It is cleared in
+the first clock in which the chain has none of that work and no cleanup or timer op of the
+control, of any chain, is outstanding (from the clock after its decision to the clock of its
+answer), whether the chain's bit is low or high again by then. In both cases the bit reads the
+new value from the next clock. A chain that has no work while its bit is low never sets its
+latch, so its bit of ``LOOP_STATUS`` stays 0. Bit 12 is separate and shows only the cleanup of
+an abort or a loop disable.
+
+For example, with an iteration of beam 1 open on spare 8, no job in flight and the op port free,
+a disable written in W makes the control decide the Free in W+1, the store answers it in W+6 and
+the iteration is gone from W+7. Bit 16 then reads 1 from W+2 to W+7 and 0 from W+8, whatever the
+enable does after W. With a job of the chain measuring in W, the bit stays 1 until the clock
+after that job has ended, which can be a whole measurement later. A capture of a disabled chain
+that is taken in clock T while the latch is clear (it was queued before the disable) is
+discarded, and its job sets the bit for clocks T+2 and T+3.
+
+We call Y the first clock in which a job is killed, Q+1 for an abort or a loop disable written
+in Q and W+1 for a disable of the job's chain written in W. The control decides a job op in
+clock x and hands it to the store port in x+1 when its op register is free. A cleanup or timer
+op that the control decided earlier holds the register until the clock of its answer, and the
+job's op is then handed over in the clock after that answer. Such an op can be decided as late
+as clock x itself. An op whose hand-over clock is Y
+or later is dropped. After an abort with Y = T+1, the Reserve of a capture that would open an
+iteration is still decided in T+1 and then dropped, while a loop or chain disable seen in T+1
+makes the capture measured only or discarded by the classification table. Every other op is not
+decided at all when Y = x. The outcome depends on the op that is cut off.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Op decided and not handed over by Y
+     - Outcome
+   * - Reserve of a capture that opens an iteration
+     - no slot is taken, the beam stays IDLE and the capture is released without a measurement,
+       as a declined capture but with ``DECLINE_COUNT`` unchanged
+   * - Reserve after an accepted trial
+     - the Accept has executed, so the predecessor is FREE and the beam is IDLE on the accepted
+       set, and no iteration opens. ``ACCEPT_COUNT`` advanced, because the Accept was answered
+       before Y
+   * - MapTrial
+     - nothing is committed. The cleanup frees the TARGET slot, the beam is IDLE on its old set
+       with its generation unchanged, and ``TRIAL_COUNT`` and ``LOOP_TRIAL`` are unchanged
+   * - Free of an iteration that its job drops (stale or low-power capture, pivot failure,
+       coefficient not finite, compile error, refused MapTrial)
+     - the cleanup sends the Free instead and the beam is IDLE. The counter and interrupt bit
+       of the cause were decided before Y and are set as usual
+   * - Accept or Rollback of a decided trial
+     - the beam stays on TRIAL, its record keeps k = K and its final sums, and the cleanup rolls
+       it back. ``ACCEPT_COUNT``, ``ROLLBACK_COUNT`` and ``LOOP_ROLLBACK`` are unchanged
+
+A job killed in the decision clock R' of a trial capture, or earlier, does not judge it, so the
+record keeps its count and sums until the cleanup rolls the trial back. An op handed over before
+Y and answered in Y or later executes, and the control follows its answer without counting it.
+An Accept answered in Y or later therefore leaves the predecessor FREE and the beam IDLE on the accepted set with
+``ACCEPT_COUNT`` unchanged and no Reserve after it. A Rollback leaves the beam IDLE with
+``ROLLBACK_COUNT`` and ``LOOP_ROLLBACK`` unchanged, a MapTrial answered with ``ok`` = 1 puts the
+beam on TRIAL for the cleanup to roll back with ``TRIAL_COUNT`` unchanged, and a Reserve answered
+with ``ok`` = 1 opens an iteration for the cleanup to free, and a MapTrial answered with
+``ok`` = 0 leaves the TARGET slot for the cleanup to free with ``REFUSED_COUNT`` unchanged. The
+ops of a cleanup count nothing and set no interrupt bit. A timer op decided before Y is answered
+and counted as the timer rules say, and from Y on no timer op is decided for work of a chain
+that the kill cleans up, because its cleanup ops come first. In every case each slot of the chain ends FREE, MAPPED or on trial exactly as
+the beam states show once the cleanup has ended, and the next capture that the engine takes is
+classified against beams that are all IDLE.
 
 The beam store's window lets firmware write every slot of a disabled
 chain, so in ``lbg_top`` every window request of chain c is held back while ``CHAIN_ENABLE`` of c
@@ -482,8 +557,9 @@ refused with an error and leaves the register as it was. The trial sums are in t
 bits, saturate at ``0xFFFF`` and are cleared by ``LOOP_COUNT_CLEAR``. An event decided in clock
 d is in its counter from clock d+2, and a clear on the same clock wins. ``LOOP_STATUS`` shows
 whether a job is in flight, whether an iteration is open, its chain, beam and captures
-accumulated so far (chain, beam and captures read 0 while no iteration is open), and whether
-an abort or disable cleanup runs. Beam records are indexed by
+accumulated so far (chain, beam and captures read 0 while no iteration is open), whether an
+abort or loop-disable cleanup runs (bit 12), and for every chain whether its disable latch holds
+(bit 16+c, see "Abort and chain disable"). Beam records are indexed by
 i = 16*c + b for chain c and beam b, so the small build uses i = 0 to 7.
 
 Offsets are from ``0x08000``.
@@ -535,7 +611,8 @@ Offsets are from ``0x08000``.
      - ``LOOP_STATUS``
      - RO
      - ``0``
-     - 0 job, 1 open, 3:2 chain, 8:4 beam, 11:9 captures, 12 cleanup
+     - 0 job, 1 open, 3:2 chain, 8:4 beam, 11:9 captures, 12 cleanup, 19:16 chain cleanup (bit
+       16+c for chain c, 0 for a chain the build does not have)
    * - ``0x060 + 4*c``
      - ``LOOP_BEAM_ENABLE``
      - RW

@@ -188,6 +188,7 @@ module lbg_adapt_ctrl
   logic                                    cleanup;
   logic                                    chain_cleanup             [NumChains];
   logic                                    chain_cleanup_pending;
+  logic             [       NumChains-1:0] chain_cleanup_held;
   logic                                    iter_counting;
   logic                                    iter_expired;
   logic                                    trial_held                [NumChains] [NumSpares];
@@ -324,15 +325,16 @@ module lbg_adapt_ctrl
       .cleanup(cleanup),
       .chain_cleanup(chain_cleanup),
       .chain_cleanup_pending(chain_cleanup_pending),
+      .chain_cleanup_held(chain_cleanup_held),
       .iter_counting(iter_counting),
       .iter_expired(iter_expired),
       .trial_held(trial_held),
       .trial_expired(trial_expired)
   );
 
-  // Take gate
+  // Take gate. The abort pulse holds the take too, because the cleanup flop only follows it.
   assign ctrl_engine_take_allow = job_state_q == JobIdle && !release_q && bg_idle
-      && !bg_want && !cleanup && !chain_cleanup_pending;
+      && !bg_want && !cleanup && !regs_ctrl_abort && !chain_cleanup_pending;
 
   // Engine controls
   assign ctrl_engine_go = (job_state_q == JobClassify
@@ -649,7 +651,7 @@ module lbg_adapt_ctrl
       .regs_ctrl_enable(regs_ctrl_cfg.enable),
       .regs_ctrl_chain_enable(regs_ctrl_chain_enable),
       .regs_ctrl_trial_captures(regs_ctrl_cfg.trial_captures),
-      .cleanup(cleanup),
+      .cleanup(cleanup || regs_ctrl_abort),
       .regs_store_win_req(regs_store_win_req),
       .store_regs_win_rsp(store_regs_win_rsp),
       .job_chain(job_chain),
@@ -738,7 +740,7 @@ module lbg_adapt_ctrl
   always_comb begin
     event_next = '0;
     event_next.discard = (job_state_q == JobClassify && regs_ctrl_cfg.enable
-        && regs_ctrl_cfg.beam_enable[jc][jb]
+        && regs_ctrl_cfg.beam_enable[jc][jb] && !regs_ctrl_abort
         && (!regs_ctrl_chain_enable[jc] || job_stale || (iter_open_q && !job_on_iteration)
             || job_beam_state == BeamSolving))
         || (job_state_q == JobDecide && !job_killed && job_stale);
@@ -765,7 +767,7 @@ module lbg_adapt_ctrl
     event_next.solve_start = solver_start_q;
     event_next.saturation = (solver_start_q && accum_ctrl_saturated)
         || (job_state_q == JobCompile && !job_killed && compiler_ctrl_done
-            && compiler_ctrl_saturated);
+            && !compiler_ctrl_error && compiler_ctrl_saturated);
     event_next.iteration_timeout = bg_rsp && bg_purpose == BgIterationTimeout;
     event_next.trial_timeout = bg_rsp && bg_purpose == BgTrialTimeout && store_ctrl_rsp.ok;
   end
@@ -828,6 +830,7 @@ module lbg_adapt_ctrl
     ctrl_regs_status.beam = iter_open_q ? iter_beam_q : '0;
     ctrl_regs_status.captures = iter_open_q ? iter_captures_q : '0;
     ctrl_regs_status.cleanup = cleanup;
+    ctrl_regs_status.chain_cleanup = chain_cleanup_held;
   end
 
   // The head's valid is the take, answers carry no data for table ops, and the job machine
