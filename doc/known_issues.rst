@@ -232,14 +232,22 @@ tests as known failures without failing the run.
        second case), the beam IDLE on its old set, ``LOOP_STATUS``, ``REFUSED_COUNT``, no
        interrupt bit and that nothing is committed, and then that the next iteration goes on
        trial. Both pass, and ``make coverage`` now hits the control's branch for a compile that
-       ends with an error. A kill that arrives while a job's op waits for the store port drops
-       the op, and that branch (and a kill in the clock of a trial decision) has no top-level
-       case. The cover points ``kill_drop_*`` and ``kill_decide_*`` of ``lbg_cover_ctrl``, which
-       are not in the test plan, show in the coverage report whether a run reaches them. The
-       compiler's saturation count after an error covers the entries written, and
-       ``unit_compiler`` checks it on a refused compile that saturates. The model's refused
-       compile has no saturated entry, so that the control neither counts nor flags the
-       saturation of a compile that ends with an error has no top-level case.
+       ends with an error. ``loop_compile_refused_saturation`` refuses entry 28 of a compile
+       that has written saturated entries, which the control must not count. The ``loop_kill_``
+       cases of the small build place a kill by a timed write on the clock in which a job's
+       Reserve (of an opening capture or after an acceptance), MapTrial or drop Free would be
+       handed over to the store port, and on the decision clock of an accepted and of a
+       rolled-back trial, or hold a Reserve, a MapTrial or a timer's Free at the store-port
+       arbiter after its hand-over while the kill comes. Each checks the slot states, beams,
+       counters, ``LOOP_STATUS``, the table ops that reach the store and the next iteration
+       against the model. The timed writes rely on the clock counts of the specification, which
+       the testbench checks where the case depends on them (the take after a release, the
+       Accept's answer, the compile's length). A drop's Free that executed after the kill
+       would leave the same single Free and FREE spare as one the cleanup sends, so
+       ``loop_kill_drop_abort`` checks that no spare is lost but cannot tell the two apart.
+       The cover points ``kill_drop_*`` and ``kill_decide_*`` of ``lbg_cover_ctrl``, which are
+       not in the test plan, show in the coverage report whether a run reaches them, and
+       ``make coverage`` was not run on these cases.
    * - edge lags
      - weakness
      - A capture whose integer lag lies on lag 0 or 63 of the search is rejected, so a true
@@ -261,11 +269,6 @@ tests as known failures without failing the run.
        ``top_large_loop_distortion_free``, and ``model_selftest``
        (``ctrl_distortion_free_plant_gives_no_update``, 12.25 samples, w = 1) checks the same
        bound at -71.3 dB and 11 LSB.
-   * - test-only model repair
-     - weakness
-     - The reference model has no operation for an abort during a measurement. Its interrupted
-       job in ``loop_measure_abort`` stores the capture as its port's reference, and the case
-       relies on the model's abort clearing every valid bit to drop it again.
    * - trial decision boundaries
      - weakness
      - The sum of four measured trial captures cannot be chosen, so ``loop_margin_four`` puts

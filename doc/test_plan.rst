@@ -124,22 +124,91 @@ Adaptation loop
        counter, no interrupt bit is set and nothing is committed. The next iteration then
        compiles a whole set into the same spare and puts it on trial
      - DR-15
+   * - ``loop_compile_refused_saturation`` (small build only, from
+       ``dv/model/gen_refusal_case.py``)
+     - the same force refuses the compile write of entry 28 of a compile with a step size of
+       512, after entries from about 21 on have been written with saturated components
+       (h = 31). The
+       TARGET slot is freed holding entries 0 to 27 of the compile and its old words above, and
+       ``SATURATION_COUNT`` and ``LOOP_SATURATION`` stay clear, because the control ignores the
+       count of a compile that ends with an error. The next iteration's saturating compile is
+       counted and flagged and goes on trial
+     - DR-15
+   * - ``loop_kill_open_abort`` (small build only, from ``dv/model/gen_kill_cases.py``, like
+       every ``loop_kill_`` case)
+     - beam 2 on trial with two trial captures, then its first trial capture and a capture of
+       beam 1 queued behind it. An abort arrives the clock after beam 1's take (``wrat release
+       2``), so the Reserve decided in T+1 is dropped at its hand-over in T+2: no Reserve
+       reaches the store, beam 1 stays IDLE and its capture is released without a measurement,
+       and the cleanup rolls beam 2's trial back with one Rollback, with nothing counted. The
+       next iteration of beam 1 goes on trial
+     -
+   * - ``loop_kill_reopen_disable``
+     - a trial accepted by its only capture, and a chain disable that completes in R+7, the
+       clock of the Accept's answer, so the kill starts in R+8 where the Reserve behind the
+       Accept would be handed over. The Accept is counted, no Reserve reaches the store, the
+       accepted set stays mapped with its predecessor FREE and no iteration open. After the
+       enable the next iteration reserves the old predecessor and goes on trial
+     -
+   * - ``loop_kill_maptrial_loop_off``
+     - a loop disable that arrives in the compiler's done clock (``wrat compile 5146``, which
+       also checks the compile's length), so the MapTrial decided there is dropped. No MapTrial
+       reaches the store, the cleanup's Free leaves the TARGET slot FREE with the compiled
+       words (read back), the beam stays on its set with its generation unchanged, and
+       ``TRIAL_COUNT`` and ``LOOP_TRIAL`` stay clear. The loop is enabled again and the next
+       iteration goes on trial
+     -
+   * - ``loop_kill_drop_abort``
+     - a capture under the energy floor opens an iteration, and an abort arrives in its
+       decision clock, two clocks after the accumulator's done pulse, so the Free of the drop is
+       left to the cleanup. ``LOW_POWER_COUNT`` advances, exactly one Free reaches the store and
+       the spare is FREE. The next iteration goes on trial
+     -
+   * - ``loop_kill_open_held``
+     - the testbench holds the Reserve of an opening capture at the store-port arbiter for 40
+       clocks (``hold``), after its hand-over, and the loop is disabled meanwhile. The Reserve
+       then executes, the cleanup frees the spare, nothing is measured or counted, and the next
+       iteration goes on trial
+     -
+   * - ``loop_kill_maptrial_held``
+     - the same hold on the MapTrial of a compiled set and a chain disable meanwhile.
+       ``LOOP_STATUS`` bit 16 reads 1 while the MapTrial waits. The MapTrial then executes
+       uncounted and the cleanup rolls the set back: the beam is IDLE on its old slot with its
+       generation advanced by 2, the spare FREE with the compiled words, ``TRIAL_COUNT`` 0. After
+       the enable the next iteration goes on trial
+     -
+   * - ``loop_kill_timeout_held``
+     - an iteration of two captures holds one, its timer is written below the clocks waited,
+       and the timer's Free is held at the store port while the loop is disabled. The Free
+       executes and is counted in ``ITER_TIMEOUT_COUNT`` with ``LOOP_TIMEOUT``, the spare ends
+       FREE once, and the next iteration goes on trial
+     -
+   * - ``loop_kill_accept_decision``, ``loop_kill_rollback_decision``
+     - an abort, and a loop disable, written in the decision clock R' = R+2 of a trial's only
+       capture (``wrat quality 2``), one on a trial that the model accepts and one that it rolls
+       back. The Accept or Rollback is dropped, ``ACCEPT_COUNT``, ``ROLLBACK_COUNT`` and
+       ``LOOP_ROLLBACK`` stay clear, no Accept or Reserve and only the cleanup's Rollback reach
+       the store, and the beam is IDLE on its old slot. The next iteration goes on trial
+     -
    * - ``loop_obs_watchdog``, ``loop_iteration_traffic``
      - a stalled observation ended by the capture watchdog with the loop on, and an iteration
        with DAC backpressure and input gaps outside the capture windows
      -
    * - ``loop_measure_abort``
      - abort while the capture that opened an iteration is measured; the measurement completes
-       with its results, the spare is freed and the beam is IDLE with no reference
+       with its results, the spare is freed, the beam is IDLE with no reference and
+       ``LOOP_STATUS`` reads 0 with its cleanup bit and latches clear
      -
    * - ``loop_disable_pulse``
      - the chain is disabled while the capture that opened an iteration is measured and enabled
-       again 40 clocks later; the latched cleanup still frees the spare and makes the beam IDLE
+       again 40 clocks later; ``LOOP_STATUS`` bit 16 still reads 1 while the killed job
+       measures and 0 after it, and the latched cleanup frees the spare and makes the beam IDLE
      -
    * - ``loop_disable_window``
      - the chain is disabled while the capture that opened an iteration is measured, and a slot
        write, its read-back and table reads of the chain are answered within the window bound
-       (``lbg_apb_chk``) while the killed job still measures, with the values of the model
+       (``lbg_apb_chk``) while the killed job still measures, with the values of the model;
+       ``LOOP_STATUS`` bit 16 reads 1 then and 0 once the job is over
      -
    * - ``loop_timeout_lowered``
      - ``LOOP_ITER_TIMEOUT`` and then ``LOOP_TRIAL_TIMEOUT`` written below the clocks the open

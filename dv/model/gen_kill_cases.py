@@ -39,8 +39,11 @@ COMPILE_CLOCKS = 5146
 # in R'+1, so an abort that arrives in R' drops it.
 DROP_AFTER_ACCUM = 2
 # The trial decision of a trial capture is in R' = R+2, and a kill written there drops the
-# Accept or Rollback, which would be handed over in R'+1.
+# Accept or Rollback, which would be handed over in R'+1. The quality monitor's done pulse R
+# comes 25 clocks after the capture's last beat into it, so a kill written in R'-1 is placed
+# against that beat and starts in R', where the capture is not judged.
 DECISION_AFTER_QUALITY = 2
+QUALITY_LAST_TO_DONE = 25
 
 BEAM = 1
 OTHER = 2
@@ -346,13 +349,13 @@ def loop_kill_timeout_held(gen):
 
 # Kills in the clock of a trial decision
 
-def decision_case(gen, name, description, seed, cfg, write, accepted):
-    """A kill written in the clock of the decision of a trial's only capture."""
-    sc = gen.loop_scenario(name, description, seed, cfg, [BEAM], 48000)
-    sc.begin()
+def decision_kill(gen, sc, cfg, write, accepted, timing):
+    """One iteration on trial and a kill placed against the decision of its only trial
+    capture, checked after the cleanup."""
     case, c, control = sc.case, sc.c, sc.control
     store = control.stores[c]
     spare = gen.loop_spare(0)
+    slot_before = store.map[BEAM]
     first_trial(sc, BEAM, spare)
     sc.check([BEAM], "on trial")
 
@@ -360,45 +363,61 @@ def decision_case(gen, name, description, seed, cfg, write, accepted):
     record = control.records[c][0]
     reference = control.reference[(c, BEAM, sc.port)]
     case.op(f"opsmark {c}")
-    kill = [timed("quality", DECISION_AFTER_QUALITY, adapt_ctrl.LOOP_CTRL, write,
-                  "written in the clock of the trial decision")]
     (win, measurement, outcome), = sc.part([dict(beam=BEAM, kill=adapt_ctrl.KILL_DECISION,
-                                                 during=kill)])
+                                                 during=timing)])
     assert outcome.kind == adapt_ctrl.INTERRUPTED
     quality = measurement.quality
     sums = (quality.nmse - reference[0], quality.acp - reference[1])
     assert adapt_ctrl.accepts(*sums, record.captures, cfg.margin, cfg.tolerance) == accepted
-    sc.meta["decision"] = (accepted, sums)
+    sc.meta.setdefault("decisions", []).append((accepted, sums))
     control.abort()
     gen.loop_wait_cleanup(case, latches=True)
     ops_seen(case, c, {"accept": 0, "rollback": 1, "reserve": 0})
-    assert store.map[BEAM] == BEAM and store.state[spare] == adapt_ctrl.SLOT_FREE
-    released(gen, sc, 0, measurement, "the judged trial capture")
-    sc.check([BEAM], "the decision's op dropped, nothing counted, the trial rolled back by the "
-             "cleanup")
+    assert store.map[BEAM] == slot_before and store.state[spare] == adapt_ctrl.SLOT_FREE
+    released(gen, sc, 0, measurement, "the trial capture")
+    sc.check([BEAM], "the trial not judged or its op dropped, nothing counted, the trial "
+             "rolled back by the cleanup")
     status(case, control, "no job, iteration, cleanup or latch")
-    return sc
+
+
+def decision_case(gen, name, description, seed, cfg, write, accepted):
+    """A kill written in the decision clock R' of a trial capture, which drops the decided op,
+    then one written the clock before, so the job is killed in R' and does not judge the
+    capture, then the next iteration."""
+    sc = gen.loop_scenario(name, description, seed, cfg, [BEAM], 76000)
+    sc.begin()
+    comment = "written in the decision clock, so the decided op is dropped"
+    decision_kill(gen, sc, cfg, write, accepted,
+                  [timed("quality", DECISION_AFTER_QUALITY, adapt_ctrl.LOOP_CTRL, write,
+                         comment)])
+    if not write & adapt_ctrl.LOOP_CTRL_ENABLE:
+        sc.case.wr(adapt_ctrl.LOOP_CTRL, adapt_ctrl.LOOP_CTRL_ENABLE, "loop on again")
+    comment = "written the clock before the decision clock, so the trial is not judged"
+    decision_kill(gen, sc, cfg, write, accepted,
+                  [timed("qlast", QUALITY_LAST_TO_DONE + DECISION_AFTER_QUALITY - 1,
+                         adapt_ctrl.LOOP_CTRL, write, comment),
+                   f"evat quality {QUALITY_LAST_TO_DONE}  # quality done 25 clocks after the "
+                   "last beat"])
+    if not write & adapt_ctrl.LOOP_CTRL_ENABLE:
+        sc.case.wr(adapt_ctrl.LOOP_CTRL, adapt_ctrl.LOOP_CTRL_ENABLE, "loop on again")
+    next_iteration(sc, "after_kill")
+    sc.finish()
 
 
 def loop_kill_accept_decision(gen):
-    cfg = gen.loop_config(tolerance=0x1000)
-    sc = decision_case(gen, "loop_kill_accept_decision", "abort written in the clock of the "
-                       "decision that accepts a trial, so the Accept is dropped, nothing is "
-                       "counted and the cleanup rolls the trial back, then the next iteration "
-                       "goes on trial", 1466, cfg, ABORT, True)
-    next_iteration(sc, "after_kill")
-    sc.finish()
+    decision_case(gen, "loop_kill_accept_decision", "aborts against the decision of a trial "
+                  "that would be accepted, in the decision clock, which drops the Accept, and "
+                  "the clock before, which leaves the trial unjudged; nothing is counted and "
+                  "the cleanup rolls each trial back, then the next iteration goes on trial",
+                  1466, gen.loop_config(tolerance=0x1000), ABORT, True)
 
 
 def loop_kill_rollback_decision(gen):
-    cfg = gen.loop_config(margin=0x2000)
-    sc = decision_case(gen, "loop_kill_rollback_decision", "loop disabled in the clock of the "
-                       "decision that rolls a trial back, so the Rollback is dropped, nothing is "
-                       "counted and the cleanup rolls the trial back, then the next iteration "
-                       "goes on trial", 1467, cfg, 0, False)
-    sc.case.wr(adapt_ctrl.LOOP_CTRL, adapt_ctrl.LOOP_CTRL_ENABLE, "loop on again")
-    next_iteration(sc, "after_kill")
-    sc.finish()
+    decision_case(gen, "loop_kill_rollback_decision", "loop disables against the decision of a "
+                  "trial that would be rolled back, in the decision clock, which drops the "
+                  "Rollback, and the clock before, which leaves the trial unjudged; nothing is "
+                  "counted and the cleanup rolls each trial back, then the next iteration goes "
+                  "on trial", 1467, gen.loop_config(margin=0x2000), 0, False)
 
 
 CASES = {"loop_kill_open_abort": loop_kill_open_abort,

@@ -115,11 +115,11 @@ module lbg_tb_force (
     end
   end
 
-  // Falling edges counted, and the events that a timed write is placed against: the quality
-  // done pulse, the take of a queue head, a capture release, the accumulator's done pulse,
-  // solver and compiler starts, the compiler's done pulse, any answer on a store's adaptation
-  // port, a request on the adaptation engine's register window and a change of the chain
-  // enables that the engine sees
+  // Falling edges counted, and the events that a timed write is placed against: the last beat
+  // of a capture into the quality monitor, its done pulse, the take of a queue head, a capture
+  // release, the accumulator's done pulse, solver and compiler starts, the compiler's done
+  // pulse, any answer on a store's adaptation port, a request on the adaptation engine's
+  // register window and a change of the chain enables that the engine sees
   logic [lbg_tb_force_pkg::EventCount-1:0] happened;
   logic [NumChains-1:0] store_answered;
   logic [NumChains-1:0] enable_q = '0;
@@ -131,6 +131,9 @@ module lbg_tb_force (
 
   always_comb begin
     happened = '0;
+    happened[lbg_tb_force_pkg::EventQualityLast] =
+        lbg_tb.u_dut.u_adapt.u_quality.model_quality_beat.valid
+        && lbg_tb.u_dut.u_adapt.u_quality.model_quality_beat.last;
     happened[lbg_tb_force_pkg::EventQuality] = lbg_tb.u_dut.u_adapt.u_quality.quality_adapt_done;
     happened[lbg_tb_force_pkg::EventTake] = lbg_tb.u_dut.u_adapt.adapt_capture_head_ready;
     happened[lbg_tb_force_pkg::EventRelease] = |lbg_tb.u_dut.u_adapt.adapt_capture_release;

@@ -22,6 +22,7 @@ package lbg_tb_force_pkg;
   // Events at unit ports of the adaptation engine that a timed write or a check is placed
   // against, with the falling edges counted as clocks and the clock and count of each event
   typedef enum int unsigned {
+    EventQualityLast,
     EventQuality,
     EventTake,
     EventRelease,
@@ -47,6 +48,7 @@ package lbg_tb_force_pkg;
   function automatic bit parse_event(string name, output event_e kind);
     kind = EventQuality;
     case (name)
+      "qlast": kind = EventQualityLast;
       "quality": kind = EventQuality;
       "take": kind = EventTake;
       "release": kind = EventRelease;
