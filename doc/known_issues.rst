@@ -236,8 +236,8 @@ tests as known failures without failing the run.
        that has written saturated entries, which the control must not count. The ``loop_kill_``
        cases of the small build place a kill by a timed write on the clock in which a job's
        Reserve (of an opening capture or after an acceptance), MapTrial or drop Free would be
-       handed over to the store port, and on the decision clock of an accepted and of a
-       rolled-back trial, or hold a Reserve, a MapTrial or a timer's Free at the store-port
+       handed over to the store port, and in and one clock before the decision clock of an
+       accepted and of a rolled-back trial, or hold a Reserve, a MapTrial or a timer's Free at the store-port
        arbiter after its hand-over while the kill comes. Each checks the slot states, beams,
        counters, ``LOOP_STATUS``, the table ops that reach the store and the next iteration
        against the model. The timed writes rely on the clock counts of the specification, which

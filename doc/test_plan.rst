@@ -184,11 +184,15 @@ Adaptation loop
        FREE once, and the next iteration goes on trial
      -
    * - ``loop_kill_accept_decision``, ``loop_kill_rollback_decision``
-     - an abort, and a loop disable, written in the decision clock R' = R+2 of a trial's only
-       capture (``wrat quality 2``), one on a trial that the model accepts and one that it rolls
-       back. The Accept or Rollback is dropped, ``ACCEPT_COUNT``, ``ROLLBACK_COUNT`` and
-       ``LOOP_ROLLBACK`` stay clear, no Accept or Reserve and only the cleanup's Rollback reach
-       the store, and the beam is IDLE on its old slot. The next iteration goes on trial
+     - aborts, and loop disables, against the decision of a trial's only capture, on a trial
+       that the model accepts and on one that it rolls back. The first kill is written in the
+       decision clock R' = R+2 (``wrat quality 2``), so the decided Accept or Rollback is
+       dropped. The second is written in R'-1 against the capture's last beat into the quality
+       monitor (``wrat qlast 26``, with its done pulse checked 25 clocks later), so the job is
+       killed in R' and does not judge the capture. Each time ``ACCEPT_COUNT``,
+       ``ROLLBACK_COUNT`` and ``LOOP_ROLLBACK`` stay clear, no Accept or Reserve and only the
+       cleanup's Rollback reach the store, and the beam is IDLE on its old slot. The next
+       iteration goes on trial
      -
    * - ``loop_obs_watchdog``, ``loop_iteration_traffic``
      - a stalled observation ended by the capture watchdog with the loop on, and an iteration
