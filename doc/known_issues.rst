@@ -134,7 +134,9 @@ tests as known failures without failing the run.
        of ``make test`` (255 tests), under a minute of ``make coverage``, about 4 minutes of
        ``make formal`` and about 12 of ``make mutants``. That is within CI's limit of 120
        minutes, with 34 to spare for new cases. The top-level cases of both builds take most
-       of ``make test``.
+       of ``make test``. That run predates the nine ``loop_kill_`` cases and
+       ``loop_compile_refused_saturation``, which together took 289 s of CPU time built without
+       coverage (``COVERAGE_FLAGS= python3 dv/run_tests.py -j 3`` with those tests selected).
    * - layout
      - partly run
      - ``make pnr`` lays out the units of ``PNR_UNITS`` one by one (``doc/synthesis.rst`` gives
@@ -248,6 +250,15 @@ tests as known failures without failing the run.
        The cover points ``kill_drop_*`` and ``kill_decide_*`` of ``lbg_cover_ctrl``, which are
        not in the test plan, show in the coverage report whether a run reaches them, and
        ``make coverage`` was not run on these cases.
+   * - ``top_large_loop_disable_pulse``
+     - failing test
+     - Chain 2 is disabled while the capture that opened its iteration is measured and enabled
+       again 44 clocks later. Two clocks after the enable completes the bound checker
+       ``lbg_adapt_ctrl_chk`` stops the run with ``chain_latch_rises``: the chain's disable
+       latch rises although the chain is enabled, where the adaptation control section sets it
+       from the clock after the disable and holds it until the killed job has ended. The same
+       case passes in the small build, and the case as it stood before the ``LOOP_STATUS``
+       reads were added fails the same way.
    * - edge lags
      - weakness
      - A capture whose integer lag lies on lag 0 or 63 of the search is rejected, so a true
