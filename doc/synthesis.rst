@@ -64,6 +64,14 @@ Synthesis uses the slow corner (``WC``, SS at 0.63 V and 100 C). The layout flow
 slow and the fast corner (``BC``, FF at 0.77 V and 25 C) together, and ``syn/sta.tcl`` checks
 setup and hold at each of them.
 
+The flow's hold repair works to a margin of 15 ps (``HOLD_SLACK_MARGIN`` in ``syn/config.mk``)
+rather than to zero, because a flop that drives a macro pin directly has no cell between them
+and ``lbg_solver_issue`` missed hold at the fast corner by 2.7 ps on such a pin without it. The
+margin only makes repair stricter, and every unit's check is still against zero slack. The
+routed units in the results below were laid out before the margin was set. Those that meet
+hold at both corners need no new run for it, and ``lbg_solver_issue`` is laid out again with
+it.
+
 Memories
 --------
 
