@@ -27,35 +27,40 @@ tests as known failures without failing the run.
        million (2 h 36 min) that the one-beam run took. So the large build's beam 0 is not
        adapted on chains 1 and 3, nor beam 1 on chains 0 and 2. Both runs were made on the RTL
        before the last change to the adaptation control, which touches only its chain-disable,
-       kill and timer paths, none of which the loop uses. The large run rolled back 8 of
-       its 24 trials and the small run none of 12. On chain 2 the trials of iterations 5 and 6
-       rolled back, so set 4 stayed on the air, 0.7 dB of ACLR above the -41.01 dBc that the
-       model's loop reaches on the plant's own main-lobe error (below). The reference model's loop
-       (``make closed-loop-model``, the engine's formats bit for bit) meets both targets on both
-       builds: beam 0 -42.38 dB and -41.21 dBc (large) and -42.21 dB and -40.13 dBc (small),
-       beam 1 -48.16 dB and -44.55 dBc (large) and -47.95 dB and -43.23 dBc (small). The same
-       loop with an ideal fractional delay at the engine's 1/64 position and the same low-pass
-       ends within 0.08 dB of ACLR of it (-41.29 and -40.13 dBc for beam 0). With the plant's
-       own main-lobe error as the observation the loop ends at -41.01 dBc (large) and -40.06
-       dBc (small), so the small build's untapered beam sits on the floor of its actuator and
-       plant, with about 0.1 to 0.2 dB of margin. At a half-sample loop delay with the weight
-       forced to 0.75 (large build, beam 0, four measure streams) the loop ends at -35.89 dB and
-       -40.28 dBc, against -40.33 dBc with the ideal delay. Forced to 1.2 at -23 degrees, a
-       weight far from the calibrated ones, every trial after the first rolls back and the set
-       on air stays at -34.38 dBc, against -34.40 dBc with the ideal delay. The model
-       runs were ``dv/model/closed_loop.py --build B --beams 2 --iterations 6 --seed 1``, with
-       ``--float farrow`` for the ideal delay and ``--float oracle`` (one beam) for the floor,
-       and ``--build large --beams 1 --measure-streams 4 --loop-delay 227.5 --weight 0.75`` or
-       ``--weight 1.2,-23`` for the weights. With the low-pass bypassed (``--build large
-       --beams 1 --seed 1 --lowpass-bypass``) beam 0 ends at -41.14 dBc against -41.21 dBc with
-       it, so the low-pass gains 0.07 dB at the end, while the first three sets without it are
-       0.1 to 0.5 dB better. The floor splits into three parts of about the same size: the
-       transmit signal's own leakage (-47.4 dBc large, -44.6 dBc small, because the
-       unwindowed 200 MHz carrier has half the subcarriers), the distortion below half the DPD
-       rate and the distortion beyond it, which the loop can neither observe nor drive. Other
-       branch delays, column shifts, a regularization of 1e-4, two captures an iteration and a
-       step of 0.7 moved the small build's oracle floor by 0.11 dB at most, so the firmware
-       defaults stay (``dv/model/README.rst``, closed-loop section).
+       kill and timer paths, none of which the loop uses, and before the error low-pass took
+       the raw error, so they are not yet repeated on the present error stage. The large run
+       rolled back 8 of its 24 trials and the small run none of 12. On chain 2 the trials of
+       iterations 5 and 6 rolled back, so set 4 stayed on the air, 0.7 dB of ACLR above the
+       -41.01 dBc that the model's loop reaches on the plant's own main-lobe error (below). The
+       reference model's loop (``make closed-loop-model``, the engine's formats bit for bit,
+       run on commit 05af6d4, where the low-pass filters the raw error and the monitor takes x
+       + e) meets both targets on both builds: beam 0 -42.31 dB and -41.24 dBc (large) and
+       -42.18 dB and -40.11 dBc (small), beam 1 -48.04 dB and -44.55 dBc (large) and -47.80 dB
+       and -43.22 dBc (small), with 1 of 12 trials rolled back in the large build and 2 of 12
+       in the small one. The same loop with an ideal fractional delay at the engine's 1/64
+       position and the same low-pass ends within 0.04 dB of ACLR of it (-41.28 and -40.15 dBc
+       for beam 0). With the plant's own main-lobe error as the observation the loop ends at
+       -41.01 dBc (large) and -40.06 dBc (small), so the small build's untapered beam sits on
+       the floor of its actuator and plant, with about 0.1 dB of margin. At a half-sample loop
+       delay with the weight forced to 0.75 (large build, beam 0, four measure streams) the
+       loop ends at -35.87 dB and -40.28 dBc, against -40.32 dBc with the ideal delay. Forced
+       to 1.2 at -23 degrees, a weight far from the calibrated ones, every trial after the
+       first rolls back and the set on air stays at -34.38 dBc, against -34.41 dBc with the
+       ideal delay. The rolled-back sets are worse on the main lobe too (-32.5 to -32.6 dBc),
+       so the monitor's adjacent-channel power on x + e judges them rightly. The model runs
+       were ``dv/model/closed_loop.py --build B --beams 2 --iterations 6 --seed 1 --jobs 2``,
+       with ``--float farrow`` for the ideal delay and ``--float oracle`` (one beam) for the
+       floor, and ``--build large --beams 1 --measure-streams 4 --loop-delay 227.5 --weight
+       0.75`` or ``--weight 1.2,-23`` for the weights, all on commit 05af6d4. With the low-pass
+       bypassed (``--build large --beams 1 --seed 1 --lowpass-bypass``) beam 0 ends at -41.14
+       dBc against -41.24 dBc with it, so the low-pass gains 0.10 dB at the end, while the
+       first three sets without it are 0.1 to 0.5 dB better. The floor splits into three parts
+       of about the same size: the transmit signal's own leakage (-47.4 dBc large, -44.6 dBc
+       small, because the unwindowed 200 MHz carrier has half the subcarriers), the distortion
+       below half the DPD rate and the distortion beyond it, which the loop can neither observe
+       nor drive. Other branch delays, column shifts, a regularization of 1e-4, two captures an
+       iteration and a step of 0.7 moved the small build's oracle floor by 0.11 dB at most, so
+       the firmware defaults stay (``dv/model/README.rst``, closed-loop section).
    * - trial decision noise
      - weakness
      - A trial is judged over one capture per port, each against the same port's capture of its
