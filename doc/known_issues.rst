@@ -250,15 +250,17 @@ tests as known failures without failing the run.
        The cover points ``kill_drop_*`` and ``kill_decide_*`` of ``lbg_cover_ctrl``, which are
        not in the test plan, show in the coverage report whether a run reaches them, and
        ``make coverage`` was not run on these cases.
-   * - ``top_large_loop_disable_pulse``
-     - failing test
-     - Chain 2 is disabled while the capture that opened its iteration is measured and enabled
-       again 44 clocks later. Two clocks after the enable completes the bound checker
-       ``lbg_adapt_ctrl_chk`` stops the run with ``chain_latch_rises``: the chain's disable
-       latch rises although the chain is enabled, where the adaptation control section sets it
-       from the clock after the disable and holds it until the killed job has ended. The same
-       case passes in the small build, and the case as it stood before the ``LOOP_STATUS``
-       reads were added fails the same way.
+   * - sampled values in generate loops
+     - weakness
+     - Verilator 5.052 gets the previous value of a net declared inside a generate loop of
+       several instances wrong when the net is used in ``$past``, ``$rose``, ``$fell`` or the
+       antecedent of ``|=>``, so such an assertion can fail on a correct design or never fire
+       in the large build.
+       The same functions on a module-level signal indexed by the loop variable work. The
+       chain-disable latch assertions of ``lbg_adapt_ctrl_chk`` therefore keep the previous
+       clock in flops. A scripted search of the other checkers found the pattern only in
+       ``a_tx_interval`` of ``lbg_top_chk``, which is built only in the small build with its
+       one chain. No lint rule catches it, so a new checker can bring it back.
    * - edge lags
      - weakness
      - A capture whose integer lag lies on lag 0 or 63 of the search is rejected, so a true

@@ -308,35 +308,46 @@ module lbg_adapt_ctrl_chk
     // cleared only the clock after a clock without work
     logic chain_latch;
     logic chain_busy;
+    logic chain_latch_q;
+    logic chain_busy_q;
+    logic chain_disabled_busy_q;
 
     assign chain_latch = ctrl_regs_status.chain_cleanup[c];
     assign chain_busy  = chain_owns || chain_job[c];
 
+    // The previous clock is kept in flops rather than taken with $past, $rose or |=>. In those
+    // forms the simulator gets the previous value of a net declared inside a generate loop of
+    // several instances wrong, so in the large build they fail falsely or never fire.
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        chain_latch_q <= 1'b0;
+        chain_busy_q <= 1'b0;
+        chain_disabled_busy_q <= 1'b0;
+      end else begin
+        chain_latch_q <= chain_latch;
+        chain_busy_q <= chain_busy;
+        chain_disabled_busy_q <= !chain_enable[c] && chain_busy;
+      end
+    end
+
     chain_latch_sets :
     assert property (@(posedge clk) disable iff (!rst_n || !active_q)
-        !chain_enable[c] && chain_busy |=> chain_latch)
+        chain_disabled_busy_q |-> chain_latch)
     else $error("lbg_adapt_ctrl: chain %0d disabled with work but its latch reads 0", c);
 
     chain_latch_rises :
-    assert property (@(posedge clk) disable iff (!rst_n || !active_q) $rose(
-        chain_latch
-    ) |-> $past(
-        !chain_enable[c] && chain_busy
-    ))
+    assert property (@(posedge clk) disable iff (!rst_n || !active_q)
+        chain_latch && !chain_latch_q |-> chain_disabled_busy_q)
     else $error("lbg_adapt_ctrl: chain %0d latch set without a disable with work", c);
 
     chain_latch_falls :
-    assert property (@(posedge clk) disable iff (!rst_n || !active_q) $fell(
-        chain_latch
-    ) |-> $past(
-        !chain_busy
-    ))
+    assert property (@(posedge clk) disable iff (!rst_n || !active_q)
+        !chain_latch && chain_latch_q |-> !chain_busy_q)
     else $error("lbg_adapt_ctrl: chain %0d latch cleared while the chain has work", c);
 
     chain_latch_leaves_idle :
-    assert property (@(posedge clk) disable iff (!rst_n || !active_q) $fell(
-        chain_latch
-    ) |-> chain_idle[c] && !chain_owns)
+    assert property (@(posedge clk) disable iff (!rst_n || !active_q)
+        !chain_latch && chain_latch_q |-> chain_idle[c] && !chain_owns)
     else $error("lbg_adapt_ctrl: chain %0d disable cleanup ended with a beam that is not IDLE", c);
 
     // A trial whose timer has reached its timeout is rolled back within a few ops
