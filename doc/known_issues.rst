@@ -16,20 +16,26 @@ tests as known failures without failing the run.
      - weakness
      - The design's closed loop (``make closed-loop``, N = 8,064, trials of four captures)
        meets both targets on every adapted beam after six iterations, but the untapered beam 0
-       does so with little ACLR margin: -42.41 dB and -40.21 dBc in the small build, and in the
-       large build -41.92 dB and -41.04 dBc on chain 0 and -41.49 dB and -40.28 dBc on chain 2.
-       The tapered beam 1 ends at -47.17 dB and -43.14 dBc (small), -48.08 dB and -44.20 dBc
-       (large, chain 1) and -48.69 dB and -44.53 dBc (large, chain 3). The large build's run
+       does so with little ACLR margin. The small build's run on commit 7c08063, where the
+       error low-pass takes the raw error, ends at -42.22 dB and -40.20 dBc on beam 0 and
+       -47.00 dB and -43.13 dBc on beam 1, with 11 of its 12 trials accepted (the sixth trial of
+       beam 0 rolled back, so its fifth set stayed on the air), in 21,079,301 clocks and 45
+       minutes. The RTL of that commit differs from the present RTL only in the kill,
+       chain-disable and compile-error paths of the adaptation control, which the loop does not
+       use, and in the clock at which the compiler counts a saturated entry, which gives the
+       same count for a compile that ends without an error. The large
+       build's figures still come from the RTL before the error low-pass took the raw error:
+       -41.92 dB and -41.04 dBc on chain 0 and -41.49 dB and -40.28 dBc on chain 2 (beam 0),
+       -48.08 dB and -44.20 dBc on chain 1 and -48.69 dB and -44.53 dBc on chain 3 (beam 1).
+       A run of the large build on commit 7c08063 was started beside the small one and had not
+       ended when these figures were written. The large build's run
        puts all four chains in one simulation through the one observation receiver, every
        chain transmitting beams 0 and 1 back-to-back, but adapts one beam a chain
        (``closed_loop_tb.py --one-beam``: beam 0 on chains 0 and 2, beam 1 on chains 1 and 3),
        because adapting both beams of every chain needs about 84 million clocks, twice the 38.9
        million (2 h 36 min) that the one-beam run took. So the large build's beam 0 is not
-       adapted on chains 1 and 3, nor beam 1 on chains 0 and 2. Both runs were made on the RTL
-       before the last change to the adaptation control, which touches only its chain-disable,
-       kill and timer paths, none of which the loop uses, and before the error low-pass took
-       the raw error, so they are not yet repeated on the present error stage. The large run
-       rolled back 8 of its 24 trials and the small run none of 12. On chain 2 the trials of
+       adapted on chains 1 and 3, nor beam 1 on chains 0 and 2. The earlier large run
+       rolled back 8 of its 24 trials. On chain 2 the trials of
        iterations 5 and 6 rolled back, so set 4 stayed on the air, 0.7 dB of ACLR above the
        -41.01 dBc that the model's loop reaches on the plant's own main-lobe error (below). The
        reference model's loop (``make closed-loop-model``, the engine's formats bit for bit,
@@ -150,14 +156,18 @@ tests as known failures without failing the run.
        ``lbg_align_mac``, ``lbg_align_select``, ``lbg_align_gain``, ``lbg_solver_conv``,
        ``lbg_solver_decode``, ``lbg_solver_seq``, ``lbg_adapt_regs``, ``lbg_adapt_ctrl``, ``lbg_adapt_ctrl_regs``,
        ``lbg_adapt_store_arb`` and ``lbg_fp32_fma`` have been routed under the present constraints and pass at both
-       corners, and ``lbg_cfr_cpg`` was routed under the earlier ones and passes when timed
+       corners (``lbg_adapt_ctrl`` and ``lbg_adapt_ctrl_regs`` on the RTL before the adaptation
+       control held the take in the first clock of an abort and showed its chain latches in
+       ``LOOP_STATUS``), and ``lbg_cfr_cpg`` was routed under the earlier ones and passes when timed
        under the present ones. ``lbg_solver_issue`` (17,701 cells and ten register-file
        macros) routes with every net routed and no router violation and meets setup at both
        corners (+48.9 ps), but misses hold at the fast corner by 2.7 ps on one endpoint, a flop
        that drives a macro's write address with no cell between them (``make
        pnr-lbg_solver_issue``, resumed from the global route of a run that the machine ended by
-       running out of memory). A hold margin or a hold repair after routing has not been tried,
-       and its detailed routing needs more than 10 GB. ``lbg_beam_switcher``,
+       running out of memory). Its detailed routing needs more than 10 GB. The flow's hold
+       repair now works to a 15 ps margin (``HOLD_SLACK_MARGIN``), and a new layout of the unit
+       with it was still in detailed routing, after more than two hours on two threads of the
+       loaded machine, when these lines were written, so the miss stands. ``lbg_beam_switcher``,
        ``lbg_obs_lowpass``, ``lbg_neq_mac``, ``lbg_capture``, ``lbg_adapt_reader``,
        ``lbg_lut_compiler``, ``lbg_beam_store``, ``lbg_quality``, ``lbg_farrow`` and
        ``lbg_cfr_detect`` have no layout on the present RTL, because a
@@ -172,7 +182,7 @@ tests as known failures without failing the run.
      - ``make netlist-x`` passes on the netlist of ``make synth BUILD=small`` (2,060,714
        cells): with the lean cell models of ``dv/netlist/lean_cells.py`` Icarus compiled it in
        5.4 GB, and every control output was known from the end of reset through 68 clocks and
-       an APB read. That netlist was synthesized from the RTL before the last change to the
+       an APB read. That netlist was synthesized from commit e694e5b, before the present error low-pass and
        adaptation control, whose netlist has not been simulated. ``make netlist-test`` passes
        on the same netlist: ``tx_off_edges`` ran 13,892 clocks through the chain across its
        switches between TX off and two beams, and all 4,000 DAC beats and the chain counters

@@ -281,9 +281,9 @@ machine running out of memory, at 13.4 and 12.6 GB beside other runs, and then r
 synthesized netlist with more memory free, which took 10 minutes and 19.6 GB. The small build's run holds every unit
 too. Its ten worst setup paths are the same first adder stage of the quality
 monitor (``pre_i_q2`` and ``taps_q2`` to ``sum_i_q`` and ``sum_q_q``, 35 to 39 cells deep,
-+221.8 ps), and at the fast corner setup keeps +1,171.5 ps and hold +1.1 ps. Both runs synthesized the RTL as it
-was before the last change to the adaptation control (the cleanup latch of a chain disable and
-the timer compares), which has not been synthesized. The chain's run predates the capture and
++221.8 ps), and at the fast corner setup keeps +1,171.5 ps and hold +1.1 ps. Both runs synthesized the RTL of commit e694e5b, before the adaptation control latched a
+chain disable and let its timers expire at or past their timeouts, and before the error
+low-pass took the raw error. The present RTL has not been synthesized. The chain's run predates the capture and
 adaptation RTL and has not been repeated. In it each of the ten worst setup paths is a
 multiplier stage, the gain products of the GMP branches (``gain_s28`` to ``product_s29``, 30
 to 31 cells deep). The worst hold paths run from a flop straight into a
@@ -497,7 +497,8 @@ for ``lbg_solver_seq`` and ``lbg_adapt_ctrl_regs``, 4 for ``lbg_solver_issue``) 
 RTL and constraints, up to four at a time on the shared 8-core machine, so most of their times
 were taken under load. ``lbg_hb_interp`` and ``lbg_adapt_regs`` ran on two cores of their own
 beside two syntheses, a closed-loop simulation and CI on the other six, and ``lbg_adapt_ctrl``
-beside three other layouts, on the RTL with the last change to the adaptation control. Most of each run is
+beside three other layouts, on the RTL with the chain-disable latch but before the control
+held the take in the first clock of an abort and showed its latches in ``LOOP_STATUS``. Most of each run is
 detailed routing, and the largest process of a run peaked at 1.7 GB (``lbg_solver_conv``) to
 9.2 GB (``lbg_hb_interp``), and at 10.3 GB and more for ``lbg_solver_issue``. The last two
 rows come from earlier runs whose step logs were not kept, so their flow time is not recorded;
@@ -536,8 +537,11 @@ routes with every net routed and no router violation, and meets setup at both co
 ps at the slow corner, from the issue queue's head to its pop), but one hold endpoint fails at
 the fast corner by 2.7 ps: ``flight_q[1][179]`` straight into the write address of one
 register-file macro (``waddr_in[3]``), with no cell between them. A flop that drives a macro
-pin directly leaves nothing in the RTL to change, so the fix lies in the layout (a hold margin
-or a hold repair after routing), which has not been tried. Its detailed routing needs more than 10 GB: two runs were
+pin directly leaves nothing in the RTL to change, so the fix lies in the layout. The flow's
+hold repair now works to a 15 ps margin, and a new layout of the unit with that margin was still
+in detailed routing, in its second router pass after more than two hours on two threads of the
+loaded machine, when this was written, so the figures above are still those without the
+margin. Its detailed routing needs more than 10 GB: two runs were
 ended by the machine running out of memory in the router's first pass, at 8.1 GB and 10.3 GB
 beside other runs, and one was stopped in the second pass at 9.8 GB, with 6,917 violations
 left after the first. The run in the table was resumed from the global route of the one
@@ -722,7 +726,8 @@ predicts, and took 3 minutes from the lean copy to its result. It passed: every 
 output was known from the end of reset through the 68 clocks it checks. ``make netlist-test``
 on the same netlist passed too: ``tx_off_edges`` ran its 13,892 clocks in 1 h 25 min at the
 same 5.4 GB, with all 4,000 DAC beats and the chain counters equal to the model's. That
-netlist was synthesized from the RTL before the last change to the adaptation control.
+netlist was synthesized from commit e694e5b, before the present error low-pass and
+adaptation control.
 Icarus ignores specify blocks unless ``-gspecify`` is given, so removing them alone saves
 nothing. The timing-check gates cost about 15 kB a flop (``DFFASRHQNx1``, the flop with
 asynchronous reset, has eleven of them), and the module scope of a cell instance with its port
