@@ -3553,6 +3553,25 @@ CASES = ["regs_reset", "hb_passthrough", "hb_tones", "cfr_ofdm", "cfr_stress", "
          "loop_distortion_free"]
 
 
+def run_cases(description, cases):
+    """Command line of a generator of further cases, whose cases map each name to a function
+    of a Generator."""
+    parser = argparse.ArgumentParser(description=description)
+    parser.add_argument("--out", default=str(DEFAULT_ROOT), help="root of build/cases")
+    parser.add_argument("--build", choices=sorted(BUILDS), action="append")
+    parser.add_argument("--case", choices=sorted(cases), action="append")
+    args = parser.parse_args()
+
+    coeffs = hb.coefficients_from_spec()
+    for build_name in args.build or sorted(BUILDS):
+        generator = Generator(build_name, args.out, coeffs)
+        for name in args.case or sorted(cases):
+            cases[name](generator)
+        for folder in generator.written:
+            print(f"wrote {folder}")
+    return 0
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--out", default=str(DEFAULT_ROOT), help="root of build/cases")

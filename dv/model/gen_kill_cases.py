@@ -2,7 +2,6 @@
 """Generates the top-level cases of an abort, a loop disable or a chain disable that meets a
 control op before or after its hand-over to the store port, or the clock of a trial decision."""
 
-import argparse
 import sys
 from pathlib import Path
 
@@ -10,8 +9,8 @@ sys.path.insert(0, str(Path(__file__).resolve().parent))
 
 import gen_cases  # noqa: E402
 from gen_cases import enable_and_commit  # noqa: E402
-from lbg_model import adapt, adapt_ctrl, hb, regmap  # noqa: E402
-from lbg_model.params import BUILDS, CAPTURE_STATE_IDLE  # noqa: E402
+from lbg_model import adapt, adapt_ctrl, regmap  # noqa: E402
+from lbg_model.params import CAPTURE_STATE_IDLE  # noqa: E402
 
 # Clocks the store port holds an op, many more than a kill's write and a read after it, and
 # well under the 64 clocks that the bound checkers give an expired timer or a cleanup
@@ -432,20 +431,7 @@ CASES = {"loop_kill_open_abort": loop_kill_open_abort,
 
 
 def main():
-    parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--out", default=str(gen_cases.DEFAULT_ROOT), help="root of build/cases")
-    parser.add_argument("--build", choices=sorted(BUILDS), action="append")
-    parser.add_argument("--case", choices=sorted(CASES), action="append")
-    args = parser.parse_args()
-
-    coeffs = hb.coefficients_from_spec()
-    for build_name in args.build or sorted(BUILDS):
-        generator = gen_cases.Generator(build_name, args.out, coeffs)
-        for name in args.case or sorted(CASES):
-            CASES[name](generator)
-        for folder in generator.written:
-            print(f"wrote {folder}")
-    return 0
+    return gen_cases.run_cases(__doc__, CASES)
 
 
 if __name__ == "__main__":

@@ -1,15 +1,14 @@
 #!/usr/bin/env python3
 """Generates the top-level cases of a MapTrial and compile writes that the beam store refuses."""
 
-import argparse
 import sys
 from pathlib import Path
 
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 
 import gen_cases  # noqa: E402
-from lbg_model import adapt_ctrl, hb, stimulus  # noqa: E402
-from lbg_model.params import BUILDS, CAPTURE_STATE_IDLE  # noqa: E402
+from lbg_model import adapt_ctrl, stimulus  # noqa: E402
+from lbg_model.params import CAPTURE_STATE_IDLE  # noqa: E402
 
 # The compile write refused, past the hold index of these captures, so the slot keeps compiled
 # entries on both sides of h and old ones above the refused write
@@ -132,20 +131,7 @@ CASES = {"loop_maptrial_refused": loop_maptrial_refused,
 
 
 def main():
-    parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--out", default=str(gen_cases.DEFAULT_ROOT), help="root of build/cases")
-    parser.add_argument("--build", choices=sorted(BUILDS), action="append")
-    parser.add_argument("--case", choices=sorted(CASES), action="append")
-    args = parser.parse_args()
-
-    coeffs = hb.coefficients_from_spec()
-    for build_name in args.build or sorted(BUILDS):
-        generator = gen_cases.Generator(build_name, args.out, coeffs)
-        for name in args.case or sorted(CASES):
-            CASES[name](generator)
-        for folder in generator.written:
-            print(f"wrote {folder}")
-    return 0
+    return gen_cases.run_cases(__doc__, CASES)
 
 
 if __name__ == "__main__":
