@@ -2011,7 +2011,8 @@ class Generator:
         case.op(f"poll {adapt_ctrl.beam_state_address(c, beam):05X} {value:08X} 00FF0003",
                 comment)
 
-    def loop_iteration_case(self, name, description, seed, margin, drift, traffic=False):
+    def loop_iteration_case(self, name, description, seed, margin, drift, traffic=False,
+                            accept=True):
         """One iteration end to end, the trial judged on the next capture of the beam. With
         traffic, random DAC backpressure and transmit gaps run outside the capture windows."""
         case = Case(name, self.build, description)
@@ -2046,6 +2047,7 @@ class Generator:
         stream, y = self.loop_run(x_i, x_q, commands, [(0, luts), (w3.start, trial_luts)])
         self.loop_plant(stream, [(w1, plant1), (w3, plant3)], seed)
         trial, out3 = self.loop_measure(w3, stream, cfg, control)
+        assert out3.accepted == accept, (name, out3.kind)
 
         self.loop_begin(case, c, settle, delay, luts, cfg, port)
         self.loop_files(case, c, name, stream, y, commands, port)
@@ -2118,8 +2120,8 @@ class Generator:
     # the same iteration with a margin no set can meet, so the trial rolls back
     def loop_rollback(self):
         self.loop_iteration_case("loop_rollback", "one iteration end to end, the trial rolled "
-                                 "back by a margin of 12 dB", 1402, margin=0x400,
-                                 drift=(1.0, 0.05))
+                                 "back by a margin of 24 dB", 1402, margin=0x800,
+                                 drift=(1.0, 0.05), accept=False)
 
 
 
