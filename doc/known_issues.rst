@@ -165,9 +165,10 @@ tests as known failures without failing the run.
        that drives a macro's write address with no cell between them (``make
        pnr-lbg_solver_issue``, resumed from the global route of a run that the machine ended by
        running out of memory). Its detailed routing needs more than 10 GB. The flow's hold
-       repair now works to a 15 ps margin (``HOLD_SLACK_MARGIN``), and a new layout of the unit
-       with it was still in detailed routing, after more than two hours on two threads of the
-       loaded machine, when these lines were written, so the miss stands. ``lbg_beam_switcher``,
+       repair now works to a 15 ps margin (``HOLD_SLACK_MARGIN``). A new layout of the unit with
+       it inserted 2 hold buffers at the global route, but was stopped in its second router pass
+       (about 3,500 violations left after two and a half hours on two threads of the loaded
+       machine), so the miss stands with its old figures. ``lbg_beam_switcher``,
        ``lbg_obs_lowpass``, ``lbg_neq_mac``, ``lbg_capture``, ``lbg_adapt_reader``,
        ``lbg_lut_compiler``, ``lbg_beam_store``, ``lbg_quality``, ``lbg_farrow`` and
        ``lbg_cfr_detect`` have no layout on the present RTL, because a

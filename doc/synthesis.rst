@@ -538,10 +538,10 @@ ps at the slow corner, from the issue queue's head to its pop), but one hold end
 the fast corner by 2.7 ps: ``flight_q[1][179]`` straight into the write address of one
 register-file macro (``waddr_in[3]``), with no cell between them. A flop that drives a macro
 pin directly leaves nothing in the RTL to change, so the fix lies in the layout. The flow's
-hold repair now works to a 15 ps margin, and a new layout of the unit with that margin was still
-in detailed routing, in its second router pass after more than two hours on two threads of the
-loaded machine, when this was written, so the figures above are still those without the
-margin. Its detailed routing needs more than 10 GB: two runs were
+hold repair now works to a 15 ps margin. A new layout of the unit with that margin found 2 hold
+endpoints after the global route and buffered them, but it was stopped in its second router
+pass, with about 3,500 violations left after two and a half hours on two threads of the loaded
+machine, so the figures above are still those without the margin. Its detailed routing needs more than 10 GB: two runs were
 ended by the machine running out of memory in the router's first pass, at 8.1 GB and 10.3 GB
 beside other runs, and one was stopped in the second pass at 9.8 GB, with 6,917 violations
 left after the first. The run in the table was resumed from the global route of the one
