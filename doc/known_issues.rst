@@ -23,19 +23,17 @@ tests as known failures without failing the run.
        minutes. The RTL of that commit differs from the present RTL only in the kill,
        chain-disable and compile-error paths of the adaptation control, which the loop does not
        use, and in the clock at which the compiler counts a saturated entry, which gives the
-       same count for a compile that ends without an error. The large
-       build's figures still come from the RTL before the error low-pass took the raw error:
-       -41.92 dB and -41.04 dBc on chain 0 and -41.49 dB and -40.28 dBc on chain 2 (beam 0),
-       -48.08 dB and -44.20 dBc on chain 1 and -48.69 dB and -44.53 dBc on chain 3 (beam 1).
-       A run of the large build on commit 7c08063 was started beside the small one and had not
-       ended when these figures were written. The large build's run
+       same count for a compile that ends without an error. The large build's run on the same
+       commit ends at -41.85 dB and -41.04 dBc on chain 0 and -41.48 dB and -40.27 dBc on chain 2
+       (beam 0), and at -47.94 dB and -44.19 dBc on chain 1 and -48.66 dB and -44.51 dBc on
+       chain 3 (beam 1), with 16 of its 24 trials accepted, in 38,933,741 clocks and 3 h 18 min
+       on a core of its own of the loaded machine. The large build's run
        puts all four chains in one simulation through the one observation receiver, every
        chain transmitting beams 0 and 1 back-to-back, but adapts one beam a chain
        (``closed_loop_tb.py --one-beam``: beam 0 on chains 0 and 2, beam 1 on chains 1 and 3),
        because adapting both beams of every chain needs about 84 million clocks, twice the 38.9
        million (2 h 36 min) that the one-beam run took. So the large build's beam 0 is not
-       adapted on chains 1 and 3, nor beam 1 on chains 0 and 2. The earlier large run
-       rolled back 8 of its 24 trials. On chain 2 the trials of
+       adapted on chains 1 and 3, nor beam 1 on chains 0 and 2. On chain 2 the trials of
        iterations 5 and 6 rolled back, so set 4 stayed on the air, 0.7 dB of ACLR above the
        -41.01 dBc that the model's loop reaches on the plant's own main-lobe error (below). The
        reference model's loop (``make closed-loop-model``, the engine's formats bit for bit,
@@ -73,7 +71,8 @@ tests as known failures without failing the run.
        own iteration, with a margin of 0 and a tolerance of 0.5 dB a capture. The engine's
        figures for one set spread by up to 6.9 dB (NMSE) and 7.2 dB (adjacent-channel power)
        over its eight captures, the four ports of its iteration and of its trial, in the small
-       build's ``make closed-loop`` run. That run accepted all 12 of its trials, while an earlier
+       build's ``make closed-loop`` run before the error low-pass took the raw error. That run
+       accepted all 12 of its trials, the run on the raw-error low-pass 11 of 12, and an earlier
        run of the same loop, with the firmware's weight fit from reference sample 8, rolled 3 of
        12 back. Whether such sets were worse on the main lobe is not known, because a measured
        dwell carries only the set that an iteration leaves on the air.

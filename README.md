@@ -107,7 +107,7 @@ list.
 | Farrow filter, worst band-averaged error in the occupied band over the 64 delays | -46.0 dB or less (alignment section) | -69.4 dB | -69.4 dB | `make test` (`farrow_coeffs`) |
 | Farrow filter, worst error at any frequency up to 0.30 of the DPD rate over the 64 delays | -40.0 dB or less (alignment section) | -44.5 dB (-32.8 dB at 0.40) | the same filter | `make test` (`farrow_coeffs`) |
 | error low-pass, gain up to 0.40 of the DPD rate and from 0.46 to 0.50 | within ±0.05 dB, 30 dB down or more (error stage section) | -0.040 to +0.040 dB, -32.8 dB | the same filter | `make test` (`error_lowpass_coeffs`; `unit_obs_model` on tones: +0.040 dB at 0.30, -33.3 dB at 0.47) |
-| closed-loop main-lobe NMSE and ACLR within 6 iterations, design's own loop on the testbench plant, N = 8,064, trials of four captures, beams 0 (untapered) and 1 (tapered) of every chain on back-to-back schedules, set on air after the sixth iteration, over one feed period | -35 dB, -40 dBc | all four chains in one simulation, one adapted beam a chain: beam 0 -41.9 dB, -41.0 dBc (chain 0) and -41.5 dB, -40.3 dBc (chain 2); beam 1 -48.1 dB, -44.2 dBc (chain 1) and -48.7 dB, -44.5 dBc (chain 3) | beam 0 -42.2 dB, -40.2 dBc; beam 1 -47.0 dB, -43.1 dBc, on commit 7c08063 (error low-pass on the raw error) | `make closed-loop`; the large build's figures come from the RTL before the error low-pass took the raw error |
+| closed-loop main-lobe NMSE and ACLR within 6 iterations, design's own loop on the testbench plant, N = 8,064, trials of four captures, beams 0 (untapered) and 1 (tapered) of every chain on back-to-back schedules, set on air after the sixth iteration, over one feed period | -35 dB, -40 dBc | all four chains in one simulation, one adapted beam a chain: beam 0 -41.9 dB, -41.0 dBc (chain 0) and -41.5 dB, -40.3 dBc (chain 2); beam 1 -47.9 dB, -44.2 dBc (chain 1) and -48.7 dB, -44.5 dBc (chain 3) | beam 0 -42.2 dB, -40.2 dBc; beam 1 -47.0 dB, -43.1 dBc | `make closed-loop`, both on commit 7c08063 (error low-pass on the raw error, before the last adaptation-control change, which the loop does not use) |
 | the same, reference model with the engine's formats bit for bit on the testbench plant, N = 8,064, four captures an iteration, trials judged per port over four captures, every set measured on the same eight streams of 76,800 samples, beam 0 (untapered) and beam 1 (tapered) | -35 dB, -40 dBc | -42.3 dB, -41.2 dBc; -48.0 dB, -44.6 dBc | -42.2 dB, -40.1 dBc; -47.8 dB, -43.2 dBc | `make closed-loop-model`, on commit 05af6d4 (error low-pass on the raw error) |
 | worst setup slack at 491.52 MHz, slow corner, before placement | 0 or more | +253.3 ps (4.45 M cells; 32 hold endpoints at flop-to-macro pins fail by up to 1.7 ps at the fast corner before the clock tree) | +221.8 ps (2.06 M cells, hold met) | `make synth`, `make synth BUILD=small` (both on commit e694e5b, before the present error low-pass and adaptation control) |
 | planted one-line RTL faults caught | 30, at most 2 waived | 28 of the 30 drawn rows killed, 2 waived; the 2 rows restored from the first table proved equivalent in both builds by a Yosys miter from a common all-zero state, not by eqy or mcy | the same run | `make mutants` |
