@@ -146,7 +146,9 @@ tests as known failures without failing the run.
        minutes, with 34 to spare for new cases. The top-level cases of both builds take most
        of ``make test``. That run predates the nine ``loop_kill_`` cases and
        ``loop_compile_refused_saturation``, which together took 289 s of CPU time built without
-       coverage (``COVERAGE_FLAGS= python3 dv/run_tests.py -j 3`` with those tests selected).
+       coverage (``COVERAGE_FLAGS= python3 dv/run_tests.py -j 3`` with those tests selected). A
+       clean ``.ci/run`` with them (267 tests) passed in 43 minutes on six shared cores, and the
+       two-core figure has not been measured again.
    * - layout
      - partly run
      - ``make pnr`` lays out the units of ``PNR_UNITS`` one by one (``doc/synthesis.rst`` gives

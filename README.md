@@ -151,7 +151,11 @@ python3 dv/run_tests.py -k 'top_small_*'   # a subset of the tests
 A clean `.ci/run` took 86 minutes on two cores (`taskset -c 5,7`, a clean clone, an empty
 HOME, the other six cores busy with a closed loop, syntheses, a layout and a netlist
 simulation), of which `make test` took about 68 and `make mutants` about 12, against CI's limit
-of 120 and the half hour that the requirements aim at.
+of 120 and the half hour that the requirements aim at. That measurement predates the ten kill
+and refusal cases and the distortion-free cases (267 tests now). A clean `.ci/run` of b50ce7d,
+which differs from the present tree only in documents, passed in 43 minutes on six shared
+cores of the loaded 8-core machine, with `make test` at 29 minutes; it was not measured again on
+two cores.
 
 `make lint` runs Verilator `-Wall` and slang on both builds, `make elab` reads both builds into
 Yosys and fails on a latch, a combinational loop, an undriven or a multiply driven net, and
