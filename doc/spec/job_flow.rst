@@ -238,20 +238,84 @@ The control has one op in flight at a time over all chains. The compiler has one
 in flight for its own chain. Per chain the engine has one request outstanding on
 ``adapt_store_req``. A request of the compiler is sent first when both wait for the same chain.
 Every request reaches the store from a flop of the chain's store-port arbiter. A compiler
-request sent in clock x arrives in x+2. An op that the control decides in clock x (T+1 for the
-Reserve of a capture that opens an iteration, the compiler's done clock for MapTrial) arrives in
-x+3 when no other request holds the port, so by the beam store section a table op with no
-window REMAP or FORCE beside it executes in x+4 and is answered in x+5. An answer reaches the
-control and the compiler in the clock the store gives it, and the control acts on it in the
-clock after the answer.
+request sent in clock x arrives in x+2.
+
+The control decides an op in clock x and hands it to the arbiter in x+1 when its op register
+is free. A cleanup or timer op is decided only in a clock in which the register is free and no
+job's op waits, so it can be decided as late as the clock x of a job's op and then goes first.
+It holds the register until the clock of its answer, and the job's op is handed over in the
+clock after that answer. An op arrives at the store two clocks after its hand-over when no
+other request holds the port, so by the beam store section a table op with no window REMAP or
+FORCE beside it executes in x+4 and is answered in x+5.
+
+An answer reaches the control and the compiler in the clock A in which the store gives it, and
+both act on it in that clock. Every record of the control that the answer changes is loaded in A
+and reads its new value from A+1, an event that the answer counts is decided in A, and an op
+that follows from the answer is decided in A, so it is answered in A+5 at the earliest. The
+compiler treats its Read and Write answers the same way (compiler section). Its done pulse
+comes in the clock after the answer of Write(63), or at most ``FmaLatency`` + 2 clocks after an
+answer with ``ok`` = 0, and the control decides its MapTrial or Free in that done clock. The
+table gives the clock in which each op is decided and what its answer does.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Op
+     - Decided in
+     - In the answer clock A
+   * - Reserve of a capture that opens an iteration
+     - T+1
+     - with ``ok`` = 1 the iteration opens on the answered slot, ``LOOP_CAPTURES`` is sampled,
+       the beam becomes COLLECTING and its four reference valid bits are cleared. The
+       measurement starts in A+1 and the accumulator is cleared in A+2. With ``ok`` = 0
+       ``DECLINE_COUNT`` advances and the job ends in A+1
+   * - Accept
+     - R'
+     - the beam becomes IDLE on the accepted set, its trial record is freed, ``ACCEPT_COUNT``
+       advances and the Reserve after it is decided
+   * - Reserve after an accepted trial
+     - the Accept's answer clock, R'+5 at the earliest
+     - with ``ok`` = 1 the iteration opens as above with no capture, and the accumulator is
+       cleared in A+2. With ``ok`` = 0 the beam stays IDLE. The job ends in A+1
+   * - Rollback of a judged trial
+     - R'
+     - the beam becomes IDLE on its predecessor, its tracked generation is taken from the
+       answer, its trial record is freed, ``ROLLBACK_COUNT`` advances and ``LOOP_ROLLBACK`` is
+       set. The job ends in A+1
+   * - MapTrial
+     - the compiler's done clock
+     - with ``ok`` = 1 the beam goes on TRIAL with its predecessor and the answered generation,
+       gets a trial record with K sampled in A, the iteration closes, ``TRIAL_COUNT`` advances,
+       ``LOOP_TRIAL`` is set and the job ends in A+1. With ``ok`` = 0 ``REFUSED_COUNT``
+       advances and the Free of the TARGET slot is decided
+   * - Free of an iteration that its job drops
+     - R' (stale or low-power capture), the solver's done clock (pivot failure, coefficient not
+       finite), the compiler's done clock (compile error) or the refused MapTrial's answer clock
+     - the iteration closes and the beam becomes IDLE. The job ends in A+1. The cause was
+       counted in the clock in which the Free was decided
+   * - Free or Rollback of an expired timer
+     - the expiry clock or later (see "Timers")
+     - the iteration closes, or the trial record is freed and the tracked generation is taken
+       from the answer, and the beam becomes IDLE. ``ITER_TIMEOUT_COUNT`` or, with ``ok`` = 1,
+       ``TRIAL_TIMEOUT_COUNT`` advances and ``LOOP_TIMEOUT`` is set
+   * - Free or Rollback of a cleanup
+     - Y or later (see "Abort and chain disable")
+     - the same records as for a timer, with nothing counted. The next op of the cleanup can be
+       decided in A+1
+
+A killed job follows the answers of the ops that it handed over before the kill in the same
+way, but counts nothing and decides no further op (see "Abort and chain disable"). Window
+answers of REMAP and FORCE are followed by the same rule (see "Firmware commands").
 
 Toward each store the control drives, from flops, ``adapt_store_beam_busy[b]`` high while beam b
 is COLLECTING or SOLVING or the job in flight holds a capture of it and has not been killed by an
 abort or a chain disable, and
 ``adapt_store_job_idle`` high while no job is in flight and the control has no op in flight or
 pending. A job of a capture that the loop adapts from counts from T+1, so both flags change in
-clock T+1 of its take. The store therefore refuses a REMAP of a beam in the open iteration or in a job, and a
-FORCE while the engine works.
+clock T+1 of its take. Every other change reaches the flags one clock after the records show
+it, so ``adapt_store_job_idle`` rises in E+2 after a job that ends in E, and for a cleanup or
+timer op decided in x and answered in A it is low from x+2 to A+1. The store therefore refuses a
+REMAP of a beam in the open iteration or in a job, and a FORCE while the engine works.
 
 Job clock count
 ~~~~~~~~~~~~~~~
@@ -354,14 +418,21 @@ is past ``LOOP_TRIAL_TIMEOUT`` the control sends Rollback, the beam becomes IDLE
 ``TRIAL_TIMEOUT_COUNT`` advances, ``LOOP_TIMEOUT`` is set and the trial record is freed with its
 count and sums. A trial timer that has stopped for a job resumes, with its count kept, whenever
 that job ends without deciding the trial: a stale, edge or low-power capture, a capture with
-no reference on its port, or a trial capture that is counted but is not the last. A timer expiry is acted on in the clock after it, and no take happens in that clock,
-so a job never starts on a beam whose timer has expired.
+no reference on its port, or a trial capture that is counted but is not the last.
 
 A timer expires in every clock in which it counts and its count is at least its timeout, and it
 stops counting there. So a timeout of 0 expires in the first clock the timer counts, and a
 timeout written below the clocks already counted expires in the next clock the timer counts.
-Expired timers are acted on after every op of a cleanup, the iteration first and then the trials,
-chain by chain and beam by beam in increasing order.
+The Free or Rollback of an expired timer is decided in the first clock from the expiry on in
+which the op register is free and no job's op waits, which is the expiry clock itself when the
+control has no op in flight. No take happens from the expiry clock to the clock of that op's
+answer, so a job never starts on a beam whose timer has expired. Timer ops are decided after
+every op of a cleanup, the iteration first and then the trials, chain by chain and beam by beam
+in increasing order.
+
+For example, an iteration timer that expires in clock x with no op in flight has its Free
+decided in x and answered in x+5, where ``ITER_TIMEOUT_COUNT`` is decided. The beam reads IDLE
+from x+6, and a capture at the head of the queue can be taken from x+6.
 
 Abort and chain disable
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -416,15 +487,12 @@ that is taken in clock T while the latch is clear (it was queued before the disa
 discarded, and its job sets the bit for clocks T+2 and T+3.
 
 We call Y the first clock in which a job is killed, Q+1 for an abort or a loop disable written
-in Q and W+1 for a disable of the job's chain written in W. The control decides a job op in
-clock x and hands it to the store port in x+1 when its op register is free. A cleanup or timer
-op that the control decided earlier holds the register until the clock of its answer, and the
-job's op is then handed over in the clock after that answer. Such an op can be decided as late
-as clock x itself. An op whose hand-over clock is Y
-or later is dropped. After an abort with Y = T+1, the Reserve of a capture that would open an
-iteration is still decided in T+1 and then dropped, while a loop or chain disable seen in T+1
-makes the capture measured only or discarded by the classification table. Every other op is not
-decided at all when Y = x. The outcome depends on the op that is cut off.
+in Q and W+1 for a disable of the job's chain written in W. A job's op whose hand-over clock
+(see "Store ops and the store port") is Y or later is dropped. After an abort with Y = T+1, the
+Reserve of a capture that would open an iteration is still decided in T+1 and then dropped,
+while a loop or chain disable seen in T+1 makes the capture measured only or discarded by the
+classification table. Every other op is not decided at all when Y = x. The outcome depends on
+the op that is cut off.
 
 .. list-table::
    :header-rows: 1
@@ -478,10 +546,12 @@ Firmware commands
 
 Firmware may REMAP a beam through its beam store only while it is IDLE and outside every job
 (``adapt_store_beam_busy`` low), and FORCE a beam on trial only while ``adapt_store_job_idle``
-is high. The control follows an accepted FORCE from the store's answer: the beam is IDLE from the
-clock after the answer, its trial record is freed with its count and sums, and a rollback advances its tracked
-generation. An accepted REMAP advances the generation. Every other REMAP or FORCE is refused
-by the store with ``pslverr``.
+is high. The store executes an accepted REMAP or FORCE in the clock before its window answer, and
+the control follows it in the clock of that answer, as it does the answer of an op, so its
+records show the change from the clock after the answer. After a FORCE the beam is IDLE, its
+trial record is freed with its count and sums, and a rollback advances its tracked generation.
+An accepted REMAP advances the generation. Every other REMAP or FORCE is refused by the store
+with ``pslverr``.
 
 Collisions
 ~~~~~~~~~~
@@ -514,10 +584,17 @@ Collisions
      - the window op executes first and the control's op against the new state, an op that
        is then refused leaves the beam IDLE
    * - REMAP while a capture of the beam is measured
-     - refused by the store, since the beam is busy from T+1; a REMAP executed in T or
-       earlier makes the capture stale, and it is discarded at the decision
+     - refused by the store, since the beam is busy from T+1. A REMAP executed in T, after the
+       capture was recorded, is followed in T+1, where the classification still reads the old
+       generation, so the capture is discarded at its decision. One executed in T-1 or earlier
+       is followed in time, and the classification discards the capture
    * - FORCE against a beam in a job, COLLECTING or SOLVING
      - refused, since ``adapt_store_job_idle`` is low or the beam is not on trial
+   * - FORCE of a beam on trial executed in the store in clock x-1, x or x+1, where x is the
+       clock in which the control decides a timer or cleanup Rollback of that beam
+     - the FORCE is accepted, since ``adapt_store_job_idle`` is still high, and the control
+       follows it. The Rollback is then refused, the beam stays IDLE as the FORCE left it, and
+       ``TRIAL_TIMEOUT_COUNT`` and ``LOOP_TIMEOUT`` are unchanged
    * - FORCE executed in the store in clock T, the take of a trial capture of that beam
      - the control classifies the capture before it follows the FORCE, and the capture is
        discarded at its decision (a rollback has also changed the generation)
