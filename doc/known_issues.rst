@@ -261,9 +261,13 @@ tests as known failures without failing the run.
        counters, ``LOOP_STATUS``, the table ops that reach the store and the next iteration
        against the model. The timed writes rely on the clock counts of the specification, which
        the testbench checks where the case depends on them (the take after a release, the
-       Accept's answer, the compile's length). A drop's Free that executed after the kill
-       would leave the same single Free and FREE spare as one the cleanup sends, so
-       ``loop_kill_drop_abort`` checks that no spare is lost but cannot tell the two apart.
+       Accept's answer, the compile's length). A drop's Free that escaped the kill would
+       leave the same single Free and FREE spare as one the cleanup sends, so
+       ``loop_kill_drop_abort`` tells them apart by the clock at which the Free reaches the
+       store, at least one clock later for the cleanup's, and the decision cases time their
+       Rollback the same way. In ``loop_kill_timeout_held`` the timer's held Free and a Free of
+       the cleanup would both reach the store when the hold ends, so that case checks only that
+       exactly one Free arrives.
        The cover points ``kill_drop_*`` and ``kill_decide_*`` of ``lbg_cover_ctrl``, which are
        not in the test plan, show in the coverage report whether a run reaches them, and
        ``make coverage`` was not run on these cases.

@@ -161,8 +161,9 @@ Adaptation loop
    * - ``loop_kill_drop_abort``
      - a capture under the energy floor opens an iteration, and an abort arrives in its
        decision clock, two clocks after the accumulator's done pulse, so the Free of the drop is
-       left to the cleanup. ``LOW_POWER_COUNT`` advances, exactly one Free reaches the store and
-       the spare is FREE. The next iteration goes on trial
+       left to the cleanup. ``LOW_POWER_COUNT`` advances, exactly one Free reaches the store,
+       four clocks or more after the abort arrived (``opsafter``), where the drop's Free would
+       have taken three, and the spare is FREE. The next iteration goes on trial
      -
    * - ``loop_kill_open_held``
      - the testbench holds the Reserve of an opening capture at the store-port arbiter for 40
@@ -180,8 +181,8 @@ Adaptation loop
    * - ``loop_kill_timeout_held``
      - an iteration of two captures holds one, its timer is written below the clocks waited,
        and the timer's Free is held at the store port while the loop is disabled. The Free
-       executes and is counted in ``ITER_TIMEOUT_COUNT`` with ``LOOP_TIMEOUT``, the spare ends
-       FREE once, and the next iteration goes on trial
+       executes and is counted in ``ITER_TIMEOUT_COUNT`` with ``LOOP_TIMEOUT``, it is the only
+       Free that reaches the store, the spare ends FREE, and the next iteration goes on trial
      -
    * - ``loop_kill_accept_decision``, ``loop_kill_rollback_decision``
      - aborts, and loop disables, against the decision of a trial's only capture, on a trial
@@ -191,8 +192,8 @@ Adaptation loop
        monitor (``wrat qlast 26``, with its done pulse checked 25 clocks later), so the job is
        killed in R' and does not judge the capture. Each time ``ACCEPT_COUNT``,
        ``ROLLBACK_COUNT`` and ``LOOP_ROLLBACK`` stay clear, no Accept or Reserve and only the
-       cleanup's Rollback reach the store, and the beam is IDLE on its old slot. The next
-       iteration goes on trial
+       cleanup's Rollback reach the store, the Rollback four clocks or more after the kill
+       arrived, and the beam is IDLE on its old slot. The next iteration goes on trial
      -
    * - ``loop_obs_watchdog``, ``loop_iteration_traffic``
      - a stalled observation ended by the capture watchdog with the loop on, and an iteration

@@ -43,6 +43,11 @@ DROP_AFTER_ACCUM = 2
 # against that beat and starts in R', where the capture is not judged.
 DECISION_AFTER_QUALITY = 2
 QUALITY_LAST_TO_DONE = 25
+# A control op decided in x is handed over in x+1 and reaches the store in x+3 when no other
+# request holds the port, never sooner. The cleanup of an abort or a loop disable that arrives
+# in Q decides its ops from Q+1, so they reach the store from Q+4, while an op that the job
+# decided in Q and that escaped the kill would reach it in Q+3.
+OP_ARRIVAL = 3
 
 BEAM = 1
 OTHER = 2
@@ -70,6 +75,12 @@ def held_kill(c, write):
 def ops_seen(case, c, counts):
     for op, count in counts.items():
         case.op(f"opsseen {c} {op} {count}", f"{op} requests at the store since the mark")
+
+
+def cleanup_ops_after(case, c, op, offset, comment):
+    """Every op of that kind since the mark came from the cleanup of a kill that arrived offset
+    clocks after the timed write's event."""
+    case.op(f"opsafter {c} {op} {offset + 1 + OP_ARRIVAL}", comment)
 
 
 def status(case, control, comment, **fields):
@@ -234,6 +245,8 @@ def loop_kill_drop_abort(gen):
     control.abort()
     gen.loop_wait_cleanup(case, latches=True)
     ops_seen(case, c, {"reserve": 1, "free": 1})
+    cleanup_ops_after(case, c, "free", DROP_AFTER_ACCUM, "the Free is the cleanup's, the drop's "
+                      "would reach the store a clock sooner")
     released(gen, sc, 0, measurement, "the low-power capture")
     sc.check([BEAM], "the drop's Free left to the cleanup, the spare FREE, low power counted")
     status(case, control, "no job, iteration, cleanup or latch")
@@ -328,6 +341,7 @@ def loop_kill_timeout_held(gen):
             f"{adapt_ctrl.LOOP_STATUS_MASK:08X}", "iteration open with one capture, no job")
     sc.results(0, measurement, "the first capture of the iteration")
     case.wait(1000)
+    case.op(f"opsmark {c}")
     hold(case, c, "free", "the store port holds the next Free")
     case.wr(adapt_ctrl.LOOP_ITER_TIMEOUT, 256, "below the clocks already waited")
     control.iteration_timeout()
@@ -336,6 +350,7 @@ def loop_kill_timeout_held(gen):
     control.abort()
     gen.loop_wait_cleanup(case, latches=True)
     case.op(f"held {c} 1")
+    ops_seen(case, c, {"free": 1, "rollback": 0})
     sc.check([BEAM], "iteration dropped by its timer, the spare FREE")
     status(case, control, "no job, iteration, cleanup or latch")
     case.wr(adapt_ctrl.LOOP_ITER_TIMEOUT, adapt_ctrl.TIMEOUT_RESET)
@@ -348,9 +363,9 @@ def loop_kill_timeout_held(gen):
 
 # Kills in the clock of a trial decision
 
-def decision_kill(gen, sc, cfg, write, accepted, timing):
+def decision_kill(gen, sc, cfg, write, accepted, timing, offset):
     """One iteration on trial and a kill placed against the decision of its only trial
-    capture, checked after the cleanup."""
+    capture, offset clocks after the event of the timed write, checked after the cleanup."""
     case, c, control = sc.case, sc.c, sc.control
     store = control.stores[c]
     spare = gen.loop_spare(0)
@@ -372,6 +387,7 @@ def decision_kill(gen, sc, cfg, write, accepted, timing):
     control.abort()
     gen.loop_wait_cleanup(case, latches=True)
     ops_seen(case, c, {"accept": 0, "rollback": 1, "reserve": 0})
+    cleanup_ops_after(case, c, "rollback", offset, "no Rollback before the cleanup could send it")
     assert store.map[BEAM] == slot_before and store.state[spare] == adapt_ctrl.SLOT_FREE
     released(gen, sc, 0, measurement, "the trial capture")
     sc.check([BEAM], "the trial not judged or its op dropped, nothing counted, the trial "
@@ -388,15 +404,15 @@ def decision_case(gen, name, description, seed, cfg, write, accepted):
     comment = "written in the decision clock, so the decided op is dropped"
     decision_kill(gen, sc, cfg, write, accepted,
                   [timed("quality", DECISION_AFTER_QUALITY, adapt_ctrl.LOOP_CTRL, write,
-                         comment)])
+                         comment)], DECISION_AFTER_QUALITY)
     if not write & adapt_ctrl.LOOP_CTRL_ENABLE:
         sc.case.wr(adapt_ctrl.LOOP_CTRL, adapt_ctrl.LOOP_CTRL_ENABLE, "loop on again")
     comment = "written the clock before the decision clock, so the trial is not judged"
+    early = QUALITY_LAST_TO_DONE + DECISION_AFTER_QUALITY - 1
     decision_kill(gen, sc, cfg, write, accepted,
-                  [timed("qlast", QUALITY_LAST_TO_DONE + DECISION_AFTER_QUALITY - 1,
-                         adapt_ctrl.LOOP_CTRL, write, comment),
+                  [timed("qlast", early, adapt_ctrl.LOOP_CTRL, write, comment),
                    f"evat quality {QUALITY_LAST_TO_DONE}  # quality done 25 clocks after the "
-                   "last beat"])
+                   "last beat"], early)
     if not write & adapt_ctrl.LOOP_CTRL_ENABLE:
         sc.case.wr(adapt_ctrl.LOOP_CTRL, adapt_ctrl.LOOP_CTRL_ENABLE, "loop on again")
     next_iteration(sc, "after_kill")

@@ -119,14 +119,17 @@ module lbg_tb_force (
   // of a capture into the quality monitor, its done pulse, the take of a queue head, a capture
   // release, the accumulator's done pulse, solver and compiler starts, the compiler's done
   // pulse, any answer on a store's adaptation port, a request on the adaptation engine's
-  // register window and a change of the chain enables that the engine sees
+  // register window and a change of the chain enables that the engine sees, and the clocks at
+  // which adaptation requests reach the stores
   logic [lbg_tb_force_pkg::EventCount-1:0] happened;
   logic [NumChains-1:0] store_answered;
   logic [NumChains-1:0] enable_q = '0;
+  lbg_store_req_t store_request[NumChains];
 
   for (genvar chain = 0; chain < NumChains; chain++) begin : g_answer
     assign store_answered[chain] =
         lbg_tb.u_dut.g_chain[chain].u_chain.u_store.store_adapt_rsp.valid;
+    assign store_request[chain] = lbg_tb.u_dut.g_chain[chain].u_chain.u_store.adapt_store_req;
   end
 
   always_comb begin
@@ -159,6 +162,17 @@ module lbg_tb_force (
       end
     end
     enable_q = lbg_tb.u_dut.u_adapt.regs_adapt_chain_enable;
+
+    // arrival clocks of the adaptation requests, on the same count as the events
+    for (int chain = 0; chain < NumChains; chain++) begin
+      if (store_request[chain].valid === 1'b1 && rst_n) begin
+        automatic int unsigned op = int'(store_request[chain].op);
+        automatic int unsigned seen = lbg_tb_force_pkg::op_arrivals[chain][op];
+        if (seen < lbg_tb_force_pkg::OpHistory)
+          lbg_tb_force_pkg::op_arrival_clock[chain][op][seen] = lbg_tb_force_pkg::clock;
+        lbg_tb_force_pkg::op_arrivals[chain][op]++;
+      end
+    end
   end
 
 endmodule

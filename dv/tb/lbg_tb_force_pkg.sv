@@ -9,8 +9,13 @@ package lbg_tb_force_pkg;
   int unsigned refuse_left[NumChains];
   int unsigned refused[NumChains];
 
-  // Adaptation requests of every op code that each store has seen since the case marked it
+  // Adaptation requests of every op code that each store has seen since the case marked it,
+  // and the clocks at which the first of them arrived
+  localparam int unsigned OpHistory = 8;
+
   int unsigned store_ops[NumChains][8];
+  int unsigned op_arrivals[NumChains][8];
+  longint unsigned op_arrival_clock[NumChains][8][OpHistory];
 
   lbg_store_op_e hold_op[NumChains];
   int unsigned hold_skip[NumChains];

@@ -1228,6 +1228,55 @@ package lbg_tb_pkg;
                           ));
     endfunction
 
+    // Every request of a control op at the store of a chain since the last mark arrived clocks
+    // or more after the pulse that the last timed write was placed against
+    function void check_arrivals(string where, int chain, string name, longint clocks);
+      lbg_store_op_e store_op;
+      int unsigned count;
+      longint offset;
+      if (!lbg_tb_force_pkg::parse_control_op(name, store_op)) begin
+        lbg_tb_log::error($sformatf("%s: unknown control op %s", where, name));
+        return;
+      end
+      if (lbg_tb_force_pkg::timed_pulse == 0) begin
+        lbg_tb_log::error($sformatf("%s: no timed write to count from", where));
+        return;
+      end
+      count = lbg_tb_force_pkg::op_arrivals[chain][store_op];
+      if (count == 0 || count > lbg_tb_force_pkg::OpHistory) begin
+        lbg_tb_log::error($sformatf(
+                          "%s: %0d %s requests at the store of chain %0d, none or too many to time",
+                          where,
+                          count,
+                          name,
+                          chain
+                          ));
+        return;
+      end
+      for (int k = 0; k < count; k++) begin
+        offset = longint'(lbg_tb_force_pkg::op_arrival_clock[chain][store_op][k])
+            - longint'(lbg_tb_force_pkg::timed_pulse);
+        lbg_tb_log::info($sformatf(
+                         "%s: %s request %0d at the store of chain %0d %0d clocks after the event",
+                         where,
+                         name,
+                         k,
+                         chain,
+                         offset
+                         ));
+        if (offset < clocks)
+          lbg_tb_log::error($sformatf(
+                            "%s: %s request %0d of chain %0d came %0d clocks after, before %0d",
+                            where,
+                            name,
+                            k,
+                            chain,
+                            offset,
+                            clocks
+                            ));
+      end
+    endfunction
+
     task wait_clocks(int unsigned count);
       repeat (count) @(negedge vif.clk);
     endtask
@@ -1681,7 +1730,10 @@ package lbg_tb_pkg;
           "evat": check_after(where, args[0], args[1].atoi());
           "opsmark": begin
             if (valid_chain(chain, where))
-              for (int k = 0; k < 8; k++) lbg_tb_force_pkg::store_ops[chain][k] = 0;
+              for (int k = 0; k < 8; k++) begin
+                lbg_tb_force_pkg::store_ops[chain][k]   = 0;
+                lbg_tb_force_pkg::op_arrivals[chain][k] = 0;
+              end
           end
           "opsseen": begin
             if (valid_chain(chain, where)) begin
@@ -1697,6 +1749,9 @@ package lbg_tb_pkg;
                                   args[2]
                                   ));
             end
+          end
+          "opsafter": begin
+            if (valid_chain(chain, where)) check_arrivals(where, chain, args[1], args[2].atoi());
           end
           "end": begin
             wait_feeders(where);
