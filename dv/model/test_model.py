@@ -1146,6 +1146,30 @@ def ctrl_trial_records_and_timers():
 
 
 @test
+def ctrl_force_beside_timer_rollback():
+    # a FORCE that the store executes before the timer's Rollback leaves that Rollback nothing
+    # to act on, so it counts nothing
+    for accept in (True, False):
+        control, x = trial_control(1)
+        store = control.stores[0]
+        assert control.force(0, 1, accept)
+        counts = dict(control.counts)
+        control.trial_timeout(0, 1)
+        assert control.counts == counts and not control.irq - {adapt_ctrl.IRQ_LOOP_TRIAL}
+        assert store.map[1] == (8 if accept else 1) and store.state[8:] == [2 if accept else 0, 0]
+        assert store.generation[1] == (1 if accept else 2) and control.records[0] == [None, None]
+        assert control.valid_bits(0, 1) == 1, "the reference stays until the next open"
+        outcome = trial_job(control, x, 0, 0)
+        assert outcome.kind == adapt_ctrl.ON_TRIAL and outcome.target == (1 if accept else 8)
+    # the Rollback first, then the FORCE finds no trial
+    control, x = trial_control(1)
+    control.trial_timeout(0, 1)
+    assert not control.force(0, 1, True)
+    assert control.counts["TRIAL_TIMEOUT_COUNT"] == 1 and adapt_ctrl.IRQ_LOOP_TIMEOUT in control.irq
+    assert control.stores[0].map[1] == 1 and control.stores[0].generation[1] == 2
+
+
+@test
 def ctrl_references_cleared_by_disable_and_abort():
     # DR-22: a slot reloaded while the chain is disabled leaves no reference behind
     control, x = trial_control(1, ports=(0, 1))
