@@ -146,8 +146,10 @@ tests as known failures without failing the run.
        minutes, with 34 to spare for new cases. The top-level cases of both builds take most
        of ``make test``. That run predates the nine ``loop_kill_`` cases and
        ``loop_compile_refused_saturation``, which together took 289 s of CPU time built without
-       coverage (``COVERAGE_FLAGS= python3 dv/run_tests.py -j 3`` with those tests selected). A
-       clean ``.ci/run`` with them (267 tests) passed in 43 minutes on six shared cores, and the
+       coverage (``COVERAGE_FLAGS= python3 dv/run_tests.py -j 3`` with those tests selected),
+       and the four ``loop_force_timer`` cases, which took 103 s the same way with ``-j 1``. A
+       clean ``.ci/run`` with the first ten of them (267 tests) passed in 43 minutes on six
+       shared cores, no ``.ci/run`` has included the ``loop_force_timer`` cases, and the
        two-core figure has not been measured again.
    * - layout
      - partly run
@@ -323,3 +325,21 @@ tests as known failures without failing the run.
      - At a regularization of 1e-8 of the order-1 diagonal the binary32 solve fails a pivot in
        column 20 on the first iteration of the model's loop, so the 1e-6 used there has about
        two decades of margin.
+   * - FORCE beside a timer's Rollback
+     - weakness
+     - ``loop_force_timer_m1`` to ``_p2`` place a FORCE by its APB setup cycle S. The register
+       bank issues the window request in S+1, but the specification does not say in which
+       clock the beam store receives a request of a chain window, so the cases take S+1 and
+       the FORCE then executes in S+2. The testbench reports no clock of a chain window
+       request, so the cases check the clocks of the compiler's done pulse, the MapTrial's
+       answer and the timer Rollback's answer but not that of the FORCE itself.
+   * - FORCE beside a cleanup Rollback
+     - weakness
+     - No case places a FORCE against the Rollback of an abort or chain-disable cleanup. APB
+       has one access in flight, so a FORCE and the write that starts the cleanup execute at
+       least 6 clocks apart. When the trial's Rollback is the cleanup's first op, decided in
+       Y, clocks Y-1 to Y+1 cannot be reached. When a Free comes first (an abort in Q with an
+       iteration open frees its TARGET slot, answered in Q+6, and decides the Rollback in
+       x = Q+7), the flag rule of the store-port section holds ``adapt_store_job_idle`` low
+       from Q+3 to Q+7, so a FORCE in x-1 or x is refused, while the collision row says it is
+       accepted.

@@ -194,6 +194,24 @@ Adaptation loop
        cleanup's Rollback reach the store, and the beam is IDLE on its old slot. The next
        iteration goes on trial
      -
+   * - ``loop_force_timer_m1``, ``loop_force_timer``, ``loop_force_timer_p1``,
+       ``loop_force_timer_p2`` (small build only, from ``dv/model/gen_force_cases.py``)
+     - a set on trial with ``LOOP_TRIAL_TIMEOUT`` at 100 clocks. The MapTrial is answered 5
+       clocks after the compiler's done pulse d and its job ends in d+6, so the timer counts
+       from d+7, expires in x = d+107 and decides its Rollback there, which is answered in
+       x+5. Both answers are checked (``evat answer``). A FORCE written with ``wrat
+       compiledone`` executes in the beam store in x-1 (accept), x (rollback) and x+1
+       (accept): it completes without ``pslverr``, the Rollback still reaches the store and is
+       refused, the beam is IDLE as the FORCE left it and every counter but ``TRIAL_COUNT``
+       stays 0, with ``LOOP_TIMEOUT`` clear. A FORCE accept that executes in x+2 is refused
+       with ``pslverr``, and the Rollback rolls the trial back with ``TRIAL_TIMEOUT_COUNT``
+       and ``LOOP_TIMEOUT``. That FORCE follows a timed write of ``LOOP_MARGIN`` with the
+       value it holds, because a timed write expects no ``pslverr``. Each time the next
+       iteration goes on trial. The placement assumes that the beam store receives a window
+       request in the clock in which the register bank issues it (S+1), which the
+       specification does not state, and the testbench reports no clock of a chain window
+       request, so the FORCE's own clock is not checked
+     -
    * - ``loop_obs_watchdog``, ``loop_iteration_traffic``
      - a stalled observation ended by the capture watchdog with the loop on, and an iteration
        with DAC backpressure and input gaps outside the capture windows

@@ -212,15 +212,19 @@ for _build in ("large", "small"):
                       "dv/tests/cases/regs_reset_values.txt", 2, 3),
              build=TOP_BUILD[_build]))
 
-# A MapTrial and compile writes that the testbench makes the beam store refuse, and kills that
-# meet a control op at the store port or a trial decision, from their own case generators
+# A MapTrial and compile writes that the testbench makes the beam store refuse, kills that meet
+# a control op at the store port or a trial decision, and FORCEs that meet a timer's Rollback,
+# from their own case generators
 REFUSAL_CASES = ["loop_maptrial_refused", "loop_compile_refused",
                  "loop_compile_refused_saturation"]
 KILL_CASES = ["loop_kill_open_abort", "loop_kill_reopen_disable", "loop_kill_maptrial_loop_off",
               "loop_kill_drop_abort", "loop_kill_open_held", "loop_kill_maptrial_held",
               "loop_kill_timeout_held", "loop_kill_accept_decision", "loop_kill_rollback_decision"]
+FORCE_CASES = ["loop_force_timer_m1", "loop_force_timer", "loop_force_timer_p1",
+               "loop_force_timer_p2"]
 for _generator, _cases in (("gen_refusal_case.py", REFUSAL_CASES),
-                           ("gen_kill_cases.py", KILL_CASES)):
+                           ("gen_kill_cases.py", KILL_CASES),
+                           ("gen_force_cases.py", FORCE_CASES)):
     for _case in _cases:
         TESTS.append(
             Test(f"top_small_{_case}",

@@ -1,0 +1,142 @@
+#!/usr/bin/env python3
+"""Generates the top-level cases of a firmware FORCE of a beam on trial that meets the Rollback of
+its expired trial timer."""
+
+import sys
+from pathlib import Path
+
+sys.path.insert(0, str(Path(__file__).resolve().parent))
+
+import gen_cases  # noqa: E402
+import gen_kill_cases as kill  # noqa: E402
+from lbg_model import adapt_ctrl, regmap  # noqa: E402
+
+BEAM = kill.BEAM
+TRIAL_TIMEOUT = 100
+
+# Timer timing from the adaptation control section. The MapTrial is decided in the compiler's
+# done clock d and answered in d+5, and its job ends in d+6, where it still holds the beam's
+# capture. So the trial timer counts from d+7, expires in x = d+7+TRIAL_TIMEOUT, where its
+# Rollback is decided with no op in flight, and the Rollback is answered in x+5.
+MAPTRIAL_ANSWER = 5
+EXPIRY = MAPTRIAL_ANSWER + 2 + TRIAL_TIMEOUT
+ROLLBACK_ANSWER = EXPIRY + 5
+
+# The bank issues a window request in S+1 for a setup cycle S. The specification gives no clock
+# in which the beam store receives a chain window request, and we take S+1, so the store
+# executes a FORCE in S+2. A timed write at offset k has its setup k-1 clocks after the event,
+# so its FORCE executes k+1 clocks after it.
+FORCE_AFTER_OFFSET = 1
+
+# A FORCE that the store refuses answers with pslverr, which a timed write does not take. So it
+# follows a timed write of an adaptation register that changes nothing: that write completes 3
+# clocks after its setup, the testbench starts the next setup 3 clocks after the completion, and
+# the FORCE then executes k+7 clocks after the event.
+AFTER_ANCHOR = 7
+
+# Clocks waited after the FORCE, so the Rollback has been answered when its clock is checked
+SETTLE = 20
+
+SIDES = {-1: "m1", 0: "", 1: "p1", 2: "p2"}
+
+
+def clock(side):
+    return f"x{side:+d}" if side else "x"
+
+
+def placement(control, force, word, side):
+    """The script lines that make the store execute the FORCE in x + side, and the checks of the
+    clocks that the placement relies on."""
+    executes = EXPIRY + side
+    if side <= 1:
+        lines = [kill.timed("compiledone", executes - FORCE_AFTER_OFFSET, force, word,
+                            f"FORCE executed in {clock(side)}, accepted")]
+    else:
+        margin = adapt_ctrl.q88(control.config.margin)
+        lines = [kill.timed("compiledone", executes - AFTER_ANCHOR, adapt_ctrl.LOOP_MARGIN,
+                            margin, "the margin it holds, to place the FORCE after it"),
+                 f"wrerr {force:05X} {word:08X}  # FORCE executed in {clock(side)}, refused"]
+    return lines + [f"evat answer {MAPTRIAL_ANSWER}  # MapTrial answered in d+5",
+                    f"wait {SETTLE}",
+                    f"evat answer {ROLLBACK_ANSWER}  # timer Rollback answered in x+5"]
+
+
+def force_case(gen, side, accept, seed):
+    name = "loop_force_timer" + (f"_{SIDES[side]}" if SIDES[side] else "")
+    kind = "accept" if accept else "rollback"
+    if side <= 1:
+        outcome_text = ("so the FORCE is accepted, the timer's Rollback is refused and "
+                        "nothing is counted")
+    else:
+        outcome_text = ("so the FORCE is refused with pslverr and the timer's Rollback counts a "
+                        "trial timeout")
+    sc = gen.loop_scenario(name, f"FORCE {kind} of a beam on trial executed in {clock(side)}, "
+                           "where x is the expiry clock of its trial timer, "
+                           f"{outcome_text}, then the next iteration goes on trial", seed,
+                           gen.loop_config(), [BEAM], 34000)
+    sc.begin()
+    case, c, control = sc.case, sc.c, sc.control
+    store = control.stores[c]
+    spare = gen.loop_spare(0)
+    slot_before = store.map[BEAM]
+    case.wr(adapt_ctrl.LOOP_TRIAL_TIMEOUT, TRIAL_TIMEOUT, "trial time in clocks")
+
+    force = regmap.beam_reg(c, regmap.FORCE)
+    word = BEAM | (int(accept) << 8)
+    case.op(f"opsmark {c}")
+    (win, measurement, outcome), = sc.part([dict(beam=BEAM, during=placement(control, force,
+                                                                            word, side))])
+    assert outcome.kind == adapt_ctrl.ON_TRIAL and outcome.target == spare, outcome.kind
+
+    # the store executes the FORCE before the timer's Rollback from x+2 on
+    counts = dict(control.counts)
+    if side <= 1:
+        assert control.force(c, BEAM, accept)
+        control.trial_timeout(c, BEAM)
+        assert control.counts == counts, "the refused Rollback counts nothing"
+    else:
+        control.trial_timeout(c, BEAM)
+        assert not control.force(c, BEAM, accept)
+        assert control.counts["TRIAL_TIMEOUT_COUNT"] == counts["TRIAL_TIMEOUT_COUNT"] + 1
+    assert store.map[BEAM] == (spare if accept and side <= 1 else slot_before)
+    sc.meta["force"] = dict(side=side, accept=accept, accepted=side <= 1)
+
+    sc.wait_beam(BEAM, "IDLE")
+    kill.ops_seen(case, c, {"reserve": 1, "maptrial": 1, "rollback": 1, "accept": 0,
+                            "free": 0})
+    kill.released(gen, sc, 0, measurement, "the capture of the iteration")
+    sc.check([BEAM], "after the FORCE and the timer's Rollback")
+    kill.status(case, control, "no job, iteration, cleanup or latch")
+    case.wr(adapt_ctrl.LOOP_TRIAL_TIMEOUT, adapt_ctrl.TIMEOUT_RESET)
+    kill.next_iteration(sc, "after_force")
+    sc.finish()
+
+
+def loop_force_timer_m1(gen):
+    force_case(gen, -1, True, 1480)
+
+
+def loop_force_timer(gen):
+    force_case(gen, 0, False, 1481)
+
+
+def loop_force_timer_p1(gen):
+    force_case(gen, 1, True, 1482)
+
+
+def loop_force_timer_p2(gen):
+    force_case(gen, 2, True, 1483)
+
+
+CASES = {"loop_force_timer_m1": loop_force_timer_m1,
+         "loop_force_timer": loop_force_timer,
+         "loop_force_timer_p1": loop_force_timer_p1,
+         "loop_force_timer_p2": loop_force_timer_p2}
+
+
+def main():
+    return gen_cases.run_cases(__doc__, CASES)
+
+
+if __name__ == "__main__":
+    sys.exit(main())
