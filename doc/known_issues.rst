@@ -332,9 +332,8 @@ tests as known failures without failing the run.
    * - FORCE beside a timer's Rollback
      - weakness
      - ``loop_force_timer_m1`` to ``_p2`` place a FORCE by its APB setup cycle S. The register
-       bank issues the window request in S+1, but the specification does not say in which
-       clock the beam store receives a request of a chain window, so the cases take S+1 and
-       the FORCE then executes in S+2. The testbench reports no clock of a chain window
+       bank issues the window request in S+1, and the beam store receives it in the same
+       clock, so the FORCE executes in S+2 (register section). The testbench reports no clock of a chain window
        request, so the cases check the clocks of the compiler's done pulse, the MapTrial's
        answer and the timer Rollback's answer but not that of the FORCE itself.
    * - FORCE beside a cleanup Rollback
@@ -345,5 +344,5 @@ tests as known failures without failing the run.
        Y, clocks Y-1 to Y+1 cannot be reached. When a Free comes first (an abort in Q with an
        iteration open frees its TARGET slot, answered in Q+6, and decides the Rollback in
        x = Q+7), the flag rule of the store-port section holds ``adapt_store_job_idle`` low
-       from Q+3 to Q+7, so a FORCE in x-1 or x is refused, while the collision row says it is
-       accepted.
+       from Q+3 to Q+7, so a FORCE in x-1 or x is refused and one in x+1 accepted, as the
+       collision row says. No case checks that.

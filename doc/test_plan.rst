@@ -208,10 +208,9 @@ Adaptation loop
        with ``pslverr``, and the Rollback rolls the trial back with ``TRIAL_TIMEOUT_COUNT``
        and ``LOOP_TIMEOUT``. That FORCE follows a timed write of ``LOOP_MARGIN`` with the
        value it holds, because a timed write expects no ``pslverr``. Each time the next
-       iteration goes on trial. The placement assumes that the beam store receives a window
-       request in the clock in which the register bank issues it (S+1), which the
-       specification does not state, and the testbench reports no clock of a chain window
-       request, so the FORCE's own clock is not checked
+       iteration goes on trial. The beam store receives the window request in S+1 (register
+       section), and the testbench reports no clock of a chain window request, so the FORCE's
+       own clock is not checked
      -
    * - ``loop_obs_watchdog``, ``loop_iteration_traffic``
      - a stalled observation ended by the capture watchdog with the loop on, and an iteration

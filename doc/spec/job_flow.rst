@@ -591,10 +591,15 @@ Collisions
    * - FORCE against a beam in a job, COLLECTING or SOLVING
      - refused, since ``adapt_store_job_idle`` is low or the beam is not on trial
    * - FORCE of a beam on trial executed in the store in clock x-1, x or x+1, where x is the
-       clock in which the control decides a timer or cleanup Rollback of that beam
+       expiry clock of its trial timer and the control has no op in flight, so the timer's
+       Rollback is decided in x
      - the FORCE is accepted, since ``adapt_store_job_idle`` is still high, and the control
        follows it. The Rollback is then refused, the beam stays IDLE as the FORCE left it, and
-       ``TRIAL_TIMEOUT_COUNT`` and ``LOOP_TIMEOUT`` are unchanged
+       ``TRIAL_TIMEOUT_COUNT`` and ``LOOP_TIMEOUT`` are unchanged. A FORCE executed while a
+       cleanup or timer op is in flight (x+2 to the clock after its answer) is refused. A
+       cleanup Rollback decided right after the answer of the cleanup's Free in A finds the
+       flag low until A+1 and from its decision clock plus 2, so only a FORCE in that clock
+       plus 1 is accepted beside it
    * - FORCE executed in the store in clock T, the take of a trial capture of that beam
      - the control classifies the capture before it follows the FORCE, and the capture is
        discarded at its decision (a rollback has also changed the generation)

@@ -298,7 +298,9 @@ one clock and at most ``WinMaxLatency`` = 256 clocks after the request. Every wi
 keep to this bound, which covers a slot write that waits behind two preloads, so an access
 completes within 257 wait states. A request to a chain window of a disabled chain may first wait
 for the adaptation control to end its work on that chain's store. That wait (adaptation control
-section) is part of the same bound and never lasts for a measurement. The bank registers the answer, and on the following clock ``err`` becomes
+section) is part of the same bound and never lasts for a measurement. Otherwise the chain's
+beam store receives the request in S+1 itself, so a REMAP or FORCE whose setup cycle is S
+executes in S+2 (beam store section) and completes in S+4. The bank registers the answer, and on the following clock ``err`` becomes
 ``pslverr`` and ``rdata`` becomes ``prdata`` (``prdata`` stays zero for a write). Because APB
 holds the bus until ``pready``, there is never more than one window access outstanding, and a
 unit never sees a second request before it has answered the first.
