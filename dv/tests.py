@@ -219,8 +219,14 @@ REFUSAL_CASES = ["loop_maptrial_refused", "loop_compile_refused",
 KILL_CASES = ["loop_kill_open_abort", "loop_kill_reopen_disable", "loop_kill_maptrial_loop_off",
               "loop_kill_drop_abort", "loop_kill_open_held", "loop_kill_maptrial_held",
               "loop_kill_timeout_held", "loop_kill_accept_decision", "loop_kill_rollback_decision"]
+# Refused accesses and requests that meet on one slot, register or job, from their own
+# case generator
+ERROR_CASES = ["cfr_pulse_gate", "window_align", "commit_streaming", "beam_start_wrap",
+               "remap_preload", "adapt_release_edge", "adapt_weight_take",
+               "loop_busy_held_reserve", "loop_force_held_rollback", "loop_refused_tracking"]
 for _generator, _cases in (("gen_refusal_case.py", REFUSAL_CASES),
-                           ("gen_kill_cases.py", KILL_CASES)):
+                           ("gen_kill_cases.py", KILL_CASES),
+                           ("gen_error_cases.py", ERROR_CASES)):
     for _case in _cases:
         TESTS.append(
             Test(f"top_small_{_case}",
