@@ -613,6 +613,63 @@ def loop_refused_tracking(gen):
     sc.finish()
 
 
+# Capture requests that the control declines while an iteration is open or solving
+
+class DecliningScenario(gen_cases.LoopScenario):
+    """A loop scenario whose dwells may carry a capture request that the control declines, so
+    it takes no capture slot and has no job."""
+
+    def __init__(self, *args, **kwargs):
+        super().__init__(*args, **kwargs)
+        self.declined = 0
+
+    def reject(self, win, fault):
+        if fault == "declined":
+            self.declined += 1
+        else:
+            super().reject(win, fault)
+
+
+def loop_request_decline(gen):
+    name = "loop_request_decline"
+    c = gen.capture_chain(2)
+    beam, other, outsider = 1, 2, 4
+    spacer = gen_cases.LOOP_SPACER
+    cfg = gen.loop_config(captures=2, adapt_enable={(c, beam), (c, other), (c, spacer)})
+    sc = DecliningScenario(gen, name, "capture requests while beam 1's iteration is open: one "
+                           "of adapting beam 2 is declined at the request and one of beam 4, "
+                           "which does not adapt, is served and measured only; while beam 1 "
+                           "is SOLVING its own request and beam 2's are declined", 1809, cfg,
+                           [beam, other, outsider], 125000, 1)
+    sc.begin()
+    case, control = sc.case, sc.control
+    jobs = sc.part([dict(beam=beam), dict(beam=other, fault="declined"), dict(beam=outsider)])
+    assert [o.kind for _, _, o in jobs] == [adapt_ctrl.COLLECTED, adapt_ctrl.NOT_ADAPTED], jobs
+    (_, kept, _) = jobs[1]
+    case.op(f"poll {adapt.result_reg(1, adapt.RES_STATUS):05X} {adapt.RES_VALID:08X} "
+            f"{adapt.RES_VALID:08X}", "beam 4 measured after beam 1's job")
+    sc.results(1, kept, "beam 4, measured only")
+    gen.slot_status(case, 1, CAPTURE_STATE_COMPLETE, 0, False, "left for firmware")
+    case.rd(regmap.CAP_DECLINE_COUNT, 1, comment="beam 2 declined at its request")
+    case.wr(regmap.CAP_RELEASE, 2, "firmware releases beam 4's capture")
+    sc.check([beam, other, outsider], "iteration of beam 1 open with one capture")
+
+    # beam 1 joins, and its next request comes after its decision, when it is SOLVING
+    jobs = sc.part([dict(beam=beam, gap=44000), dict(beam=beam, fault="declined", gap=4000),
+                    dict(beam=other, fault="declined")])
+    assert [o.kind for _, _, o in jobs] == [adapt_ctrl.ON_TRIAL], jobs
+    assert sc.position < 2 * len(sc.x[0]), "every request of the part lies inside the feed"
+    sc.wait_beam(beam, "on trial")
+    case.rd(regmap.CAP_DECLINE_COUNT, sc.declined, comment="three requests declined")
+    case.rd(regmap.CAP_COMPLETE_COUNT, 3, comment="beam 1 twice and beam 4")
+    case.rd(regmap.IRQ_STATUS, 1 << regmap.IRQ_CAP_DECLINE, 1 << regmap.IRQ_CAP_DECLINE,
+            "CAP_DECLINE set")
+    sc.check([beam, other, outsider], "beam 1 on trial, no capture discarded or declined at "
+             "dequeue")
+    sc.readback(jobs[0][2].target, "trial")
+    sc.finish()
+
+
 CASES = {"cfr_pulse_gate": cfr_pulse_gate,
          "commit_streaming": commit_streaming,
          "beam_start_wrap": beam_start_wrap,
@@ -622,7 +679,8 @@ CASES = {"cfr_pulse_gate": cfr_pulse_gate,
          "adapt_weight_take": adapt_weight_take,
          "loop_busy_held_reserve": loop_busy_held_reserve,
          "loop_force_held_rollback": loop_force_held_rollback,
-         "loop_refused_tracking": loop_refused_tracking}
+         "loop_refused_tracking": loop_refused_tracking,
+         "loop_request_decline": loop_request_decline}
 
 
 def main():
