@@ -288,6 +288,83 @@ Adaptation loop
      - reset inside register and window transfers
      -
 
+Refusals and collisions
+-----------------------
+
+The cases below come from ``dv/model/gen_error_cases.py`` and run in the small build only
+(tests ``top_small_<case>``). Each one places a refused access, or two requests that meet on one
+slot, register or job, where the specification gives the outcome, and checks it at the ports
+and registers. The loop cases hold a control op at the store port with the testbench's ``hold``
+operation, and the ``adapt_`` cases place their writes against the engine's unit pulses with
+``wrat`` and check the pulse spacing they rely on with ``evat``. Expected figures, compiled sets
+and DAC beats come from the reference model, and the refusals from the register map.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Case
+     - Stimulus and expected outcome
+   * - ``cfr_pulse_gate``
+     - pulse reads and writes against ``CFR_CTRL``: a shadow with stage 1 set and not committed
+       leaves the window open, the active copy with stage 1 or stage 0 alone closes it (taps 10,
+       126 and 127 refused, chain disabled or enabled), a shadow cleared and not committed keeps
+       it closed, and every refused write leaves the taps as they were
+   * - ``window_align``
+     - unaligned addresses: the bank ignores bits 1:0 (``SCRATCH``, ``IRQ_ENABLE``), while the
+       beam registers, the slot window, the capture and adaptation registers and the equalizer,
+       filter and weight windows refuse them, and a refused REMAP, slot, ``CAP_WATCHDOG``,
+       ``ADAPT_COUNT``, ``LOOP_CTRL``, tap, coefficient or weight write changes nothing
+   * - ``commit_streaming``
+     - branch delays and then DPD bypass committed while samples flow under input gaps and DAC
+       backpressure; the output switches from the model's run with the old settings to the run
+       with the new ones on one sample, so every branch takes the new delays together
+   * - ``beam_start_wrap``
+     - starts of 2^24 + 301, 2^32 + 301 and 2^47 + 301 never switch after a switch at 301, a
+       start of 2^48 - 700 has passed and switches late within the late bound, and a first
+       command 2^47 + 1000 ahead of sample 0 has passed and switches late on the first beat,
+       with the chain disabled between the schedules; ``SWITCH_COUNT``, ``LATE_COUNT`` and
+       ``STATUS`` after each
+   * - ``remap_preload``
+     - REMAP of beam 0 to a spare while the preload reads slot 0: slot 0 reads FREE and locked, a
+       REMAP to it is refused, a slot write to its entry 63 waits for the preload and is then
+       taken, the switch uses the latched slot 0 and the next dwell of beam 0 the spare (DAC
+       beats from the model); then a chain disable in the middle of a preload releases the lock
+       at once and leaves the chain in TX off with ``s_axis_beam_tready`` low
+   * - ``adapt_release_edge``
+     - a firmware release that arrives in R-1 of a measurement is checked in R, while the slot
+       is busy, and has no effect, and one that arrives in R is checked in R+1 and releases the
+       slot, whose results stay valid; equalizer taps and channel-filter coefficients written
+       during the first measurement are used from the second capture on (results of both from
+       the model)
+   * - ``adapt_weight_take``
+     - a capture completes while the one before it is measured and is taken in R+1; a weight
+       written so that it arrives in that take clock T is used by the capture, and one that
+       arrives in T+1, the clock in which the engine reads its weight, only by the next one
+   * - ``loop_busy_held_reserve``
+     - the Reserve of an opening capture held at the store port: the beam reads IDLE and busy,
+       ``LOOP_STATUS`` shows a job and no iteration, a REMAP of the beam is refused, a REMAP of
+       an idle beam to the lowest spare is taken, and the Reserve then takes the slot that REMAP
+       freed, where the set is compiled and goes on trial (read back bit for bit)
+   * - ``loop_trials_timeout_together``
+     - two trials in both spares and a ``LOOP_TRIAL_TIMEOUT`` below both counts, so both timers
+       expire on one clock; both roll back and count, and the next iteration takes the lowest
+       spare
+   * - ``loop_force_held_rollback``
+     - the Rollback of an expired trial held at the store port, with no job in flight: FORCE
+       accept and FORCE rollback of the beam are refused, and the Rollback then executes and is
+       counted as the timer's
+   * - ``loop_refused_tracking``
+     - REMAP and FORCE writes of an IDLE beam that the store refuses (a MAPPED slot, a slot or
+       beam id past the build, an unaligned address, no trial) leave the control's generation
+       alone, so the next capture of the beam is used; after a FORCE rollback the next capture
+       is used as well
+   * - ``loop_request_decline``
+     - while beam 1's iteration is open a request of adapting beam 2 is declined at the request
+       and one of beam 4, which does not adapt, is served and measured only; while beam 1 is
+       SOLVING its own request and beam 2's are declined, and ``CAP_DECLINE_COUNT`` counts all
+       three
+
 Cover points
 ------------
 

@@ -276,6 +276,10 @@ def beam_start_wrap(gen):
     case.rd(regmap.chain_reg(c, regmap.SWITCH_COUNT), len(starts) + 2, comment="one switch a "
             "schedule and the two late ones")
     case.rd(regmap.chain_reg(c, regmap.LATE_COUNT), 2, comment="the passed starts only")
+    case.wr(regmap.COUNTER_CLEAR, 1, "every counter of the chain")
+    for offset in (regmap.SWITCH_COUNT, regmap.LATE_COUNT, regmap.INVALID_COUNT,
+                   regmap.CFR_DROP0_COUNT, regmap.CFR_DROP1_COUNT, regmap.DPD_SAT_COUNT):
+        case.rd(regmap.chain_reg(c, offset), 0, comment="cleared")
     case.rd(regmap.IRQ_STATUS, 1 << regmap.IRQ_LATE, 1 << regmap.IRQ_LATE, "LATE set")
     gen.save(case, {"starts": starts})
 
@@ -534,6 +538,41 @@ def loop_busy_held_reserve(gen):
     sc.finish()
 
 
+# Both trial timers of a chain expiring on one clock
+
+def loop_trials_timeout_together(gen):
+    name = "loop_trials_timeout_together"
+    a, b = 1, 2
+    sc = gen.loop_scenario(name, "two beams on trial in both spares, never scheduled again, and "
+                           "a LOOP_TRIAL_TIMEOUT below both counts, so both timers expire on one "
+                           "clock: both trials roll back, in beam order, and both spares serve "
+                           "again", 1810, gen.loop_config(), [a, b], 62000)
+    sc.begin()
+    case, c, control = sc.case, sc.c, sc.control
+    first, second = gen.loop_spare(0), gen.loop_spare(1)
+    (_, _, outcome), = sc.part([dict(beam=a)])
+    assert outcome.kind == adapt_ctrl.ON_TRIAL and outcome.target == first
+    sc.wait_beam(a, "first spare")
+    (_, _, outcome), = sc.part([dict(beam=b)])
+    assert outcome.kind == adapt_ctrl.ON_TRIAL and outcome.target == second
+    sc.wait_beam(b, "second spare")
+    sc.check([a, b], "both spares on trial")
+    case.wr(adapt_ctrl.LOOP_TRIAL_TIMEOUT, 256, "below the clocks both trials have waited")
+    control.trial_timeout(c, a)
+    control.trial_timeout(c, b)
+    sc.wait_counter("TRIAL_TIMEOUT_COUNT", "both trials time out")
+    case.op(f"poll {adapt_ctrl.beam_state_address(c, b):05X} 00000000 00000003",
+            "the second rollback done")
+    sc.check([a, b], "both rolled back by their timers")
+    case.wr(adapt_ctrl.LOOP_TRIAL_TIMEOUT, adapt_ctrl.TIMEOUT_RESET)
+    (_, measurement, outcome), = sc.part([dict(beam=b)])
+    assert outcome.kind == adapt_ctrl.ON_TRIAL and outcome.target == first
+    sc.wait_beam(b, "the next iteration takes the lowest spare")
+    sc.check([a, b], "on trial again")
+    sc.readback(outcome.target, "after_timeouts")
+    sc.finish()
+
+
 # FORCE while the Rollback of an expired trial waits at the store port
 
 def loop_force_held_rollback(gen):
@@ -678,6 +717,7 @@ CASES = {"cfr_pulse_gate": cfr_pulse_gate,
          "adapt_release_edge": adapt_release_edge,
          "adapt_weight_take": adapt_weight_take,
          "loop_busy_held_reserve": loop_busy_held_reserve,
+         "loop_trials_timeout_together": loop_trials_timeout_together,
          "loop_force_held_rollback": loop_force_held_rollback,
          "loop_refused_tracking": loop_refused_tracking,
          "loop_request_decline": loop_request_decline}
