@@ -350,6 +350,11 @@ and DAC beats come from the reference model, and the refusals from the register 
      - two trials in both spares and a ``LOOP_TRIAL_TIMEOUT`` below both counts, so both timers
        expire on one clock; both roll back and count, and the next iteration takes the lowest
        spare
+   * - ``loop_off_trial``
+     - ``LOOP_CTRL.ENABLE`` cleared with a beam on trial and no job: the cleanup rolls the
+       trial back and counts nothing, a capture with the loop off is measured only and stays
+       for firmware, and with the loop on again the next capture opens an iteration in the
+       first spare
    * - ``loop_force_held_rollback``
      - the Rollback of an expired trial held at the store port, with no job in flight: FORCE
        accept and FORCE rollback of the beam are refused, and the Rollback then executes and is

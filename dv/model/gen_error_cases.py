@@ -573,6 +573,47 @@ def loop_trials_timeout_together(gen):
     sc.finish()
 
 
+# Loop disable with a beam on trial and no job, and a capture while the loop is off
+
+def loop_off_trial(gen):
+    name = "loop_off_trial"
+    beam = 1
+    sc = gen.loop_scenario(name, "LOOP_CTRL.ENABLE cleared with a beam on trial and no job: the "
+                           "cleanup rolls the trial back and counts nothing; a capture with the "
+                           "loop off is measured only and stays for firmware; with the loop on "
+                           "again the next capture opens an iteration in the lowest spare", 1811,
+                           gen.loop_config(), [beam], 48000)
+    sc.begin()
+    case, c, control = sc.case, sc.c, sc.control
+    (_, _, outcome), = sc.part([dict(beam=beam)])
+    assert outcome.kind == adapt_ctrl.ON_TRIAL
+    sc.wait_beam(beam, "on trial")
+    case.wr(adapt_ctrl.LOOP_CTRL, 0, "loop off with the trial and no job")
+    control.abort()
+    gen.loop_wait_cleanup(case)
+    sc.check([beam], "rolled back by the cleanup, nothing counted")
+
+    control.config.loop_enable = False
+    (_, kept, outcome), = sc.part([dict(beam=beam)])
+    assert outcome.kind == adapt_ctrl.NOT_ADAPTED, outcome.kind
+    case.op(f"poll {adapt.result_reg(0, adapt.RES_STATUS):05X} {adapt.RES_VALID:08X} "
+            f"{adapt.RES_VALID:08X}", "measured only")
+    sc.results(0, kept, "capture with the loop off")
+    gen.slot_status(case, 0, CAPTURE_STATE_COMPLETE, 0, False, "left for firmware")
+    sc.check([beam], "nothing opened while the loop is off")
+    case.wr(regmap.CAP_RELEASE, 1, "firmware release")
+    gen.slot_status(case, 0, CAPTURE_STATE_IDLE, 0, False)
+
+    control.config.loop_enable = True
+    case.wr(adapt_ctrl.LOOP_CTRL, adapt_ctrl.LOOP_CTRL_ENABLE, "loop on again")
+    (_, measurement, outcome), = sc.part([dict(beam=beam)])
+    assert outcome.kind == adapt_ctrl.ON_TRIAL and outcome.target == gen.loop_spare(0)
+    sc.wait_beam(beam, "on trial again in the first spare")
+    sc.check([beam], "second set on trial")
+    sc.readback(outcome.target, "after_loop_off")
+    sc.finish()
+
+
 # FORCE while the Rollback of an expired trial waits at the store port
 
 def loop_force_held_rollback(gen):
@@ -718,6 +759,7 @@ CASES = {"cfr_pulse_gate": cfr_pulse_gate,
          "adapt_weight_take": adapt_weight_take,
          "loop_busy_held_reserve": loop_busy_held_reserve,
          "loop_trials_timeout_together": loop_trials_timeout_together,
+         "loop_off_trial": loop_off_trial,
          "loop_force_held_rollback": loop_force_held_rollback,
          "loop_refused_tracking": loop_refused_tracking,
          "loop_request_decline": loop_request_decline}
