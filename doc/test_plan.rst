@@ -346,6 +346,11 @@ and DAC beats come from the reference model, and the refusals from the register 
        ``LOOP_STATUS`` shows a job and no iteration, a REMAP of the beam is refused, a REMAP of
        an idle beam to the lowest spare is taken, and the Reserve then takes the slot that REMAP
        freed, where the set is compiled and goes on trial (read back bit for bit)
+   * - ``loop_compile_window_traffic``
+     - from the compile start on, back-to-back slot window writes to the FREE spare and reads of
+       the beam's source slot share the slot RAM with the compiler for most of the compile;
+       every read returns the source word, the spare keeps the last write of each word, and the
+       compiled TARGET slot matches the model bit for bit
    * - ``loop_trials_timeout_together``
      - two trials in both spares and a ``LOOP_TRIAL_TIMEOUT`` below both counts, so both timers
        expire on one clock; both roll back and count, and the next iteration takes the lowest

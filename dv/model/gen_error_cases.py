@@ -538,6 +538,46 @@ def loop_busy_held_reserve(gen):
     sc.finish()
 
 
+# Window slot traffic on the chain's slot RAM while the compiler reads and writes it
+
+def loop_compile_window_traffic(gen):
+    name = "loop_compile_window_traffic"
+    beam = 1
+    sc = gen.loop_scenario(name, "slot window writes to the FREE spare and reads of the beam's "
+                           "source slot, back to back from the compile start on, while the "
+                           "compiler reads the source and writes the TARGET slot: every read "
+                           "returns the source words and the compiled set matches the model bit "
+                           "for bit", 1812, gen.loop_config(), [beam], 34000)
+    sc.begin()
+    case, c, control = sc.case, sc.c, sc.control
+    store = control.stores[c]
+    source = adapt_ctrl.window_words(store.contents[store.map[beam]])
+    free = gen.loop_spare(1)
+    rng = np.random.default_rng(1812)
+    during = []
+    written = {}
+    for k in range(240):
+        entry, branch = int(rng.integers(64)), int(rng.integers(8))
+        address = regmap.slot_address(c, free, entry, branch)
+        word = int(rng.integers(1 << 32))
+        written[address] = word
+        if k == 0:
+            during.append(f"wrat compile 2 {address:05X} {word:08X}  # from the compile start")
+        else:
+            during.append(f"wr {address:05X} {word:08X}")
+        entry, branch = int(rng.integers(64)), int(rng.integers(8))
+        during.append(f"rd {regmap.slot_address(c, store.map[beam], entry, branch):05X} "
+                      f"{source[entry * 8 + branch]:08X} FFFFFFFF")
+    (_, measurement, outcome), = sc.part([dict(beam=beam, during=during)])
+    assert outcome.kind == adapt_ctrl.ON_TRIAL and outcome.target == gen.loop_spare(0)
+    sc.wait_beam(beam, "on trial")
+    for address, word in written.items():
+        case.rd(address, word, comment="the spare keeps the window's last write")
+    sc.check([beam], "on trial after the traffic")
+    sc.readback(outcome.target, "compiled")
+    sc.finish()
+
+
 # Both trial timers of a chain expiring on one clock
 
 def loop_trials_timeout_together(gen):
@@ -758,6 +798,7 @@ CASES = {"cfr_pulse_gate": cfr_pulse_gate,
          "adapt_release_edge": adapt_release_edge,
          "adapt_weight_take": adapt_weight_take,
          "loop_busy_held_reserve": loop_busy_held_reserve,
+         "loop_compile_window_traffic": loop_compile_window_traffic,
          "loop_trials_timeout_together": loop_trials_timeout_together,
          "loop_off_trial": loop_off_trial,
          "loop_force_held_rollback": loop_force_held_rollback,
