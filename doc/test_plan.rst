@@ -314,7 +314,9 @@ and DAC beats come from the reference model, and the refusals from the register 
      - unaligned addresses: the bank ignores bits 1:0 (``SCRATCH``, ``IRQ_ENABLE``), while the
        beam registers, the slot window, the capture and adaptation registers and the equalizer,
        filter and weight windows refuse them, and a refused REMAP, slot, ``CAP_WATCHDOG``,
-       ``ADAPT_COUNT``, ``LOOP_CTRL``, tap, coefficient or weight write changes nothing
+       ``ADAPT_COUNT``, ``LOOP_CTRL``, tap, coefficient or weight write changes nothing;
+       ``LOOP_BEAM_ENABLE`` of chains 1 to 3 is refused and that of chain 0 keeps only the
+       build's 8 beam bits
    * - ``commit_streaming``
      - branch delays and then DPD bypass committed while samples flow under input gaps and DAC
        backpressure; the output switches from the model's run with the old settings to the run
@@ -360,6 +362,10 @@ and DAC beats come from the reference model, and the refusals from the register 
        trial back and counts nothing, a capture with the loop off is measured only and stays
        for firmware, and with the loop on again the next capture opens an iteration in the
        first spare
+   * - ``loop_force_counted``
+     - two-capture trials with one capture counted (``BEAM_STATE`` k = 1 and the record's sums
+       from the model): FORCE accept and, on the next set, FORCE rollback each clear the record,
+       and the trial in between counts its own capture from zero
    * - ``loop_force_held_rollback``
      - the Rollback of an expired trial held at the store port, with no job in flight: FORCE
        accept and FORCE rollback of the beam are refused, and the Rollback then executes and is

@@ -97,7 +97,8 @@ def cfr_pulse_gate(gen):
 
 def window_align(gen):
     case = Case("window_align", gen.build, "unaligned addresses reach the register in the bank "
-                "and are refused by every window, a refused write changing nothing")
+                "and are refused by every window, a refused write changing nothing, and the "
+                "beam enables of chains and beams the build lacks")
     c = 0
     case.wr(regmap.SCRATCH + 3, 0x12345678, "bits 1:0 ignored in the bank")
     case.rd(regmap.SCRATCH, 0x12345678)
@@ -146,6 +147,17 @@ def window_align(gen):
     case.wr(weight, 0x00004000)
     case.op(f"wrerr {weight + 2:05X} 00001000", "weight, unaligned")
     case.rd(weight, 0x00004000, comment="unchanged")
+
+    # beam enables of chains the build lacks, and bits of beams it lacks
+    beams = gen.build.beams
+    for chain_id in range(gen.build.chains, 4):
+        address = adapt_ctrl.loop_beam_enable(chain_id)
+        case.op(f"rderr {address:05X}", f"no chain {chain_id}")
+        case.op(f"wrerr {address:05X} 0000FFFF")
+    enable = adapt_ctrl.loop_beam_enable(c)
+    case.wr(enable, 0xFFFFFFFF, "every bit")
+    case.rd(enable, (1 << beams) - 1, comment="only the beams of the build")
+    case.wr(enable, 0)
     gen.save(case)
 
 
@@ -654,6 +666,45 @@ def loop_off_trial(gen):
     sc.finish()
 
 
+# FORCE between the captures of a two-capture trial
+
+def loop_force_counted(gen):
+    name = "loop_force_counted"
+    beam = 1
+    cfg = gen.loop_config(trial_captures=2, tolerance=0x1000)
+    sc = gen.loop_scenario(name, "FORCE accept and FORCE rollback of two-capture trials that "
+                           "have counted one capture: each frees the record with its count and "
+                           "sums, and the next trial counts its own capture from zero", 1813,
+                           cfg, [beam], 90000)
+    sc.begin()
+    case, c, control = sc.case, sc.c, sc.control
+    force = regmap.beam_reg(c, regmap.FORCE)
+
+    (_, _, outcome), = sc.part([dict(beam=beam)])
+    assert outcome.kind == adapt_ctrl.ON_TRIAL
+    sc.wait_beam(beam, "first set on trial")
+    (_, _, outcome), = sc.part([dict(beam=beam)])
+    assert outcome.kind == adapt_ctrl.COUNTED
+    sc.wait_counted(beam, "one capture counted")
+    sc.check([beam], "one of two trial captures counted")
+    case.wr(force, beam | TRIAL_ON, "FORCE accept between the captures")
+    assert control.force(c, beam, True)
+    sc.check([beam], "accepted by firmware, record cleared")
+
+    (_, _, outcome), = sc.part([dict(beam=beam)])
+    assert outcome.kind == adapt_ctrl.ON_TRIAL, outcome.kind
+    sc.wait_beam(beam, "second set on trial")
+    (_, _, outcome), = sc.part([dict(beam=beam)])
+    assert outcome.kind == adapt_ctrl.COUNTED
+    sc.wait_counted(beam, "one capture counted from zero")
+    sc.check([beam], "the new record holds this capture only")
+    case.wr(force, beam, "FORCE rollback between the captures")
+    assert control.force(c, beam, False)
+    sc.check([beam], "rolled back by firmware, record cleared")
+    case.op(f"wrerr {force:05X} {beam | TRIAL_ON:08X}", "no trial left")
+    sc.finish()
+
+
 # FORCE while the Rollback of an expired trial waits at the store port
 
 def loop_force_held_rollback(gen):
@@ -801,6 +852,7 @@ CASES = {"cfr_pulse_gate": cfr_pulse_gate,
          "loop_compile_window_traffic": loop_compile_window_traffic,
          "loop_trials_timeout_together": loop_trials_timeout_together,
          "loop_off_trial": loop_off_trial,
+         "loop_force_counted": loop_force_counted,
          "loop_force_held_rollback": loop_force_held_rollback,
          "loop_refused_tracking": loop_refused_tracking,
          "loop_request_decline": loop_request_decline}
