@@ -366,6 +366,10 @@ and DAC beats come from the reference model, and the refusals from the register 
      - two-capture trials with one capture counted (``BEAM_STATE`` k = 1 and the record's sums
        from the model): FORCE accept and, on the next set, FORCE rollback each clear the record,
        and the trial in between counts its own capture from zero
+   * - ``loop_margin_clock``
+     - a ``LOOP_MARGIN`` that would roll a better set back, written so that it arrives in R of
+       the trial capture (``wrat qlast 25``), is not used and the set is accepted; on the next
+       set such a margin arriving in R-1 is used and the set rolls back
    * - ``loop_force_held_rollback``
      - the Rollback of an expired trial held at the store port, with no job in flight: FORCE
        accept and FORCE rollback of the beam are refused, and the Rollback then executes and is

@@ -666,6 +666,59 @@ def loop_off_trial(gen):
     sc.finish()
 
 
+# LOOP_MARGIN written against the trial decision, in R-1 and in R
+
+def loop_margin_clock(gen):
+    name = "loop_margin_clock"
+    beam = 1
+    cfg = gen.loop_config(tolerance=0x1000)
+    sc = gen.loop_scenario(name, "LOOP_MARGIN written so that it arrives in R, the clock whose "
+                           "value the trial decision takes, is not used and the better set is "
+                           "accepted; written to arrive in R-1 it is used and the next set rolls "
+                           "back", 1814, cfg, [beam], 62000)
+    sc.begin()
+    case, c, control = sc.case, sc.c, sc.control
+
+    def flip(during, offset, used):
+        """A before_job hook that writes the margin that would turn the acceptance of the trial
+        capture into a rollback, offset clocks after its last beat into the quality monitor."""
+        def hook(measurement):
+            _, record = control.record_of(c, beam)
+            assert record is not None and record.counted == 0
+            total = measurement.quality.nmse - control.reference[(c, beam, sc.port)][0]
+            assert total < 0, f"{name}: the set is not better ({total})"
+            value = 1 - total
+            if used:
+                control.config.margin = value
+            during.append(f"wrat qlast {offset} {adapt_ctrl.LOOP_MARGIN:05X} {value:08X}  "
+                          f"# margin {value} against the sum {total}")
+            during.append(f"evat quality {QUALITY_LAST_TO_DONE}")
+            sc.meta.setdefault("margins", []).append((total, value, used))
+        return hook
+
+    (_, _, outcome), = sc.part([dict(beam=beam)])
+    assert outcome.kind == adapt_ctrl.ON_TRIAL
+    sc.wait_beam(beam, "first set on trial")
+    late = []
+    (_, _, outcome), = sc.part([dict(beam=beam, during=late,
+                                     before_job=flip(late, QUALITY_LAST_TO_DONE, False))])
+    assert outcome.kind == adapt_ctrl.ACCEPTED, outcome.kind
+    sc.wait_counter("ACCEPT_COUNT", "accepted with the margin of clock R")
+    case.wr(adapt_ctrl.LOOP_MARGIN, 0, "margin 0 again")
+    sc.check([beam], "accepted, the next iteration open")
+
+    (_, _, outcome), = sc.part([dict(beam=beam)])
+    assert outcome.kind == adapt_ctrl.ON_TRIAL
+    sc.wait_beam(beam, "second set on trial")
+    early = []
+    (_, _, outcome), = sc.part([dict(beam=beam, during=early,
+                                     before_job=flip(early, QUALITY_LAST_TO_DONE - 1, True))])
+    assert outcome.kind == adapt_ctrl.ROLLED_BACK, outcome.kind
+    sc.wait_counter("ROLLBACK_COUNT", "rolled back by the margin written in R-1")
+    sc.check([beam], "rolled back")
+    sc.finish()
+
+
 # FORCE between the captures of a two-capture trial
 
 def loop_force_counted(gen):
@@ -853,6 +906,7 @@ CASES = {"cfr_pulse_gate": cfr_pulse_gate,
          "loop_trials_timeout_together": loop_trials_timeout_together,
          "loop_off_trial": loop_off_trial,
          "loop_force_counted": loop_force_counted,
+         "loop_margin_clock": loop_margin_clock,
          "loop_force_held_rollback": loop_force_held_rollback,
          "loop_refused_tracking": loop_refused_tracking,
          "loop_request_decline": loop_request_decline}
