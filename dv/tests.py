@@ -225,8 +225,8 @@ ERROR_CASES = ["cfr_pulse_gate", "window_align", "commit_streaming", "beam_start
                "remap_preload", "adapt_release_edge", "adapt_weight_take",
                "loop_busy_held_reserve", "loop_compile_window_traffic",
                "loop_trials_timeout_together", "loop_off_trial", "loop_force_counted",
-               "loop_margin_clock",
-               "loop_force_held_rollback", "loop_refused_tracking", "loop_request_decline"]
+               "loop_margin_clock", "loop_force_held_rollback", "loop_refused_tracking",
+               "loop_request_decline"]
 for _generator, _cases in (("gen_refusal_case.py", REFUSAL_CASES),
                            ("gen_kill_cases.py", KILL_CASES),
                            ("gen_error_cases.py", ERROR_CASES)):
