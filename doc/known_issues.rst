@@ -318,6 +318,20 @@ tests as known failures without failing the run.
        other branches, so the Q2.14 format has range where the signal is. With the held
        compile the design's loop of the small build (``make closed-loop``) counted no
        saturated compile in its 12 compiles.
+   * - counter saturation
+     - weakness
+     - The register bank's 32-bit counters are driven to ``0xFFFFFFFF`` in ``unit_regs``, but no
+       test saturates the capture engine's 32-bit counters or the adaptation control's 16-bit
+       counters. They would need 2^32 capture events or 65,535 loop events, far more than a test
+       can run, and the capture engine's unit testbench and the top-level testbench have no way
+       to preset a counter.
+   * - REMAP rule of the reference model
+     - weakness
+     - ``Control.remap`` of ``dv/model/lbg_model/adapt_ctrl.py`` judges a REMAP against the beam
+       state alone. The beam store section also refuses a REMAP of a beam whose capture a job
+       holds, which the model cannot see because it runs a job in one step. Every case asks it
+       between jobs only, and ``loop_busy_held_reserve`` writes the refusal inside a job from
+       the beam store section.
    * - solver regularization margin
      - weakness
      - At a regularization of 1e-8 of the order-1 diagonal the binary32 solve fails a pivot in

@@ -348,6 +348,11 @@ and DAC beats come from the reference model, and the refusals from the register 
        ``LOOP_STATUS`` shows a job and no iteration, a REMAP of the beam is refused, a REMAP of
        an idle beam to the lowest spare is taken, and the Reserve then takes the slot that REMAP
        freed, where the set is compiled and goes on trial (read back bit for bit)
+   * - ``loop_accept_remap_held``
+     - a trial accepted by its capture, and the Reserve behind the Accept held at the store
+       port: the predecessor reads FREE, the beam IDLE with its reference still valid, and a
+       REMAP maps an idle beam to the freed predecessor, so the Reserve takes the slot that
+       REMAP freed, where the next set is compiled (read back bit for bit) and goes on trial
    * - ``loop_compile_window_traffic``
      - from the compile start on, back-to-back slot window writes to the FREE spare and reads of
        the beam's source slot share the slot RAM with the compiler for most of the compile;

@@ -223,7 +223,7 @@ KILL_CASES = ["loop_kill_open_abort", "loop_kill_reopen_disable", "loop_kill_map
 # case generator
 ERROR_CASES = ["cfr_pulse_gate", "window_align", "commit_streaming", "beam_start_wrap",
                "remap_preload", "adapt_release_edge", "adapt_weight_take",
-               "loop_busy_held_reserve", "loop_compile_window_traffic",
+               "loop_busy_held_reserve", "loop_accept_remap_held", "loop_compile_window_traffic",
                "loop_trials_timeout_together", "loop_off_trial", "loop_force_counted",
                "loop_margin_clock", "loop_force_held_rollback", "loop_refused_tracking",
                "loop_request_decline"]

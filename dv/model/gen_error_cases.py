@@ -590,6 +590,60 @@ def loop_compile_window_traffic(gen):
     sc.finish()
 
 
+# A REMAP to the predecessor that an acceptance freed, before the Reserve behind it
+
+def loop_accept_remap_held(gen):
+    name = "loop_accept_remap_held"
+    beam = 1
+    other = 5
+    sc = gen.loop_scenario(name, "a trial accepted by its capture, and the Reserve behind the "
+                           "Accept held at the store port while a REMAP maps an idle beam to "
+                           "the freed predecessor: the Reserve takes the slot that REMAP freed, "
+                           "and the next set is compiled there", 1815,
+                           gen.loop_config(tolerance=0x1000), [beam], 48000)
+    sc.begin()
+    case, c, control = sc.case, sc.c, sc.control
+    store = control.stores[c]
+    remap = regmap.beam_reg(c, regmap.REMAP)
+    (_, _, outcome), = sc.part([dict(beam=beam)])
+    assert outcome.kind == adapt_ctrl.ON_TRIAL
+    sc.wait_beam(beam, "first set on trial")
+    predecessor = store.predecessor[beam]
+
+    # the model takes the REMAP between the Accept and the Reserve of the job
+    accept = store.accept
+
+    def accept_then_remap(trial_beam):
+        accept(trial_beam)
+        assert store.remap_allowed(other, predecessor, busy=False)
+        store.remap(other, predecessor)
+        store.accept = accept
+    store.accept = accept_then_remap
+
+    case.op(f"hold {c} reserve 40", "the store port holds the Reserve behind the Accept")
+    valid = 1 << (4 + sc.port)
+    during = [f"waithold {c}",
+              f"rd {regmap.beam_reg(c, regmap.SLOT_STATE + 4 * predecessor):05X} "
+              f"{SLOT_STATE_FREE:08X} 00000007  # freed by the Accept",
+              f"wr {remap:05X} {remap_word(other, predecessor):08X}  # beam 5 takes the freed "
+              "predecessor",
+              f"rd {adapt_ctrl.beam_state_address(c, beam):05X} {valid:08X} {valid | 3:08X}  "
+              "# IDLE until the Reserve's answer, which clears the valid bits",
+              f"holding {c} 1"]
+    (_, _, outcome), = sc.part([dict(beam=beam, during=during)])
+    assert outcome.kind == adapt_ctrl.ACCEPTED and outcome.target == other, outcome
+    case.op(f"held {c} 1")
+    sc.wait_counter("ACCEPT_COUNT", "accepted by judgment")
+    sc.wait_beam(beam, "collecting once the held Reserve is answered")
+    sc.check([beam, other], "beam 1 collecting on slot 5, beam 5 in the old predecessor")
+    (_, _, outcome), = sc.part([dict(beam=beam)])
+    assert outcome.kind == adapt_ctrl.ON_TRIAL and outcome.target == other, outcome
+    sc.wait_beam(beam, "second set on trial in slot 5")
+    sc.check([beam, other], "on trial again")
+    sc.readback(outcome.target, "second")
+    sc.finish()
+
+
 # Both trial timers of a chain expiring on one clock
 
 def loop_trials_timeout_together(gen):
@@ -903,6 +957,7 @@ CASES = {"cfr_pulse_gate": cfr_pulse_gate,
          "adapt_weight_take": adapt_weight_take,
          "loop_busy_held_reserve": loop_busy_held_reserve,
          "loop_compile_window_traffic": loop_compile_window_traffic,
+         "loop_accept_remap_held": loop_accept_remap_held,
          "loop_trials_timeout_together": loop_trials_timeout_together,
          "loop_off_trial": loop_off_trial,
          "loop_force_counted": loop_force_counted,
