@@ -148,7 +148,10 @@ tests as known failures without failing the run.
        ``loop_compile_refused_saturation``, which together took 289 s of CPU time built without
        coverage (``COVERAGE_FLAGS= python3 dv/run_tests.py -j 3`` with those tests selected). A
        clean ``.ci/run`` with them (267 tests) passed in 43 minutes on six shared cores, and the
-       two-core figure has not been measured again.
+       two-core figure has not been measured again. The 17 cases of
+       ``dv/model/gen_error_cases.py`` that came after it took 282 s of CPU time together, built
+       without coverage and run one at a time (``COVERAGE_FLAGS= python3 dv/run_tests.py -j 1``
+       with those tests selected), and ``.ci/run`` has not been run with them.
    * - layout
      - partly run
      - ``make pnr`` lays out the units of ``PNR_UNITS`` one by one (``doc/synthesis.rst`` gives

@@ -1,7 +1,6 @@
 #!/usr/bin/env python3
 """Generates the top-level cases of refused accesses and of requests that meet on one slot,
-register or job: the CFR pulse gate, unaligned window addresses, a remap during a preload, a
-firmware release against the end of a measurement and a REMAP while a Reserve waits."""
+register or job."""
 
 import sys
 from pathlib import Path
