@@ -222,9 +222,18 @@ KILL_CASES = ["loop_kill_open_abort", "loop_kill_reopen_disable", "loop_kill_map
               "loop_kill_timeout_held", "loop_kill_accept_decision", "loop_kill_rollback_decision"]
 FORCE_CASES = ["loop_force_timer_m1", "loop_force_timer", "loop_force_timer_p1",
                "loop_force_timer_p2"]
+# Refused accesses and requests that meet on one slot, register or job, from their own
+# case generator
+ERROR_CASES = ["cfr_pulse_gate", "window_align", "commit_streaming", "beam_start_wrap",
+               "remap_preload", "adapt_release_edge", "adapt_weight_take",
+               "loop_busy_held_reserve", "loop_accept_remap_held", "loop_compile_window_traffic",
+               "loop_trials_timeout_together", "loop_off_trial", "loop_force_counted",
+               "loop_margin_clock", "loop_force_held_rollback", "loop_refused_tracking",
+               "loop_request_decline"]
 for _generator, _cases in (("gen_refusal_case.py", REFUSAL_CASES),
                            ("gen_kill_cases.py", KILL_CASES),
-                           ("gen_force_cases.py", FORCE_CASES)):
+                           ("gen_force_cases.py", FORCE_CASES),
+                           ("gen_error_cases.py", ERROR_CASES)):
     for _case in _cases:
         TESTS.append(
             Test(f"top_small_{_case}",
