@@ -20,8 +20,11 @@ This table collects the cases seen at the ports and registers of the whole block
    * - write to a CFR pulse tap while either CFR stage of the chain is enabled
      - refused with ``pslverr``, nothing written
    * - slot write while the chain is enabled to a slot that is not FREE (a spare reserved as
-       TARGET included) or is locked by a preload
+       TARGET included)
      - refused with ``pslverr``, nothing written
+   * - slot write to a FREE slot that a running preload still reads (its beam was remapped)
+     - the write waits for the preload's reads and is judged in the clock of its RAM write,
+       when the lock has ended, so it is accepted
    * - ``REMAP`` to a spare that the adaptation engine has reserved
      - refused with ``pslverr``, because the spare is TARGET from its reservation on
    * - beam switch on the same clock as a remap or commit of that beam's mapping
