@@ -2388,26 +2388,31 @@ class Generator:
         case.rd(adapt.ACCUM_STATUS, 0, 0x3F, "accumulator cleared by the abort")
         sc.finish()
 
-    # a chain disabled and enabled again while the capture that opened an iteration is measured,
-    # which drops the iteration with the rest of the chain's work
-    def loop_disable_pulse(self):
-        a = 1
-        cfg = self.loop_config()
+    # a scenario whose chain is disabled while the capture that opened an iteration of the beam
+    # is measured, up to the disable
+    def loop_disable_measurement(self, name, description, seed, beam):
         spare = self.loop_spare(0)
-        sc = self.loop_scenario("loop_disable_pulse", "chain disabled and enabled again during "
-                                "the measurement of a capture that opened an iteration", 1434,
-                                cfg, [a], 20000)
+        sc = self.loop_scenario(name, description, seed, self.loop_config(), [beam], 20000)
         sc.begin()
-        case, c, control = sc.case, sc.c, sc.control
-        (win, measurement, outcome), = sc.part([dict(beam=a,
-                                                     kill=adapt_ctrl.KILL_MEASUREMENT)])
+        case, c = sc.case, sc.c
+        (_, _, outcome), = sc.part([dict(beam=beam, kill=adapt_ctrl.KILL_MEASUREMENT)])
         assert outcome.kind == adapt_ctrl.INTERRUPTED and outcome.target == spare
         latch = 1 << (adapt_ctrl.LOOP_STATUS_LATCH_SHIFT + c)
         case.op(f"drain {c}", "every beam of the part has left before the disable")
         case.rd(adapt_ctrl.LOOP_STATUS, 0x3, 0x3 | latch, "job in flight, iteration open, "
                 "no latch")
         case.wr(regmap.CHAIN_ENABLE, 0, "disable during the measurement")
-        control.disable(c)
+        sc.control.disable(c)
+        return sc, spare, latch
+
+    # a chain disabled and enabled again while the capture that opened an iteration is measured,
+    # which drops the iteration with the rest of the chain's work
+    def loop_disable_pulse(self):
+        a = 1
+        sc, spare, latch = self.loop_disable_measurement(
+            "loop_disable_pulse", "chain disabled and enabled again during the measurement of a "
+            "capture that opened an iteration", 1434, a)
+        case, c, control = sc.case, sc.c, sc.control
         case.wait(40)
         case.wr(regmap.CHAIN_ENABLE, 1 << c, "enable again while the job still measures")
         case.rd(adapt_ctrl.LOOP_STATUS, 0x1 | latch, 0x1 | latch,
@@ -2460,23 +2465,11 @@ class Generator:
     # job still measures
     def loop_disable_window(self):
         a = 1
-        cfg = self.loop_config()
-        spare = self.loop_spare(0)
-        sc = self.loop_scenario("loop_disable_window", "chain disabled during the measurement "
-                                "of a capture that opened an iteration, and its windows accessed "
-                                "before the measurement ends", 1436, cfg, [a], 20000)
-        sc.begin()
+        sc, spare, latch = self.loop_disable_measurement(
+            "loop_disable_window", "chain disabled during the measurement of a capture that "
+            "opened an iteration, and its windows accessed before the measurement ends", 1436, a)
         case, c, control = sc.case, sc.c, sc.control
         store = control.stores[c]
-        (win, measurement, outcome), = sc.part([dict(beam=a,
-                                                     kill=adapt_ctrl.KILL_MEASUREMENT)])
-        assert outcome.kind == adapt_ctrl.INTERRUPTED and outcome.target == spare
-        latch = 1 << (adapt_ctrl.LOOP_STATUS_LATCH_SHIFT + c)
-        case.op(f"drain {c}", "every beam of the part has left before the disable")
-        case.rd(adapt_ctrl.LOOP_STATUS, 0x3, 0x3 | latch, "job in flight, iteration open, "
-                "no latch")
-        case.wr(regmap.CHAIN_ENABLE, 0, "disable during the measurement")
-        control.disable(c)
         assert store.state[spare] == 0
         case.wr(regmap.slot_address(c, spare, 9, 2), 0x2468ACE1,
                 "slot write answered within the window bound")
