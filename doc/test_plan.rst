@@ -288,6 +288,16 @@ Adaptation loop
      - reset inside register and window transfers
      -
 
+Before ``dv/model/gen_cases.py`` writes a loop case, it checks that the control model's own run
+reaches every outcome of the control that the case names, such as a trial's decision, a timer
+expiry, a decline or discard, or the iteration and trial that an abort or a chain disable
+drops. A case whose stimulus has drifted to another outcome therefore fails at generation
+instead of passing without testing what it names. The script of the case then reads back the
+counters, beam states and slot states that show that outcome in the design. The capture
+rejections of ``loop_rejects`` and ``loop_obs_watchdog`` and the refusal of FORCE while a job is
+in flight (``loop_busy_refusals``) are not outcomes of the control model, so they are expected
+from the fault or the state that the case sets up.
+
 Cover points
 ------------
 

@@ -2115,7 +2115,7 @@ class Generator:
     def loop_iteration(self):
         self.loop_iteration_case("loop_iteration", "one iteration end to end, the trial judged "
                                  "after a gain drift", 1401, margin=0x80,
-                                 drift=(10 ** (1.5 / 20), 0.055))
+                                 drift=(10 ** (1.5 / 20), 0.055), accept=True)
 
     # the same iteration with a margin no set can meet, so the trial rolls back
     def loop_rollback(self):
@@ -2142,6 +2142,16 @@ class Generator:
         mask = 0x1003 | (0xF << adapt_ctrl.LOOP_STATUS_LATCH_SHIFT if latches else 0)
         case.op(f"poll {adapt_ctrl.LOOP_STATUS:05X} 00000000 {mask:08X}", "cleanup over, no job")
 
+    def loop_assert_dropped(self, name, control, c, beam, spare):
+        """The model has left the beam IDLE and off trial, on a slot other than the spare, and
+        the spare FREE, as a timeout, abort or disable does with an iteration or a trial."""
+        store = control.stores[c]
+        assert control.beam_state(c, beam) == adapt_ctrl.IDLE, (name, control.beam_state(c, beam))
+        assert not store.on_trial(beam) and store.map[beam] != spare, (name, store.map[beam])
+        assert store.state[spare] == adapt_ctrl.SLOT_FREE, (name, store.state[spare])
+        it = control.iteration
+        assert it is None or (it.chain, it.beam) != (c, beam), (name, "iteration open")
+
     # both spares held by trials, a third beam declined at once, abort, then a full iteration
     def loop_spares(self):
         a, b, third = 1, 2, 3
@@ -2150,10 +2160,13 @@ class Generator:
                                 self.loop_config(), [a, b, third], 62000)
         sc.begin()
         case, c, control = sc.case, sc.c, sc.control
-        sc.part([dict(beam=a)])
-        sc.wait_beam(a, "first spare")
-        sc.part([dict(beam=b)])
-        sc.wait_beam(b, "second spare")
+        store = control.stores[c]
+        spares = (self.loop_spare(0), self.loop_spare(1))
+        for beam, spare, comment in ((a, spares[0], "first spare"), (b, spares[1], "second spare")):
+            (_, _, outcome), = sc.part([dict(beam=beam)])
+            found = (outcome.kind, outcome.target)
+            assert found == (adapt_ctrl.ON_TRIAL, spare), (sc.name, found)
+            sc.wait_beam(beam, comment)
         (win, measurement, outcome), = sc.part([dict(beam=third)])
         assert outcome.kind == adapt_ctrl.NO_SPARE
         sc.wait_counter("DECLINE_COUNT", "declined at dequeue for lack of a spare")
@@ -2164,6 +2177,9 @@ class Generator:
         case.wr(adapt_ctrl.LOOP_CTRL, adapt_ctrl.LOOP_CTRL_ENABLE | adapt_ctrl.LOOP_CTRL_ABORT,
                 "abort with two trials")
         control.abort()
+        assert not store.on_trial(a) and not store.on_trial(b), (sc.name, "trial left")
+        assert [store.map[a], store.map[b]] == [a, b], (sc.name, store.map)
+        assert all(store.state[spare] == adapt_ctrl.SLOT_FREE for spare in spares), sc.name
         self.loop_wait_cleanup(case)
         case.rd(adapt_ctrl.LOOP_CTRL, adapt_ctrl.LOOP_CTRL_ENABLE, comment="abort reads 0")
         sc.check([a, b, third], "after abort")
@@ -2185,6 +2201,7 @@ class Generator:
         sc.begin(before=lambda case: (case.wr(adapt_ctrl.LOOP_ITER_TIMEOUT, 60000),
                                       case.wr(adapt_ctrl.LOOP_TRIAL_TIMEOUT, 60000)))
         case, c, control = sc.case, sc.c, sc.control
+        store = control.stores[c]
         spare0, spare1 = self.loop_spare(0), self.loop_spare(1)
         (win, measurement, outcome), = sc.part([dict(beam=a)])
         assert outcome.kind == adapt_ctrl.COLLECTED and outcome.target == spare0
@@ -2199,6 +2216,8 @@ class Generator:
         assert control.remap(c, idle, spare1)
         sc.check([a, idle], "after the remaps")
         control.iteration_timeout()
+        assert control.counts["ITER_TIMEOUT_COUNT"] == 1, (sc.name, control.beam_state(c, a))
+        assert store.state[spare0] == adapt_ctrl.SLOT_FREE, sc.name
         sc.wait_counter("ITER_TIMEOUT_COUNT", "no second capture, the iteration is dropped")
         sc.check([a, idle], "iteration dropped")
         case.wr(adapt_ctrl.LOOP_CAPTURES, 1)
@@ -2209,6 +2228,7 @@ class Generator:
         self.loop_remap(case, c, a, spare0, False, "beam on trial")
         sc.check([a, idle], "on trial")
         control.trial_timeout(c, a)
+        assert control.counts["TRIAL_TIMEOUT_COUNT"] == 1 and not store.on_trial(a), sc.name
         sc.wait_counter("TRIAL_TIMEOUT_COUNT", "the trial times out")
         sc.check([a, idle], "trial rolled back by its timer")
         sc.finish()
@@ -2257,7 +2277,8 @@ class Generator:
         timeout = to_complete + 6500
         sc.begin(before=lambda case: case.wr(adapt_ctrl.LOOP_TRIAL_TIMEOUT, timeout,
                                              "expires inside the trial's job"))
-        sc.part([dict(beam=a)])
+        (_, _, outcome), = sc.part([dict(beam=a)])
+        assert outcome.kind == adapt_ctrl.ON_TRIAL, (sc.name, outcome.kind)
         sc.wait_beam(a, "on trial, the timer starts")
         (win, measurement, outcome), = sc.part([dict(beam=a)])
         assert outcome.accepted and outcome.kind == adapt_ctrl.ACCEPTED
@@ -2289,6 +2310,7 @@ class Generator:
                 "the compiler has written entry 0")
         case.wr(regmap.CHAIN_ENABLE, 0, "disable during the compile")
         control.disable(c)
+        self.loop_assert_dropped(sc.name, control, c, a, spare)
         case.wr(regmap.slot_address(c, spare, 5, 3), 0x12345678, "waits for the cleanup")
         case.rd(regmap.slot_address(c, spare, 5, 3), 0x12345678)
         sc.check([a], "compile dropped, no slot mapped")
@@ -2337,9 +2359,11 @@ class Generator:
         case.wr(adapt_ctrl.LOOP_CTRL, adapt_ctrl.LOOP_CTRL_ENABLE | adapt_ctrl.LOOP_CTRL_ABORT,
                 "abort during the solve")
         control.abort()
+        self.loop_assert_dropped(sc.name, control, c, a, self.loop_spare(0))
         self.loop_wait_cleanup(case)
         sc.check([a], "solve aborted, no slot mapped")
         (win, measurement, outcome), = sc.part([dict(beam=a, interrupted=True)])
+        assert outcome.kind == adapt_ctrl.INTERRUPTED, (sc.name, outcome.kind)
         self.loop_wait_state(case, c, a, adapt_ctrl.SOLVING, 0, "solving again")
         case.wait(5000)
         case.op("reset 8", "reset during the solve")
@@ -2380,6 +2404,7 @@ class Generator:
         assert outcome.kind == adapt_ctrl.INTERRUPTED and outcome.target == self.loop_spare(0)
         assert control.valid_bits(sc.c, a) == 0
         control.abort()
+        self.loop_assert_dropped(sc.name, control, sc.c, a, self.loop_spare(0))
         self.loop_wait_cleanup(case, latches=True)
         sc.results(0, measurement, "the aborted measurement completes")
         sc.check([a], "nothing used, spare freed")
@@ -2403,6 +2428,7 @@ class Generator:
                 "no latch")
         case.wr(regmap.CHAIN_ENABLE, 0, "disable during the measurement")
         sc.control.disable(c)
+        self.loop_assert_dropped(name, sc.control, c, beam, spare)
         return sc, spare, latch
 
     # a chain disabled and enabled again while the capture that opened an iteration is measured,
@@ -2443,6 +2469,8 @@ class Generator:
         case.wait(3000)
         case.wr(adapt_ctrl.LOOP_ITER_TIMEOUT, 256, "below the clocks already waited")
         control.iteration_timeout()
+        assert control.counts["ITER_TIMEOUT_COUNT"] == 1, (sc.name, control.beam_state(c, a))
+        self.loop_assert_dropped(sc.name, control, c, a, spare)
         case.wait(100)
         sc.check([a], "iteration dropped by its timer")
 
@@ -2456,6 +2484,8 @@ class Generator:
         case.wait(3000)
         case.wr(adapt_ctrl.LOOP_TRIAL_TIMEOUT, 256, "below the clocks the trial has waited")
         control.trial_timeout(c, a)
+        assert control.counts["TRIAL_TIMEOUT_COUNT"] == 1, (sc.name, control.beam_state(c, a))
+        self.loop_assert_dropped(sc.name, control, c, a, spare)
         case.wait(100)
         sc.check([a], "trial rolled back by its timer")
         sc.finish(feed_rest=False)
@@ -2559,7 +2589,8 @@ class Generator:
         sc.begin()
         case, c, control = sc.case, sc.c, sc.control
         force = regmap.beam_reg(c, regmap.FORCE)
-        sc.part([dict(beam=a)])
+        (_, _, outcome), = sc.part([dict(beam=a)])
+        assert outcome.kind == adapt_ctrl.ON_TRIAL, (sc.name, outcome.kind)
         sc.wait_beam(a, "first set on trial")
         case.op(f"wrerr {force:05X} {idle | (1 << 8):08X}", "beam not on trial")
         assert not control.force(c, idle, True)
@@ -2829,6 +2860,8 @@ class Generator:
         sc.check([a, b], "one of two trial captures counted")
         case.rd(adapt_ctrl.LOOP_STATUS, 0, 0x1FFF, "no job, no iteration")
         control.trial_timeout(c, a)
+        assert control.counts["TRIAL_TIMEOUT_COUNT"] == 1, (sc.name, control.beam_state(c, a))
+        self.loop_assert_dropped(sc.name, control, c, a, spare)
         sc.wait_counter("TRIAL_TIMEOUT_COUNT", "the timer ran on after the counted capture")
         sc.check([a, b], "rolled back by its timer, the spare FREE")
         (win, measurement, outcome), = sc.part([dict(beam=b)])
@@ -2981,7 +3014,8 @@ class Generator:
         sc.begin(before=lambda case: case.wr(adapt_ctrl.LOOP_TRIAL_TIMEOUT, 60000,
                                              "well past a trial capture's job"))
         case, c, control = sc.case, sc.c, sc.control
-        sc.part([dict(beam=a)])
+        (_, _, outcome), = sc.part([dict(beam=a)])
+        assert outcome.kind == adapt_ctrl.ON_TRIAL, (sc.name, outcome.kind)
         sc.wait_beam(a, "first set on trial")
         jobs = sc.part([dict(beam=a), dict(beam=a)])
         assert [o.kind for _, _, o in jobs] == [adapt_ctrl.COUNTED, adapt_ctrl.ACCEPTED]
@@ -2995,6 +3029,9 @@ class Generator:
         sc.wait_counted(a, "one capture counted")
         sc.check([a], "one capture counted")
         control.trial_timeout(c, a)
+        assert control.counts["TRIAL_TIMEOUT_COUNT"] == 1, (sc.name, control.beam_state(c, a))
+        assert not control.stores[c].on_trial(a), (sc.name, "trial left")
+        assert control.record_of(c, a) == (None, None), (sc.name, "trial record left")
         sc.wait_counter("TRIAL_TIMEOUT_COUNT", "the trial times out after one capture")
         sc.check([a], "timed out, record cleared")
         (win, measurement, outcome), = sc.part([dict(beam=a)])
@@ -3172,7 +3209,8 @@ class Generator:
     def loop_iteration_traffic(self):
         self.loop_iteration_case("loop_iteration_traffic", "one iteration end to end with random "
                                  "DAC backpressure and transmit gaps outside the capture windows",
-                                 1401, margin=0x80, drift=(10 ** (1.5 / 20), 0.055), traffic=True)
+                                 1401, margin=0x80, drift=(10 ** (1.5 / 20), 0.055), traffic=True,
+                                 accept=True)
 
     def loop_scenario(self, name, description, seed, cfg, beams, total, port=1, ports=None,
                       level=-14.0, after=None):
