@@ -187,7 +187,6 @@ module lbg_adapt_ctrl
   lbg_beam_id_t                            bg_beam;
   logic                                    cleanup;
   logic                                    chain_cleanup             [NumChains];
-  logic                                    chain_cleanup_pending;
   logic             [       NumChains-1:0] chain_cleanup_held;
   logic                                    iter_counting;
   logic                                    iter_expired;
@@ -324,7 +323,6 @@ module lbg_adapt_ctrl
       .bg_beam(bg_beam),
       .cleanup(cleanup),
       .chain_cleanup(chain_cleanup),
-      .chain_cleanup_pending(chain_cleanup_pending),
       .chain_cleanup_held(chain_cleanup_held),
       .iter_counting(iter_counting),
       .iter_expired(iter_expired),
@@ -334,7 +332,7 @@ module lbg_adapt_ctrl
 
   // Take gate. The abort pulse holds the take too, because the cleanup flop only follows it.
   assign ctrl_engine_take_allow = job_state_q == JobIdle && !release_q && bg_idle
-      && !bg_want && !cleanup && !regs_ctrl_abort && !chain_cleanup_pending;
+      && !bg_want && !cleanup && !regs_ctrl_abort && chain_cleanup_held == '0;
 
   // Engine controls
   assign ctrl_engine_go = (job_state_q == JobClassify

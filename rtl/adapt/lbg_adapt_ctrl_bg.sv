@@ -50,13 +50,12 @@ module lbg_adapt_ctrl_bg
     output lbg_chain_id_t                   bg_chain,
     output lbg_beam_id_t                    bg_beam,
     output logic                            cleanup,
-    output logic                            chain_cleanup        [NumChains],
-    output logic                            chain_cleanup_pending,
+    output logic                            chain_cleanup     [NumChains],
     output logic            [NumChains-1:0] chain_cleanup_held,
     output logic                            iter_counting,
     output logic                            iter_expired,
-    output logic                            trial_held           [NumChains][NumSpares],
-    output logic                            trial_expired        [NumChains][NumSpares]
+    output logic                            trial_held        [NumChains][NumSpares],
+    output logic                            trial_expired     [NumChains][NumSpares]
 );
 
   localparam int unsigned ChainBits = (NumChains > 1) ? $clog2(NumChains) : 1;
@@ -132,7 +131,6 @@ module lbg_adapt_ctrl_bg
     end
   end
 
-  assign chain_cleanup_pending = |chain_cleanup_q;
   assign chain_cleanup_held = chain_cleanup_q;
 
   // Timers
