@@ -487,7 +487,20 @@ that is taken in clock T while the latch is clear (it was queued before the disa
 discarded, and its job sets the bit for clocks T+2 and T+3.
 
 We call Y the first clock in which a job is killed, Q+1 for an abort or a loop disable written
-in Q and W+1 for a disable of the job's chain written in W. A job's op whose hand-over clock
+in Q and W+1 for a disable of the job's chain written in W. With no job in flight the cleanup
+decides its first op in Q+1 or W+1 when the op port is free, as in the example above. A job in
+flight holds back the ops of the work it belongs to (the Free of the open iteration of its chain
+and the Rollback of its own beam's trial) until it no longer touches the store. For a job killed
+outside its compile, also one killed in a decision clock, they are decided from Y+1. For a job
+killed in its compile they are decided in the clock after the first one in which
+``compiler_adapt_busy`` is low, Y+4 at the earliest, because the compiler gets its abort from
+Y+1 (compiler section). For example, an abort written in the decision clock R' of a low-power
+capture that opened its iteration kills the job in Y = R'+1, the cleanup decides the Free in
+R'+2 and the Free reaches the store in R'+5. A chain disable written in W during a measurement
+of the chain's open iteration has its Free decided in W+2. With no iteration open, the Rollback
+of a trial that the job does not hold is decided from Y, as with no job.
+
+A job's op whose hand-over clock
 (see "Store ops and the store port") is Y or later is dropped. After an abort with Y = T+1, the
 Reserve of a capture that would open an iteration is still decided in T+1 and then dropped,
 while a loop or chain disable seen in T+1 makes the capture measured only or discarded by the
