@@ -447,9 +447,10 @@ handed to the store port is dropped from clock Q+1 on, and the job ends. An op h
 before that executes in the store, the control follows its answer so that its records match the
 store, and the cleanup below undoes it (the Free of an iteration that its Reserve opened, the
 Rollback of a trial that its MapTrial made). From clock Q+1 the killed job counts nothing and
-sets no interrupt bit. The control sends Free for the TARGET slot of the open iteration and then Rollback for
-every beam on trial, chain by chain and beam by beam in increasing order, and returns every
-beam to IDLE. These ops wait only for an aborted compile to end, never for a measurement or a
+sets no interrupt bit. The control sends Free for the TARGET slot of the open iteration and
+Rollback for every beam on trial, chain by chain and beam by beam in increasing order, and
+returns every beam to IDLE. The Free goes first, except while the killed job still holds it
+back (see below), when the Rollbacks of the trials that the job does not hold go ahead of it. These ops wait only for an aborted compile to end, never for a measurement or a
 solve of the killed job, whose measurement completes in the background. The job's capture slot
 is released when that job ends. Every reference valid bit and every trial record is cleared. No
 take happens from clock Q+1 until the cleanup has ended and the killed job is over, and the
