@@ -1170,6 +1170,29 @@ def ctrl_force_beside_timer_rollback():
 
 
 @test
+def ctrl_force_in_the_take_clock():
+    # a FORCE executed in T is followed after the classification, so the capture is classified
+    # as a trial capture and is discarded at its decision, with its results written
+    for accept in (True, False):
+        control, x = trial_control(1)
+        store = control.stores[0]
+        control.force_at_take(0, 1, accept)
+        outcome = trial_job(control, x, -0x100, 0)
+        assert outcome.kind == adapt_ctrl.STALE_AT_DECISION and outcome.results_written
+        assert control.counts["DISCARD_COUNT"] == 1 and control.beam_state(0, 1) == adapt_ctrl.IDLE
+        assert control.counts["ACCEPT_COUNT"] == 0 and control.counts["ROLLBACK_COUNT"] == 0
+        assert store.map[1] == (8 if accept else 1) and store.generation[1] == (1 if accept else 2)
+        assert control.records[0] == [None, None] and control.iteration is None
+        assert control.take_force is None, "the FORCE meets one take only"
+        assert trial_job(control, x, 0, 0).kind == adapt_ctrl.ON_TRIAL
+    # a FORCE of a beam that is not on trial is refused and changes nothing
+    control, x = trial_control(1)
+    control.force_at_take(0, 2, True)
+    assert trial_job(control, x, -0x100, 0).kind == adapt_ctrl.ACCEPTED
+    assert control.take_force is None
+
+
+@test
 def ctrl_references_cleared_by_disable_and_abort():
     # DR-22: a slot reloaded while the chain is disabled leaves no reference behind
     control, x = trial_control(1, ports=(0, 1))

@@ -23,6 +23,7 @@ HIST_FIRST = adapt.PROC_REF_START - HIST_COUNT
 
 # Outcomes of a job, in the order of the job steps
 STALE = "stale"
+STALE_AT_DECISION = "stale at decision"  # classified as a trial capture, discarded at R'
 OTHER_BEAM = "other beam"
 EDGE = "edge"
 LOW_POWER = "low power"
@@ -393,6 +394,7 @@ class Control:
         self.refusals = {}
         self.interrupted = False
         self.kill = None
+        self.take_force = None
 
     def beam_state(self, chain, beam):
         return self.state.get((chain, beam), IDLE)
@@ -498,6 +500,12 @@ class Control:
                        words=store.contents.get(it.target), saturated=saturated, opened=opened,
                        k_max=k_max)
 
+    def force_at_take(self, chain, beam, accept):
+        """A FORCE that the beam store executes in the take clock T of the next job's capture.
+        The control classifies the capture in T+1 before it follows the FORCE, so a capture of
+        a beam on trial is classified as a trial capture and is discarded at its decision."""
+        self.take_force = (chain, beam, accept)
+
     def job(self, capture, interrupted=False, kill=None):
         """One job. interrupted stands for an abort or a chain disable while the solver or the
         compiler works, which ends the job before MapTrial and counts nothing. kill names the
@@ -577,6 +585,11 @@ class Control:
             return Outcome(OTHER_BEAM)
         state = self.beam_state(*key)
         opened = False
+        forced, self.take_force = self.take_force, None
+        if forced is not None and forced[:2] == key and self.force(*forced):
+            assert state == TRIAL and self.kill is None, "a FORCE needs a trial"
+            self.count("DISCARD_COUNT")
+            return Outcome(STALE_AT_DECISION)
         if state == IDLE and self.kill == KILL_OPEN:
             # the Reserve is dropped before the store sees it, so no measurement starts
             return Outcome(INTERRUPTED)

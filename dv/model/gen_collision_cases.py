@@ -1,0 +1,375 @@
+#!/usr/bin/env python3
+"""Generates the top-level cases of a register write placed on the take clock of a queued
+capture: MEASURE or the loop enable cleared, a FORCE of the beam on trial, and a timer that
+expires on that clock."""
+
+import sys
+from pathlib import Path
+
+import numpy as np
+
+sys.path.insert(0, str(Path(__file__).resolve().parent))
+
+import gen_cases  # noqa: E402
+import gen_kill_cases as kill  # noqa: E402
+from gen_cases import CAP_SLOT_BUSY, LOOP_SPACER, PLAY_DELAY, SLOT_STATUS_MASK  # noqa: E402
+from lbg_model import adapt, adapt_ctrl, regmap, stimulus  # noqa: E402
+from lbg_model.casefile import Case  # noqa: E402
+from lbg_model.params import (CAPTURE_SAMPLES, CAPTURE_STATE_COMPLETE,  # noqa: E402
+                              CAPTURE_STATE_IDLE)
+
+# The quality monitor's done pulse R comes 25 clocks after the capture's last beat into it, and
+# an idle engine takes the queue head in R+1. A timed write at offset k reaches the adaptation
+# window k clocks after the event, so offsets 25, 26 and 27 from the last beat give T-1, T and
+# T+1 of the queued capture.
+QUALITY_LAST_TO_DONE = 25
+TAKE = QUALITY_LAST_TO_DONE + 1
+
+# A chain window request reaches the beam store in S+1 and a FORCE with setup S executes in S+2.
+# The setup of a timed write is k-1 clocks after its event, so the FORCE executes in k+1.
+FORCE_AFTER_OFFSET = 1
+
+# A timer op decided in x with no op in flight is answered in x+5, and the head can be taken
+# from x+6.
+TIMER_ANSWER = 5
+TIMER_TAKE = 6
+
+# Clocks waited after a timed write, so the timer op has been answered and the head taken
+SETTLE = 20
+
+# A timeout below every count that the timer has reached
+LOW_TIMEOUT = 256
+
+# The beam that the loop adapts, and one whose captures are measured only
+BEAM = 1
+MEASURED = 4
+
+SIDES = {-1: "_m1", 0: "", 1: "_p1"}
+
+
+def clock(side):
+    return f"T{side:+d}" if side else "T"
+
+
+# MEASURE cleared against the take of a queued capture, loop off
+
+def measure_case(gen, side, seed):
+    name = f"adapt_measure_take{SIDES[side]}"
+    taken = side >= 0
+    outcome_text = ("so the queued capture is still taken and measured" if taken else
+                    "so the queued capture waits in the queue until MEASURE is set again")
+    case = Case(name, gen.build, f"ADAPT_CTRL.MEASURE cleared by a write arriving in "
+                f"{clock(side)} of a capture queued behind a measurement, {outcome_text}")
+    rng = np.random.default_rng(seed)
+    c = 0
+    port = 1
+    beam = 3
+    settle = 256
+    delay = PLAY_DELAY + 3
+    count = adapt.PROC_MIN
+    weight = gen_cases.q14(0.9 * np.exp(0.1j))
+
+    # the second capture completes while the first is measured (about 13,200 clocks)
+    starts = [1001, 1001 + settle + CAPTURE_SAMPLES + 200]
+    wins = [gen.window(c, beam, start, settle, delay) for start in starts]
+    luts = {beam: stimulus.pa_inverse_lut(rng)}
+    lags = (30.3, 31.7)
+    gains = (0.7 * np.exp(0.4j), 0.65 * np.exp(-0.6j))
+    plants = []
+    for lag, gain in zip(lags, gains):
+        def plant(u, shift, lag=lag, gain=gain):
+            return gen.plant_observation(u, lag, shift, gain, 0.07, -58.0, None, rng)
+        plants.append(plant)
+    gen.adapt_begin(case, c, settle, delay, luts, {(beam, port): weight}, None, count)
+    stream = gen.adapt_stream(case, c, name, wins, plants, luts, rng, port)
+    measured = [gen.expected_measurement(win, stream, adapt.Settings(count=count, weight=weight))
+                for win in wins]
+    for m in measured:
+        assert not m.edge and not m.alignment.no_peak
+
+    gen.wait_complete(case, wins[0])
+    gen.measuring_checks(case, 0, wins[0])
+    offset = TAKE + side
+    case.op(f"wrat qlast {offset} {adapt.ADAPT_CTRL:05X} 00000000",
+            f"MEASURE cleared in {clock(side)} of the queued capture")
+    case.op(f"evat quality {QUALITY_LAST_TO_DONE}", "R is 25 clocks after the last beat")
+    if taken:
+        case.op(f"evat take {TAKE}", "the queued capture is taken in R+1")
+    gen.check_results(case, 0, measured[0], "first capture")
+    gen.wait_complete(case, wins[1])
+    if not taken:
+        case.wait(2000)
+        case.rd(adapt.result_reg(1, adapt.RES_STATUS), 0, adapt.RES_VALID | adapt.RES_BUSY,
+                "not taken")
+        case.rd(adapt.ADAPT_STATUS, 0, 1, "engine idle")
+        gen.slot_status(case, 1, CAPTURE_STATE_COMPLETE, 0, True, "waits in the queue")
+        case.rd(regmap.CAP_QUEUE, 0x32, 0x33, "slot 1 queued at the head")
+        case.wr(adapt.ADAPT_CTRL, adapt.ADAPT_CTRL_MEASURE, "measure again")
+    gen.check_results(case, 1, measured[1], "queued capture, settings of its take")
+    gen.slot_status(case, 1, CAPTURE_STATE_COMPLETE, 0, False, "left for firmware")
+    case.rd(adapt.ADAPT_CTRL, int(not taken), comment="MEASURE as last written")
+    case.op(f"drain {c}")
+    case.rd(regmap.CAP_QUEUE, 0, comment="nothing queued")
+    gen.capture_counts(case, 2)
+    gen.save(case, {"triggers": [w.t for w in wins], "side": side,
+                    "nmse_db": [adapt_ctrl.nmse_db(m.quality.nmse) for m in measured]})
+
+
+def adapt_measure_take_m1(gen):
+    measure_case(gen, -1, 1901)
+
+
+def adapt_measure_take(gen):
+    measure_case(gen, 0, 1902)
+
+
+def adapt_measure_take_p1(gen):
+    measure_case(gen, 1, 1903)
+
+
+# Loop scenarios whose capture of BEAM waits behind a measured-only capture
+
+def behind_measured(gen, name, description, seed, cfg_fields, total):
+    c = gen.capture_chain(2)
+    cfg = gen.loop_config(adapt_enable={(c, BEAM), (c, LOOP_SPACER)}, **cfg_fields)
+    sc = gen.loop_scenario(name, description, seed, cfg, [BEAM, MEASURED], total)
+    sc.begin()
+    return sc
+
+
+def queued_part(sc, during, before_job=None, kill_point=None):
+    """A measured-only capture of MEASURED and a capture of BEAM that completes while it is
+    measured, so the idle engine would take it in R+1. Returns both outcomes."""
+    dwell = dict(beam=BEAM, during=during)
+    if before_job is not None:
+        dwell["before_job"] = before_job
+    if kill_point is not None:
+        dwell["kill"] = kill_point
+    jobs = sc.part([dict(beam=MEASURED, gap=1000), dwell])
+    assert jobs[0][2].kind == adapt_ctrl.NOT_ADAPTED, jobs[0][2].kind
+    return jobs
+
+
+def measured_only(gen, sc, slot, measurement, comment):
+    sc.results(slot, measurement, comment)
+    gen.slot_status(sc.case, slot, CAPTURE_STATE_COMPLETE, 0, False, "left for firmware")
+
+
+def firmware_release(gen, case, slot):
+    case.wr(regmap.CAP_RELEASE, 1 << slot, "firmware release")
+    gen.slot_status(case, slot, CAPTURE_STATE_IDLE, 0, False)
+
+
+# LOOP_CTRL.ENABLE cleared against the take of a capture that would open an iteration
+
+def loop_off_case(gen, side, seed):
+    name = f"loop_off_take{SIDES[side]}"
+    if side < 1:
+        outcome_text = ("the loop is off when the capture is classified, so it is measured only "
+                        "and stays for firmware")
+    else:
+        outcome_text = ("the capture is classified with the loop on and its Reserve is dropped, "
+                        "so it is released without a measurement and nothing is counted")
+    sc = behind_measured(gen, name, f"LOOP_CTRL.ENABLE cleared by a write arriving in "
+                         f"{clock(side)} of a capture that would open an iteration, queued "
+                         f"behind a measured-only capture: {outcome_text}", seed, {}, 30000)
+    case, c, control = sc.case, sc.c, sc.control
+    during = [kill.timed("qlast", TAKE + side, adapt_ctrl.LOOP_CTRL, 0,
+                         f"loop off in {clock(side)}"),
+              f"evat quality {QUALITY_LAST_TO_DONE}  # R of the measured-only capture"]
+    if side >= 0:
+        during.append(f"evat take {TAKE}  # taken in R+1")
+
+    def loop_off(measurement):
+        control.config.loop_enable = False
+
+    case.op(f"opsmark {c}")
+    if side < 1:
+        jobs = queued_part(sc, during, before_job=loop_off)
+        assert jobs[1][2].kind == adapt_ctrl.NOT_ADAPTED, jobs[1][2].kind
+    else:
+        jobs = queued_part(sc, during, kill_point=adapt_ctrl.KILL_OPEN)
+        assert jobs[1][2].kind == adapt_ctrl.INTERRUPTED, jobs[1][2].kind
+        control.abort()
+        control.config.loop_enable = False
+    gen.loop_wait_cleanup(case, latches=True)
+    kill.ops_seen(case, c, {"reserve": 0, "free": 0})
+    measured_only(gen, sc, 0, jobs[0][1], "the measured-only capture")
+    if side < 1:
+        case.op(f"poll {adapt.result_reg(1, adapt.RES_STATUS):05X} {adapt.RES_VALID:08X} "
+                f"{adapt.RES_VALID:08X}", "measured with the loop off")
+        measured_only(gen, sc, 1, jobs[1][1], "the queued capture, measured only")
+    else:
+        kill.no_measurement(gen, case, 1)
+    case.rd(adapt_ctrl.LOOP_CTRL, 0, comment="loop off")
+    sc.check([BEAM, MEASURED], "nothing opened, nothing counted")
+    kill.status(case, control, "no job, iteration, cleanup or latch")
+    firmware_release(gen, case, 0)
+    if side < 1:
+        firmware_release(gen, case, 1)
+    sc.finish()
+
+
+def loop_off_take_m1(gen):
+    loop_off_case(gen, -1, 1911)
+
+
+def loop_off_take(gen):
+    loop_off_case(gen, 0, 1912)
+
+
+def loop_off_take_p1(gen):
+    loop_off_case(gen, 1, 1913)
+
+
+# FORCE of a beam on trial executed in the take clock of its trial capture
+
+def force_take_case(gen, accept, seed):
+    name = "loop_force_take" + ("" if accept else "_rollback")
+    kind = "accept" if accept else "rollback"
+    sc = behind_measured(gen, name, f"FORCE {kind} of a beam on trial executed in the take clock "
+                         "T of its trial capture, queued behind a measured-only capture: the "
+                         "control classifies the capture as a trial capture before it follows "
+                         "the FORCE, so the capture is measured and discarded at its decision",
+                         seed, {}, 48000)
+    case, c, control = sc.case, sc.c, sc.control
+    store = control.stores[c]
+    spare = gen.loop_spare(0)
+    slot_before = store.map[BEAM]
+    (_, _, outcome), = sc.part([dict(beam=BEAM)])
+    assert outcome.kind == adapt_ctrl.ON_TRIAL and outcome.target == spare, outcome.kind
+    sc.wait_beam(BEAM, "on trial")
+    sc.check([BEAM], "on trial")
+
+    force = regmap.beam_reg(c, regmap.FORCE)
+    word = BEAM | (int(accept) << 8)
+    during = [kill.timed("qlast", TAKE - FORCE_AFTER_OFFSET, force, word,
+                         f"FORCE {kind} executed in T"),
+              f"evat quality {QUALITY_LAST_TO_DONE}  # R of the measured-only capture",
+              f"evat take {TAKE}  # the trial capture taken in R+1"]
+
+    def forced(measurement):
+        control.force_at_take(c, BEAM, accept)
+
+    case.op(f"opsmark {c}")
+    jobs = queued_part(sc, during, before_job=forced)
+    assert jobs[1][2].kind == adapt_ctrl.STALE_AT_DECISION, jobs[1][2].kind
+    assert store.map[BEAM] == (spare if accept else slot_before)
+    sc.wait_counter("DISCARD_COUNT", "discarded at its decision")
+    gen.loop_wait_cleanup(case)
+    kill.ops_seen(case, c, {"accept": 0, "rollback": 0, "reserve": 0, "free": 0})
+    measured_only(gen, sc, 0, jobs[0][1], "the measured-only capture")
+    kill.released(gen, sc, 1, jobs[1][1], "the trial capture, measured and discarded")
+    sc.check([BEAM, MEASURED], f"IDLE after the FORCE {kind}, the trial capture discarded")
+    kill.status(case, control, "no job, iteration, cleanup or latch")
+    firmware_release(gen, case, 0)
+    sc.finish()
+
+
+def loop_force_take(gen):
+    force_take_case(gen, True, 1921)
+
+
+def loop_force_take_rollback(gen):
+    force_take_case(gen, False, 1922)
+
+
+# A timer that expires in the clock in which the idle engine would take the queue head
+
+def loop_iter_timeout_take(gen):
+    name = "loop_iter_timeout_take"
+    sc = behind_measured(gen, name, "iteration timer expiring in the clock T in which the engine "
+                         "would take a capture of the beam from the queue head: the Free is "
+                         "handled first, the capture is taken once it is answered and opens a "
+                         "new iteration in the freed spare", 1931, dict(captures=2), 48000)
+    case, c, control = sc.case, sc.c, sc.control
+    spare = gen.loop_spare(0)
+    (_, first, outcome), = sc.part([dict(beam=BEAM)])
+    assert outcome.kind == adapt_ctrl.COLLECTED and outcome.target == spare, outcome.kind
+    case.op(f"poll {adapt_ctrl.LOOP_STATUS:05X} {control.loop_status():08X} "
+            f"{adapt_ctrl.LOOP_STATUS_MASK:08X}", "iteration open with one capture, no job")
+    sc.check([BEAM], "iteration open")
+
+    # the write arrives in R, so the timer, far past the new value, expires in R+1
+    during = [kill.timed("qlast", QUALITY_LAST_TO_DONE, adapt_ctrl.LOOP_ITER_TIMEOUT,
+                         LOW_TIMEOUT, "below the count, arriving in T-1"),
+              f"evat quality {QUALITY_LAST_TO_DONE}  # R of the measured-only capture",
+              f"wait {SETTLE}",
+              f"evat answer {TAKE + TIMER_ANSWER}  # the timer's Free answered in T+5",
+              f"evat take {TAKE + TIMER_TAKE}  # the head taken in T+6",
+              f"wr {adapt_ctrl.LOOP_ITER_TIMEOUT:05X} {adapt_ctrl.TIMEOUT_RESET:08X}  "
+              "# before the new iteration's job ends"]
+
+    def expired(measurement):
+        control.iteration_timeout()
+
+    case.op(f"opsmark {c}")
+    jobs = queued_part(sc, during, before_job=expired)
+    assert jobs[1][2].kind == adapt_ctrl.COLLECTED and jobs[1][2].target == spare, jobs[1][2]
+    sc.wait_counter("ITER_TIMEOUT_COUNT", "the iteration dropped by its timer")
+    case.op(f"poll {adapt_ctrl.LOOP_STATUS:05X} {control.loop_status():08X} "
+            f"{adapt_ctrl.LOOP_STATUS_MASK:08X}", "new iteration open with one capture")
+    kill.ops_seen(case, c, {"free": 1, "reserve": 1})
+    measured_only(gen, sc, 0, jobs[0][1], "the measured-only capture")
+    kill.released(gen, sc, 1, jobs[1][1], "the capture of the new iteration")
+    sc.check([BEAM, MEASURED], "the new iteration open in the freed spare")
+    firmware_release(gen, case, 0)
+    sc.finish()
+
+
+def loop_trial_timeout_take(gen):
+    name = "loop_trial_timeout_take"
+    sc = behind_measured(gen, name, "trial timer expiring in the clock T in which the engine "
+                         "would take a trial capture of the beam from the queue head: the "
+                         "Rollback is handled first, and the capture, taken once it is answered, "
+                         "is discarded for its generation", 1932, {}, 48000)
+    case, c, control = sc.case, sc.c, sc.control
+    spare = gen.loop_spare(0)
+    (_, _, outcome), = sc.part([dict(beam=BEAM)])
+    assert outcome.kind == adapt_ctrl.ON_TRIAL and outcome.target == spare, outcome.kind
+    sc.wait_beam(BEAM, "on trial")
+    sc.check([BEAM], "on trial")
+
+    during = [kill.timed("qlast", QUALITY_LAST_TO_DONE, adapt_ctrl.LOOP_TRIAL_TIMEOUT,
+                         LOW_TIMEOUT, "below the count, arriving in T-1"),
+              f"evat quality {QUALITY_LAST_TO_DONE}  # R of the measured-only capture",
+              f"wait {SETTLE}",
+              f"evat answer {TAKE + TIMER_ANSWER}  # the timer's Rollback answered in T+5",
+              f"evat take {TAKE + TIMER_TAKE}  # the head taken in T+6",
+              f"wr {adapt_ctrl.LOOP_TRIAL_TIMEOUT:05X} {adapt_ctrl.TIMEOUT_RESET:08X}"]
+
+    def expired(measurement):
+        control.trial_timeout(c, BEAM)
+
+    case.op(f"opsmark {c}")
+    jobs = queued_part(sc, during, before_job=expired)
+    assert jobs[1][2].kind == adapt_ctrl.STALE, jobs[1][2].kind
+    sc.wait_counter("DISCARD_COUNT", "the trial capture discarded")
+    gen.loop_wait_cleanup(case)
+    kill.ops_seen(case, c, {"rollback": 1, "accept": 0, "reserve": 0})
+    measured_only(gen, sc, 0, jobs[0][1], "the measured-only capture")
+    kill.no_measurement(gen, case, 1)
+    sc.check([BEAM, MEASURED], "rolled back by its timer, the trial capture discarded")
+    kill.status(case, control, "no job, iteration, cleanup or latch")
+    firmware_release(gen, case, 0)
+    sc.finish()
+
+
+CASES = {"adapt_measure_take_m1": adapt_measure_take_m1,
+         "adapt_measure_take": adapt_measure_take,
+         "adapt_measure_take_p1": adapt_measure_take_p1,
+         "loop_off_take_m1": loop_off_take_m1,
+         "loop_off_take": loop_off_take,
+         "loop_off_take_p1": loop_off_take_p1,
+         "loop_force_take": loop_force_take,
+         "loop_force_take_rollback": loop_force_take_rollback,
+         "loop_iter_timeout_take": loop_iter_timeout_take,
+         "loop_trial_timeout_take": loop_trial_timeout_take}
+
+
+def main():
+    return gen_cases.run_cases(__doc__, CASES)
+
+
+if __name__ == "__main__":
+    sys.exit(main())
