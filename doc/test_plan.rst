@@ -408,6 +408,57 @@ and DAC beats come from the reference model, and the refusals from the register 
        SOLVING its own request and beam 2's are declined, and ``CAP_DECLINE_COUNT`` counts all
        three
 
+The cases below come from ``dv/model/gen_collision_cases.py``, also in the small build only. Each
+places a write on the take clock T of a capture that waits at the queue head behind a
+measurement, where an idle engine takes it in R+1, 26 clocks after the last beat of that
+measurement into the quality monitor. ``wrat`` puts the write there, and ``evat`` checks the
+done pulse R and the take (or, for the timers, the op's answer and the later take). The
+``loop_`` cases queue the capture of beam 1 behind a capture of beam 4, which the loop does not
+adapt and which is measured only and left for firmware.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Case
+     - Stimulus and expected outcome
+   * - ``adapt_measure_take_m1``, ``adapt_measure_take``, ``adapt_measure_take_p1``
+     - with the loop off, ``ADAPT_CTRL.MEASURE`` cleared by a write arriving in T-1, T and T+1
+       of the queued capture. From T-1 the capture is not taken, waits COMPLETE at the queue
+       head with no results, and is measured once ``MEASURE`` is set again. From T and T+1 it is
+       taken in T and measured with the settings of its take
+   * - ``loop_off_take_m1``, ``loop_off_take``, ``loop_off_take_p1``
+     - ``LOOP_CTRL.ENABLE`` cleared by a write arriving in T-1, T and T+1 of a capture that would
+       open an iteration. From T-1 and T the capture is classified with the loop off and is
+       measured only and left COMPLETE. From T+1 it is classified with the loop on, its Reserve
+       is dropped before the store port, and it is released without a measurement. No Reserve
+       or Free reaches the store and nothing is counted
+   * - ``loop_force_take``, ``loop_force_take_rollback``
+     - FORCE accept and FORCE rollback of the beam on trial executed in the store in T of its
+       trial capture, which is accepted because ``adapt_store_job_idle`` is still high. The
+       control classifies the capture as a trial capture first, so the capture is measured and
+       discarded at its decision (``DISCARD_COUNT``), no Accept, Rollback or Reserve is sent
+       and the beam is IDLE on the slot that the FORCE left
+   * - ``loop_iter_timeout_take``
+     - an open iteration of two captures holding one, and ``LOOP_ITER_TIMEOUT`` lowered below
+       its count by a write arriving in T-1, so the timer expires in T. The Free is answered in
+       T+5, the capture is taken in T+6 and opens a new iteration in the freed spare, and
+       ``ITER_TIMEOUT_COUNT`` advances
+   * - ``loop_trial_timeout_take``
+     - the same against a beam on trial with ``LOOP_TRIAL_TIMEOUT``. The Rollback is answered in
+       T+5, and the trial capture, taken in T+6, is discarded for its generation with no
+       results. ``TRIAL_TIMEOUT_COUNT`` and ``DISCARD_COUNT`` advance
+   * - ``cfr_threshold_commit``
+     - a ``COMMIT`` that moves CFR stage 0 from ``0x7FFF`` to 12000 and stage 1 from 12000 to
+       ``0x7FFF`` while samples flow, over low noise with isolated peaks of 20000. The testbench
+       has no timed write against the transmit stream, so the commit follows ``waitin`` and a
+       ``SAMPLE_LO`` read, which must return sample 1912 or 1913. By the register and CFR
+       sections the first sample that stage 0 tests with the new threshold is then 1996 or
+       1997, and that of stage 1 lies 39 samples earlier. Peaks whose test beats lie two samples
+       before and after these bounds in each stage must be kept or cut accordingly, and every
+       DAC beat must match the model. A first new sample two samples before or after that pair,
+       or a stage 1 that switches with stage 0 or 6 samples off its rule, changes the DAC beats
+
 Cover points
 ------------
 

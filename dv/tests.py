@@ -230,11 +230,12 @@ ERROR_CASES = ["cfr_pulse_gate", "window_align", "commit_streaming", "beam_start
                "loop_trials_timeout_together", "loop_off_trial", "loop_force_counted",
                "loop_margin_clock", "loop_force_held_rollback", "loop_refused_tracking",
                "loop_request_decline"]
-# Writes placed on the take clock of a queued capture, and timers expiring there
+# Writes placed on the take clock of a queued capture, timers expiring there, and a CFR
+# threshold commit while samples flow
 COLLISION_CASES = ["adapt_measure_take_m1", "adapt_measure_take", "adapt_measure_take_p1",
                    "loop_off_take_m1", "loop_off_take", "loop_off_take_p1", "loop_force_take",
                    "loop_force_take_rollback", "loop_iter_timeout_take",
-                   "loop_trial_timeout_take"]
+                   "loop_trial_timeout_take", "cfr_threshold_commit"]
 for _generator, _cases in (("gen_refusal_case.py", REFUSAL_CASES),
                            ("gen_kill_cases.py", KILL_CASES),
                            ("gen_force_cases.py", FORCE_CASES),

@@ -13,8 +13,10 @@ sys.path.insert(0, str(Path(__file__).resolve().parent))
 import gen_cases  # noqa: E402
 import gen_kill_cases as kill  # noqa: E402
 from gen_cases import CAP_SLOT_BUSY, LOOP_SPACER, PLAY_DELAY, SLOT_STATUS_MASK  # noqa: E402
-from lbg_model import adapt, adapt_ctrl, regmap, stimulus  # noqa: E402
-from lbg_model.casefile import Case  # noqa: E402
+from lbg_model import adapt, adapt_ctrl, chain, hb, regmap, stimulus  # noqa: E402
+from lbg_model.beam import Command  # noqa: E402
+from lbg_model.casefile import Case, counter_checks  # noqa: E402
+from lbg_model.gmp import identity_lut  # noqa: E402
 from lbg_model.params import (CAPTURE_SAMPLES, CAPTURE_STATE_COMPLETE,  # noqa: E402
                               CAPTURE_STATE_IDLE)
 
@@ -355,6 +357,126 @@ def loop_trial_timeout_take(gen):
     sc.finish()
 
 
+# CFR thresholds committed while samples flow
+
+# The testbench has no timed write against the transmit stream, so we place the COMMIT by
+# waitin K and a SAMPLE_LO read just before it. The read's setup S is 2 or 3 clocks after the
+# acceptance clock a of input beat K-1 (the testbench sees the acceptance on the falling edge
+# after it and starts the transfer on that edge or the next). A beat accepted in a' reaches the
+# actuator input in a'+89 and its second sample in a'+90, so the read returns sample 2K-88 or
+# 2K-87, which the case checks. The COMMIT's setup follows 4 clocks after the read's, it
+# completes in S+6 and the active copies change at the end of that clock. Stage 0 takes its
+# threshold when a beat enters lbg_cfr, 78 clocks before the actuator input, so its first
+# sample with the new threshold is the sample read plus 84, and stage 1, 39 clocks behind,
+# switches 39 samples earlier.
+COMMIT_INPUTS = 1000
+READ_SAMPLE = 2 * COMMIT_INPUTS - 88
+READ_TO_FIRST_NEW = 84
+FIRST_NEW = (READ_SAMPLE + READ_TO_FIRST_NEW, READ_SAMPLE + READ_TO_FIRST_NEW + 1)
+STAGE_LATENCY = 39
+STAGE_DELAY = 67
+TEST_LAG = 3
+PROBE_MARGIN = 2
+CFR_OLD = (0x7FFF, 12000)
+CFR_NEW = (12000, 0x7FFF)
+
+
+def thresholds(first_new, count, stage_offset=STAGE_LATENCY):
+    """Per stage input beat, the old threshold before the commit's first new beat and the new
+    one from it on."""
+    beats = np.arange(count)
+    return tuple(np.where(beats < first_new - shift, old, new)
+                 for shift, old, new in ((0, CFR_OLD[0], CFR_NEW[0]),
+                                         (stage_offset, CFR_OLD[1], CFR_NEW[1])))
+
+
+def cfr_threshold_commit(gen):
+    name = "cfr_threshold_commit"
+    case = Case(name, gen.build, "CFR thresholds committed while samples flow, stage 0 from "
+                "off to 12000 and stage 1 from 12000 to off: isolated peaks a few samples either "
+                "side of the first new sample of each stage are cut or kept by the threshold of "
+                "their test beat")
+    assert gen.build.lanes == 1
+    rng = np.random.default_rng(1941)
+    count = 1600
+    pulse = stimulus.cfr_pulse(gen_cases.CFR_OCCUPIED_EDGE)
+    coeffs = hb.coefficients_from_spec()
+
+    # isolated bumps over low noise, each placed so that its group (DPD sample) lands where
+    # a probe is wanted; the stage 1 probes enter stage 0 STAGE_DELAY samples earlier
+    lo, hi = FIRST_NEW
+    wanted = [600, 1100, lo - STAGE_LATENCY - TEST_LAG - PROBE_MARGIN - STAGE_DELAY,
+              hi - STAGE_LATENCY - TEST_LAG + PROBE_MARGIN - STAGE_DELAY,
+              lo - TEST_LAG - PROBE_MARGIN, hi - TEST_LAG + PROBE_MARGIN, 2600, 2900]
+    x = rng.normal(scale=200.0, size=count) + 1j * rng.normal(scale=200.0, size=count)
+    times = np.arange(count)
+    peaks = []
+    def bump(centre, scale=20000.0, phase=0.0):
+        return scale * np.exp(1j * phase) * np.exp(-0.5 * ((times - centre) / 1.2) ** 2)
+
+    probe = bump(400)
+    h_i, h_q = hb.interpolate(np.round(probe.real).astype(np.int64),
+                              np.round(probe.imag).astype(np.int64), coeffs)
+    hb_delay = int(np.argmax(np.abs(np.array(h_i) + 1j * np.array(h_q)))) - 2 * 400
+    for k, group in enumerate(wanted):
+        centre = (group - hb_delay) / 2
+        x += bump(centre, phase=0.7 + 1.3 * k)
+        peaks.append(float(centre))
+    x_i = np.clip(np.round(x.real), -32767, 32767).astype(np.int64)
+    x_q = np.clip(np.round(x.imag), -32767, 32767).astype(np.int64)
+
+    commands = [Command(1, 0)]
+    luts = {0: identity_lut()}
+
+    def run(first_new, stage_offset=STAGE_LATENCY):
+        return chain.run(x_i, x_q, gen.config(pulse=pulse, cfr_enable=(True, True),
+                                              cfr_threshold=thresholds(first_new, 2 * count,
+                                                                       stage_offset),
+                                              luts=luts, commands=commands))
+
+    # both first new samples that the read allows give the same output, and a first new sample
+    # a few samples either side, or a stage 1 that switches with stage 0, gives another
+    result = run(lo)
+    other = run(hi)
+    assert np.array_equal(other.y[0], result.y[0]) and np.array_equal(other.y[1], result.y[1])
+
+    def differs(first_new, offset=STAGE_LATENCY):
+        other = run(first_new, offset)
+        return not (np.array_equal(other.y[0], result.y[0])
+                    and np.array_equal(other.y[1], result.y[1]))
+
+    earlier = next(k for k in range(1, 20) if differs(lo - k))
+    later = next(k for k in range(1, 20) if differs(hi + k))
+    assert earlier <= 2 * PROBE_MARGIN and later <= 2 * PROBE_MARGIN, (earlier, later)
+    assert differs(lo, 0) and differs(lo, STAGE_LATENCY - 2 * PROBE_MARGIN)
+    assert differs(lo, STAGE_LATENCY + 2 * PROBE_MARGIN)
+    stage_peaks = [sorted(int(centre) for _, centre, _, _, _ in p) for p in result.cfr_peaks]
+    assert len(stage_peaks[0]) >= 2 and len(stage_peaks[1]) >= 3, stage_peaks
+
+    c = 0
+    case.load_lut(c, 0, identity_lut())
+    case.load_pulse(c, pulse)
+    case.wr(regmap.chain_reg(c, regmap.CFR_THRESH0), CFR_OLD[0])
+    case.wr(regmap.chain_reg(c, regmap.CFR_THRESH1), CFR_OLD[1])
+    case.wr(regmap.chain_reg(c, regmap.CFR_CTRL), 3)
+    gen_cases.enable_and_commit(case, [c])
+    case.beams(c, "commit", commands)
+    case.wait(gen_cases.PRELOAD_WAIT)
+    case.wr(regmap.chain_reg(c, regmap.CFR_THRESH0), CFR_NEW[0], "shadow only")
+    case.wr(regmap.chain_reg(c, regmap.CFR_THRESH1), CFR_NEW[1], "shadow only")
+    case.rd(regmap.chain_reg(c, regmap.CFR_THRESH0), CFR_NEW[0], comment="the shadow")
+    case.expect(c, "commit", chain.dac_beats(*result.y, gen.build.lanes))
+    case.tx(c, "commit", x_i, x_q)
+    case.op(f"waitin {c} {COMMIT_INPUTS}")
+    case.rd(regmap.chain_reg(c, regmap.SAMPLE_LO), READ_SAMPLE, 0xFFFFFFFE,
+            f"sample {READ_SAMPLE} or {READ_SAMPLE + 1} at the actuator input")
+    case.wr(regmap.COMMIT, 1 << c, f"new thresholds from stage 0 sample {lo} or {hi}")
+    case.op(f"drain {c}")
+    counter_checks(case, c, result)
+    gen.save(case, {"first_new": list(FIRST_NEW), "bumps": peaks, "peaks": stage_peaks,
+                    "resolution": [earlier, later]})
+
+
 CASES = {"adapt_measure_take_m1": adapt_measure_take_m1,
          "adapt_measure_take": adapt_measure_take,
          "adapt_measure_take_p1": adapt_measure_take_p1,
@@ -364,7 +486,8 @@ CASES = {"adapt_measure_take_m1": adapt_measure_take_m1,
          "loop_force_take": loop_force_take,
          "loop_force_take_rollback": loop_force_take_rollback,
          "loop_iter_timeout_take": loop_iter_timeout_take,
-         "loop_trial_timeout_take": loop_trial_timeout_take}
+         "loop_trial_timeout_take": loop_trial_timeout_take,
+         "cfr_threshold_commit": cfr_threshold_commit}
 
 
 def main():
