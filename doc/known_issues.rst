@@ -151,7 +151,8 @@ tests as known failures without failing the run.
        two-core figure has not been measured again. The four ``loop_force_timer`` cases and the
        17 cases of ``dv/model/gen_error_cases.py`` that came after it took 103 s and 282 s of
        CPU time, built without coverage and run one at a time (``COVERAGE_FLAGS= python3
-       dv/run_tests.py -j 1`` with those tests selected).
+       dv/run_tests.py -j 1`` with those tests selected). The 13 cases of
+       ``dv/model/gen_collision_cases.py`` took 144 s of CPU time in the same way.
    * - layout
      - partly run
      - ``make pnr`` lays out the units of ``PNR_UNITS`` one by one (``doc/synthesis.rst`` gives

@@ -439,6 +439,12 @@ adapt and which is measured only and left for firmware.
        control classifies the capture as a trial capture first, so the capture is measured and
        discarded at its decision (``DISCARD_COUNT``), no Accept, Rollback or Reserve is sent
        and the beam is IDLE on the slot that the FORCE left
+   * - ``loop_force_take_m1``, ``loop_force_take_p1``
+     - FORCE accept of the beam on trial executed in T-1 and in T+1. In T-1 it is accepted and
+       followed in T, so the capture is classified against the accepted set, opens the beam's
+       next iteration in the freed predecessor and goes on trial. In T+1 it is refused with
+       ``pslverr``, because ``adapt_store_job_idle`` is low from T+1, and the trial capture is
+       judged as usual
    * - ``loop_iter_timeout_take``
      - an open iteration of two captures holding one, and ``LOOP_ITER_TIMEOUT`` lowered below
        its count by a write arriving in T-1, so the timer expires in T. The Free is answered in

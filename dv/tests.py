@@ -234,8 +234,8 @@ ERROR_CASES = ["cfr_pulse_gate", "window_align", "commit_streaming", "beam_start
 # threshold commit while samples flow
 COLLISION_CASES = ["adapt_measure_take_m1", "adapt_measure_take", "adapt_measure_take_p1",
                    "loop_off_take_m1", "loop_off_take", "loop_off_take_p1", "loop_force_take",
-                   "loop_force_take_rollback", "loop_iter_timeout_take",
-                   "loop_trial_timeout_take", "cfr_threshold_commit"]
+                   "loop_force_take_rollback", "loop_force_take_m1", "loop_force_take_p1",
+                   "loop_iter_timeout_take", "loop_trial_timeout_take", "cfr_threshold_commit"]
 for _generator, _cases in (("gen_refusal_case.py", REFUSAL_CASES),
                            ("gen_kill_cases.py", KILL_CASES),
                            ("gen_force_cases.py", FORCE_CASES),

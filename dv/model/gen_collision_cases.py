@@ -12,7 +12,7 @@ sys.path.insert(0, str(Path(__file__).resolve().parent))
 
 import gen_cases  # noqa: E402
 import gen_kill_cases as kill  # noqa: E402
-from gen_cases import CAP_SLOT_BUSY, LOOP_SPACER, PLAY_DELAY, SLOT_STATUS_MASK  # noqa: E402
+from gen_cases import LOOP_SPACER, PLAY_DELAY  # noqa: E402
 from lbg_model import adapt, adapt_ctrl, chain, hb, regmap, stimulus  # noqa: E402
 from lbg_model.beam import Command  # noqa: E402
 from lbg_model.casefile import Case, counter_checks  # noqa: E402
@@ -30,6 +30,13 @@ TAKE = QUALITY_LAST_TO_DONE + 1
 # A chain window request reaches the beam store in S+1 and a FORCE with setup S executes in S+2.
 # The setup of a timed write is k-1 clocks after its event, so the FORCE executes in k+1.
 FORCE_AFTER_OFFSET = 1
+
+# A FORCE that the store refuses answers with pslverr, which a timed write does not take. So it
+# follows a timed write of an adaptation register that changes nothing, answered in the clock
+# after its arrival k and complete in k+2. The testbench starts the next setup 3 clocks after
+# that, so the FORCE executes in k+7.
+AFTER_ANCHOR = 7
+TRIAL_ON = 1 << 8
 
 # A timer op decided in x with no op in flight is answered in x+5, and the head can be taken
 # from x+6.
@@ -244,7 +251,7 @@ def force_take_case(gen, accept, seed):
     sc.check([BEAM], "on trial")
 
     force = regmap.beam_reg(c, regmap.FORCE)
-    word = BEAM | (int(accept) << 8)
+    word = BEAM | (TRIAL_ON if accept else 0)
     during = [kill.timed("qlast", TAKE - FORCE_AFTER_OFFSET, force, word,
                          f"FORCE {kind} executed in T"),
               f"evat quality {QUALITY_LAST_TO_DONE}  # R of the measured-only capture",
@@ -274,6 +281,73 @@ def loop_force_take(gen):
 
 def loop_force_take_rollback(gen):
     force_take_case(gen, False, 1922)
+
+
+def force_beside_take_case(gen, side, seed):
+    name = f"loop_force_take{SIDES[side]}"
+    if side < 0:
+        outcome_text = ("the control follows it in T, so the capture is classified against the "
+                        "accepted set and opens the beam's next iteration, which goes on trial")
+    else:
+        outcome_text = ("the FORCE is refused because adapt_store_job_idle is low from T+1, and "
+                        "the trial capture is judged")
+    sc = behind_measured(gen, name, f"FORCE accept of a beam on trial executed in {clock(side)} "
+                         "of its trial capture, queued behind a measured-only capture: "
+                         f"{outcome_text}", seed, dict(tolerance=0x1000), 48000)
+    case, c, control = sc.case, sc.c, sc.control
+    spare = gen.loop_spare(0)
+    (_, _, outcome), = sc.part([dict(beam=BEAM)])
+    assert outcome.kind == adapt_ctrl.ON_TRIAL and outcome.target == spare, outcome.kind
+    sc.wait_beam(BEAM, "on trial")
+    sc.check([BEAM], "on trial")
+
+    force = regmap.beam_reg(c, regmap.FORCE)
+    word = BEAM | TRIAL_ON
+    if side < 0:
+        during = [kill.timed("qlast", TAKE + side - FORCE_AFTER_OFFSET, force, word,
+                             "FORCE accept executed in T-1")]
+    else:
+        margin = adapt_ctrl.q88(control.config.margin)
+        during = [kill.timed("qlast", TAKE + side - AFTER_ANCHOR, adapt_ctrl.LOOP_MARGIN, margin,
+                             "the margin it holds, to place the FORCE after it"),
+                  f"wrerr {force:05X} {word:08X}  # FORCE accept executed in T+1, refused"]
+    during += [f"evat quality {QUALITY_LAST_TO_DONE}  # R of the measured-only capture",
+               f"evat take {TAKE}  # the trial capture taken in R+1"]
+
+    def forced(measurement):
+        assert control.force(c, BEAM, True)
+
+    case.op(f"opsmark {c}")
+    if side < 0:
+        jobs = queued_part(sc, during, before_job=forced)
+        assert jobs[1][2].kind == adapt_ctrl.ON_TRIAL and jobs[1][2].opened, jobs[1][2].kind
+        sc.wait_beam(BEAM, "the next set on trial")
+        kill.ops_seen(case, c, {"accept": 0, "rollback": 0, "reserve": 1, "maptrial": 1})
+        sc.readback(jobs[1][2].target, "trial")
+    else:
+        jobs = queued_part(sc, during)
+        assert jobs[1][2].judged, jobs[1][2].kind
+        sc.wait_counter("ACCEPT_COUNT" if jobs[1][2].accepted else "ROLLBACK_COUNT",
+                        "judged by its trial capture")
+        sc.wait_beam(BEAM, "after the judgment")
+        judged = {"accept": int(jobs[1][2].accepted), "rollback": int(not jobs[1][2].accepted)}
+        kill.ops_seen(case, c, judged)
+    case.op(f"poll {adapt_ctrl.LOOP_STATUS:05X} {control.loop_status():08X} "
+            f"{adapt_ctrl.LOOP_STATUS_MASK:08X}", "no job, and the iteration an acceptance opens")
+    measured_only(gen, sc, 0, jobs[0][1], "the measured-only capture")
+    kill.released(gen, sc, 1, jobs[1][1], "the trial capture")
+    sc.check([BEAM, MEASURED], "after the FORCE and the trial capture")
+    firmware_release(gen, case, 0)
+    sc.meta["outcome"] = jobs[1][2].kind
+    sc.finish()
+
+
+def loop_force_take_m1(gen):
+    force_beside_take_case(gen, -1, 1923)
+
+
+def loop_force_take_p1(gen):
+    force_beside_take_case(gen, 1, 1924)
 
 
 # A timer that expires in the clock in which the idle engine would take the queue head
@@ -393,14 +467,14 @@ def thresholds(first_new, count, stage_offset=STAGE_LATENCY):
 def cfr_threshold_commit(gen):
     name = "cfr_threshold_commit"
     case = Case(name, gen.build, "CFR thresholds committed while samples flow, stage 0 from "
-                "off to 12000 and stage 1 from 12000 to off: isolated peaks a few samples either "
-                "side of the first new sample of each stage are cut or kept by the threshold of "
-                "their test beat")
+                "0x7FFF to 12000 and stage 1 from 12000 to 0x7FFF: isolated peaks two samples "
+                "either side of the first new sample of each stage are cut or kept by the "
+                "threshold of their test beat")
     assert gen.build.lanes == 1
     rng = np.random.default_rng(1941)
     count = 1600
     pulse = stimulus.cfr_pulse(gen_cases.CFR_OCCUPIED_EDGE)
-    coeffs = hb.coefficients_from_spec()
+    coeffs = gen.hb_coeffs
 
     # isolated bumps over low noise, each placed so that its group (DPD sample) lands where
     # a probe is wanted; the stage 1 probes enter stage 0 STAGE_DELAY samples earlier
@@ -485,6 +559,8 @@ CASES = {"adapt_measure_take_m1": adapt_measure_take_m1,
          "loop_off_take_p1": loop_off_take_p1,
          "loop_force_take": loop_force_take,
          "loop_force_take_rollback": loop_force_take_rollback,
+         "loop_force_take_m1": loop_force_take_m1,
+         "loop_force_take_p1": loop_force_take_p1,
          "loop_iter_timeout_take": loop_iter_timeout_take,
          "loop_trial_timeout_take": loop_trial_timeout_take,
          "cfr_threshold_commit": cfr_threshold_commit}
