@@ -352,6 +352,20 @@ tests as known failures without failing the run.
        clock, so the FORCE executes in S+2 (register section). The testbench reports no clock of a chain window
        request, so the cases check the clocks of the compiler's done pulse, the MapTrial's
        answer and the timer Rollback's answer but not that of the FORCE itself.
+   * - FORCE beside the take of a trial capture
+     - weakness
+     - ``loop_force_take`` and its variants place the FORCE by its APB setup cycle in the same
+       way, so they check the clocks of the quality monitor's done pulse and of the take but
+       not that of the FORCE itself. ``loop_force_take_p1`` follows its FORCE after a timed
+       write of ``LOOP_MARGIN``, because a refused FORCE cannot be a timed write.
+   * - CFR threshold commit against the transmit stream
+     - weakness
+     - The testbench has no timed write against the transmit input, and ``waitin`` sees an
+       accepted beat either on the falling edge after it or one edge later. So
+       ``cfr_threshold_commit`` checks with a ``SAMPLE_LO`` read just before its ``COMMIT``
+       that the read found sample 1912 or 1913 at the actuator input, and accepts a first new
+       stage 0 sample of 1996 or 1997. A rule that is off by one sample is not told apart, while
+       one off by two or more is.
    * - FORCE beside a cleanup Rollback
      - weakness
      - No case places a FORCE against the Rollback of an abort or chain-disable cleanup. APB

@@ -470,7 +470,8 @@ def cfr_threshold_commit(gen):
                 "0x7FFF to 12000 and stage 1 from 12000 to 0x7FFF: isolated peaks two samples "
                 "either side of the first new sample of each stage are cut or kept by the "
                 "threshold of their test beat")
-    assert gen.build.lanes == 1
+    if gen.build.lanes != 1:
+        raise ValueError(f"{name} is written for the small build, one lane")
     rng = np.random.default_rng(1941)
     count = 1600
     pulse = stimulus.cfr_pulse(gen_cases.CFR_OCCUPIED_EDGE)
