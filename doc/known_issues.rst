@@ -364,8 +364,9 @@ tests as known failures without failing the run.
        accepted beat either on the falling edge after it or one edge later. So
        ``cfr_threshold_commit`` checks with a ``SAMPLE_LO`` read just before its ``COMMIT``
        that the read found sample 1912 or 1913 at the actuator input, and accepts a first new
-       stage 0 sample of 1996 or 1997. A rule that is off by one sample is not told apart, while
-       one off by two or more is.
+       stage 0 sample of 1996 or 1997. Any first new sample from 1995 to 1998 gives the same DAC
+       beats, so the case catches a rule only when it puts that sample outside this range. Probe
+       peaks one sample outside the pair would lie three samples apart and merge.
    * - FORCE beside a cleanup Rollback
      - weakness
      - No case places a FORCE against the Rollback of an abort or chain-disable cleanup. APB

@@ -463,7 +463,7 @@ adapt and which is measured only and left for firmware.
        1997, and that of stage 1 lies 39 samples earlier. Peaks whose test beats lie two samples
        before and after these bounds in each stage must be kept or cut accordingly, and every
        DAC beat must match the model. A first new sample two samples before or after that pair,
-       or a stage 1 that switches with stage 0 or 6 samples off its rule, changes the DAC beats
+       or a stage 1 that switches with stage 0 or 4 samples off its rule, changes the DAC beats
 
 Cover points
 ------------
