@@ -151,7 +151,8 @@ tests as known failures without failing the run.
        two-core figure has not been measured again. The four ``loop_force_timer`` cases and the
        17 cases of ``dv/model/gen_error_cases.py`` that came after it took 103 s and 282 s of
        CPU time, built without coverage and run one at a time (``COVERAGE_FLAGS= python3
-       dv/run_tests.py -j 1`` with those tests selected).
+       dv/run_tests.py -j 1`` with those tests selected). The 13 cases of
+       ``dv/model/gen_collision_cases.py`` took 144 s of CPU time in the same way.
    * - layout
      - partly run
      - ``make pnr`` lays out the units of ``PNR_UNITS`` one by one (``doc/synthesis.rst`` gives
@@ -351,6 +352,21 @@ tests as known failures without failing the run.
        clock, so the FORCE executes in S+2 (register section). The testbench reports no clock of a chain window
        request, so the cases check the clocks of the compiler's done pulse, the MapTrial's
        answer and the timer Rollback's answer but not that of the FORCE itself.
+   * - FORCE beside the take of a trial capture
+     - weakness
+     - ``loop_force_take`` and its variants place the FORCE by its APB setup cycle in the same
+       way, so they check the clocks of the quality monitor's done pulse and of the take but
+       not that of the FORCE itself. ``loop_force_take_p1`` follows its FORCE after a timed
+       write of ``LOOP_MARGIN``, because a refused FORCE cannot be a timed write.
+   * - CFR threshold commit against the transmit stream
+     - weakness
+     - The testbench has no timed write against the transmit input, and ``waitin`` sees an
+       accepted beat either on the falling edge after it or one edge later. So
+       ``cfr_threshold_commit`` checks with a ``SAMPLE_LO`` read just before its ``COMMIT``
+       that the read found sample 1912 or 1913 at the actuator input, and accepts a first new
+       stage 0 sample of 1996 or 1997. Any first new sample from 1995 to 1998 gives the same DAC
+       beats, so the case catches a rule only when it puts that sample outside this range. Probe
+       peaks one sample outside the pair would lie three samples apart and merge.
    * - FORCE beside a cleanup Rollback
      - weakness
      - No case places a FORCE against the Rollback of an abort or chain-disable cleanup. APB
