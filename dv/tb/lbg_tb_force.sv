@@ -118,12 +118,14 @@ module lbg_tb_force (
   // Falling edges counted, and the events that a timed write is placed against: the last beat
   // of a capture into the quality monitor, its done pulse, the take of a queue head, a capture
   // release, the accumulator's done pulse, solver and compiler starts, the compiler's done
-  // pulse, any answer on a store's adaptation port, a request on the adaptation engine's
-  // register window and a change of the chain enables that the engine sees, and the clocks at
-  // which adaptation requests reach the stores
+  // pulse, the first clock in which the compiler is no longer busy, any answer on a store's
+  // adaptation port, a request on the adaptation engine's register window and a change of the
+  // chain enables that the engine sees, and the clocks at which adaptation requests reach the
+  // stores
   logic [lbg_tb_force_pkg::EventCount-1:0] happened;
   logic [NumChains-1:0] store_answered;
   logic [NumChains-1:0] enable_q = '0;
+  logic compiler_busy_q = 1'b0;
   lbg_store_req_t store_request[NumChains];
 
   for (genvar chain = 0; chain < NumChains; chain++) begin : g_answer
@@ -145,6 +147,8 @@ module lbg_tb_force (
     happened[lbg_tb_force_pkg::EventCompile] = lbg_tb.u_dut.u_adapt.u_compiler.adapt_compiler_start;
     happened[lbg_tb_force_pkg::EventCompileDone] =
         lbg_tb.u_dut.u_adapt.u_compiler.compiler_adapt_done;
+    happened[lbg_tb_force_pkg::EventCompileIdle] =
+        !lbg_tb.u_dut.u_adapt.u_compiler.compiler_adapt_busy && compiler_busy_q;
     happened[lbg_tb_force_pkg::EventAnswer] = |store_answered;
     happened[lbg_tb_force_pkg::EventRequest] = lbg_tb.u_dut.u_adapt.regs_adapt_win_req.valid;
     happened[lbg_tb_force_pkg::EventEnable] =
@@ -162,6 +166,7 @@ module lbg_tb_force (
       end
     end
     enable_q = lbg_tb.u_dut.u_adapt.regs_adapt_chain_enable;
+    compiler_busy_q = lbg_tb.u_dut.u_adapt.u_compiler.compiler_adapt_busy === 1'b1;
 
     // arrival clocks of the adaptation requests, on the same count as the events
     for (int chain = 0; chain < NumChains; chain++) begin

@@ -35,6 +35,7 @@ package lbg_tb_force_pkg;
     EventSolve,
     EventCompile,
     EventCompileDone,
+    EventCompileIdle,
     EventAnswer,
     EventRequest,
     EventEnable,
@@ -61,6 +62,7 @@ package lbg_tb_force_pkg;
       "solve": kind = EventSolve;
       "compile": kind = EventCompile;
       "compiledone": kind = EventCompileDone;
+      "compileidle": kind = EventCompileIdle;
       "answer": kind = EventAnswer;
       "request": kind = EventRequest;
       "enable": kind = EventEnable;

@@ -1277,6 +1277,157 @@ package lbg_tb_pkg;
       end
     endfunction
 
+    // The requests of a control op at the store of a chain since the last mark, one for each of
+    // the given offsets, arrived exactly those clocks after the pulse that the last timed write
+    // was placed against, in that order
+    function void check_arrivals_at(string where, int chain, string name, longint clocks[$]);
+      lbg_store_op_e store_op;
+      int unsigned count;
+      longint offset;
+      if (!lbg_tb_force_pkg::parse_control_op(name, store_op)) begin
+        lbg_tb_log::error($sformatf("%s: unknown control op %s", where, name));
+        return;
+      end
+      if (lbg_tb_force_pkg::timed_pulse == 0) begin
+        lbg_tb_log::error($sformatf("%s: no timed write to count from", where));
+        return;
+      end
+      count = lbg_tb_force_pkg::op_arrivals[chain][store_op];
+      if (clocks.size() == 0 || clocks.size() > lbg_tb_force_pkg::OpHistory) begin
+        lbg_tb_log::error(
+            $sformatf("%s: 1 to %0d arrival clocks expected", where, lbg_tb_force_pkg::OpHistory));
+        return;
+      end
+      if (count != clocks.size()) begin
+        lbg_tb_log::error($sformatf(
+                          "%s: %0d %s requests at the store of chain %0d, expected %0d",
+                          where,
+                          count,
+                          name,
+                          chain,
+                          clocks.size()
+                          ));
+        return;
+      end
+      for (int k = 0; k < count; k++) begin
+        offset = longint'(lbg_tb_force_pkg::op_arrival_clock[chain][store_op][k])
+            - longint'(lbg_tb_force_pkg::timed_pulse);
+        lbg_tb_log::info($sformatf(
+                         "%s: %s request %0d at the store of chain %0d %0d clocks after the event",
+                         where,
+                         name,
+                         k,
+                         chain,
+                         offset
+                         ));
+        if (offset != clocks[k])
+          lbg_tb_log::error($sformatf(
+                            "%s: %s request %0d of chain %0d came %0d clocks after, expected %0d",
+                            where,
+                            name,
+                            k,
+                            chain,
+                            offset,
+                            clocks[k]
+                            ));
+      end
+    endfunction
+
+    // The only request of a control op at the store of a chain since the last mark arrived
+    // exactly clocks after the latest pulse of an event
+    function void check_arrival_from(string where, int chain, string name, string event_name,
+                                     longint clocks);
+      lbg_store_op_e store_op;
+      lbg_tb_force_pkg::event_e kind;
+      int unsigned count;
+      longint offset;
+      if (!lbg_tb_force_pkg::parse_control_op(name, store_op)) begin
+        lbg_tb_log::error($sformatf("%s: unknown control op %s", where, name));
+        return;
+      end
+      if (!lbg_tb_force_pkg::parse_event(event_name, kind)) begin
+        lbg_tb_log::error($sformatf("%s: unknown event %s", where, event_name));
+        return;
+      end
+      if (lbg_tb_force_pkg::event_count[kind] == 0) begin
+        lbg_tb_log::error($sformatf("%s: no %s event to count from", where, event_name));
+        return;
+      end
+      count = lbg_tb_force_pkg::op_arrivals[chain][store_op];
+      if (count != 1) begin
+        lbg_tb_log::error(
+            $sformatf(
+            "%s: %0d %s requests at the store of chain %0d, expected 1", where, count, name, chain
+            ));
+        return;
+      end
+      offset = longint'(lbg_tb_force_pkg::op_arrival_clock[chain][store_op][0])
+          - longint'(lbg_tb_force_pkg::event_clock[kind]);
+      lbg_tb_log::info($sformatf(
+                       "%s: %s request at the store of chain %0d %0d clocks after the last %s",
+                       where,
+                       name,
+                       chain,
+                       offset,
+                       event_name
+                       ));
+      if (offset != clocks)
+        lbg_tb_log::error($sformatf(
+                          "%s: %s request of chain %0d came %0d clocks after %s, expected %0d",
+                          where,
+                          name,
+                          chain,
+                          offset,
+                          event_name,
+                          clocks
+                          ));
+    endfunction
+
+    // Every request of the first control op at the store of a chain since the last mark arrived
+    // before the first request of the second, and there was at least one of each
+    function void check_order(string where, int chain, string first, string second);
+      lbg_store_op_e first_op;
+      lbg_store_op_e second_op;
+      int unsigned first_count;
+      int unsigned second_count;
+      longint unsigned last_first;
+      longint unsigned first_second;
+      if (!lbg_tb_force_pkg::parse_control_op(
+              first, first_op
+          ) || !lbg_tb_force_pkg::parse_control_op(
+              second, second_op
+          )) begin
+        lbg_tb_log::error($sformatf("%s: unknown control op %s or %s", where, first, second));
+        return;
+      end
+      first_count  = lbg_tb_force_pkg::op_arrivals[chain][first_op];
+      second_count = lbg_tb_force_pkg::op_arrivals[chain][second_op];
+      if (first_count == 0 || second_count == 0 || first_count > lbg_tb_force_pkg::OpHistory) begin
+        lbg_tb_log::error($sformatf(
+                          "%s: %0d %s, %0d %s requests at the store of chain %0d, too few or many",
+                          where,
+                          first_count,
+                          first,
+                          second_count,
+                          second,
+                          chain
+                          ));
+        return;
+      end
+      last_first   = lbg_tb_force_pkg::op_arrival_clock[chain][first_op][first_count-1];
+      first_second = lbg_tb_force_pkg::op_arrival_clock[chain][second_op][0];
+      if (last_first >= first_second)
+        lbg_tb_log::error($sformatf(
+                          "%s: %s request %0d of chain %0d came %0d clocks after the first %s",
+                          where,
+                          first,
+                          first_count - 1,
+                          chain,
+                          longint'(last_first) - longint'(first_second),
+                          second
+                          ));
+    endfunction
+
     task wait_clocks(int unsigned count);
       repeat (count) @(negedge vif.clk);
     endtask
@@ -1752,6 +1903,20 @@ package lbg_tb_pkg;
           end
           "opsafter": begin
             if (valid_chain(chain, where)) check_arrivals(where, chain, args[1], args[2].atoi());
+          end
+          "opsat": begin
+            if (valid_chain(chain, where)) begin
+              longint clocks[$];
+              for (int k = 2; k < 11; k++) if (args[k] != "") clocks.push_back(args[k].atoi());
+              check_arrivals_at(where, chain, args[1], clocks);
+            end
+          end
+          "opsfrom": begin
+            if (valid_chain(chain, where))
+              check_arrival_from(where, chain, args[1], args[2], args[3].atoi());
+          end
+          "opsorder": begin
+            if (valid_chain(chain, where)) check_order(where, chain, args[1], args[2]);
           end
           "end": begin
             wait_feeders(where);
