@@ -195,6 +195,44 @@ Adaptation loop
        cleanup's Rollback reach the store, the Rollback four clocks or more after the kill
        arrived, and the beam is IDLE on its old slot. The next iteration goes on trial
      -
+   * - ``loop_cleanup_trial_first_measure`` (small build only, from
+       ``dv/model/gen_cleanup_cases.py``, like every ``loop_cleanup_`` case)
+     - beam 1 on trial on spare 8, then a capture of beam 2 opens an iteration on spare 9 and
+       an abort arrives 2,000 clocks after its take, while it is measured. The killed job holds
+       back the Free of its iteration to Y+1, so the cleanup's Rollback of beam 1 goes first:
+       it is decided in Y, reaches the store in Y+3 and is answered in Y+5, and the Free is
+       decided in Y+6, reaches the store in Y+9 and is answered in Y+11 (``opsat``, ``evat
+       answer``, ``opsorder``). The measurement completes with its results, both beams are IDLE
+       on their old slots, both spares FREE, the counters as before the abort, ``LOOP_STATUS``
+       0 and no loop interrupt bit. The next iteration of beam 1 goes on trial
+     -
+   * - ``loop_cleanup_trial_first_compile``
+     - the same with the abort 2,453 clocks after the compile start of beam 2's iteration, 50
+       clocks into the span of entry 30, where the compiler has no store request out. The
+       Rollback is decided in Y as above, and the Free in the clock after the compiler's first
+       idle clock (``opsfrom`` against ``compileidle``), not before Y+4 or the clock after the
+       Rollback's answer
+     -
+   * - ``loop_cleanup_free_first_idle``
+     - beam 1 on trial on spare 8 and beam 2's iteration of two captures open on spare 9 with
+       one capture, and an abort 200 clocks after that capture's release, with no job in
+       flight. The cleanup decides the Free in Y and the Rollback in Y+6, each reaching the
+       store 3 clocks and answered 5 clocks after its decision, with the same end state. The
+       next iteration goes on trial
+     -
+   * - ``loop_cleanup_first_op``
+     - an iteration of two captures open on spare 8, aborted once with no job in flight, whose
+       Free is decided in Y (at the store in Y+3), and, opened again, once while its second
+       capture is measured, whose Free the job holds back to Y+1 (at the store in Y+4), both
+       checked exactly with ``opsat``. Each time nothing is counted and the spare is FREE. The
+       next iteration goes on trial
+     -
+   * - ``loop_cleanup_first_op_disable``
+     - the same two kills by chain disables, the second 8,000 clocks after the take, once the
+       part has left the DAC. With no job in flight the Free is decided in W+1 (at the store in
+       W+4), and with the job of the chain's open iteration measuring in W+2 (at the store in
+       W+5). After each disable the chain is enabled again, and the next iteration goes on trial
+     -
    * - ``loop_force_timer_m1``, ``loop_force_timer``, ``loop_force_timer_p1``,
        ``loop_force_timer_p2`` (small build only, from ``dv/model/gen_force_cases.py``)
      - a set on trial with ``LOOP_TRIAL_TIMEOUT`` at 100 clocks. The MapTrial is answered 5
