@@ -494,12 +494,13 @@ flight holds back the ops of the work it belongs to (the Free of the open iterat
 and the Rollback of its own beam's trial) until it no longer touches the store. For a job killed
 outside its compile, also one killed in a decision clock, they are decided from Y+1. For a job
 killed in its compile they are decided in the clock after the first one in which
-``compiler_adapt_busy`` is low, Y+4 at the earliest, because the compiler gets its abort from
-Y+1 (compiler section). For example, an abort written in the decision clock R' of a low-power
+``compiler_adapt_busy`` is low, so in Y+4 at the earliest, because the compiler gets its abort
+from Y+1 (compiler section). For example, an abort written in the decision clock R' of a low-power
 capture that opened its iteration kills the job in Y = R'+1, the cleanup decides the Free in
 R'+2 and the Free reaches the store in R'+5. A chain disable written in W during a measurement
-of the chain's open iteration has its Free decided in W+2. With no iteration open, the Rollback
-of a trial that the job does not hold is decided from Y, as with no job.
+of the chain's open iteration has its Free decided in W+2. The Rollback of a trial that the job
+does not hold is decided from Y, as with no job, also while the Free of the open iteration is
+held back, so it goes ahead of that Free.
 
 A job's op whose hand-over clock
 (see "Store ops and the store port") is Y or later is dropped. After an abort with Y = T+1, the
