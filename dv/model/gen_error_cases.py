@@ -526,7 +526,10 @@ def loop_busy_held_reserve(gen):
     remap = regmap.beam_reg(c, regmap.REMAP)
 
     # the REMAP executes before the Reserve that the model runs in the part below
-    assert control.remap(c, other, spare)
+    store = control.stores[c]
+    assert control.remap(c, other, spare), (name, "REMAP refused")
+    found = (store.map[other], store.state[other])
+    assert found == (spare, adapt_ctrl.SLOT_FREE), (name, found)
     case.op(f"hold {c} reserve 40", "the store port holds the next Reserve")
     during = [
         f"waithold {c}",
@@ -540,7 +543,8 @@ def loop_busy_held_reserve(gen):
         f"holding {c} 1",
     ]
     (win, measurement, outcome), = sc.part([dict(beam=beam, during=during)])
-    assert outcome.kind == adapt_ctrl.ON_TRIAL and outcome.target == other, outcome
+    found = (outcome.kind, outcome.target)
+    assert found == (adapt_ctrl.ON_TRIAL, other), (name, found)
     case.op(f"held {c} 1")
     sc.wait_beam(beam, "on trial in the slot that the REMAP freed")
     sc.results(0, measurement, "the capture that opened the iteration")
@@ -665,6 +669,10 @@ def loop_trials_timeout_together(gen):
     case.wr(adapt_ctrl.LOOP_TRIAL_TIMEOUT, 256, "below the clocks both trials have waited")
     control.trial_timeout(c, a)
     control.trial_timeout(c, b)
+    count = control.counts["TRIAL_TIMEOUT_COUNT"]
+    assert count == 2, (name, count, control.beam_state(c, a), control.beam_state(c, b))
+    gen.loop_assert_dropped(name, control, c, a, first)
+    gen.loop_assert_dropped(name, control, c, b, second)
     sc.wait_counter("TRIAL_TIMEOUT_COUNT", "both trials time out")
     case.op(f"poll {adapt_ctrl.beam_state_address(c, b):05X} 00000000 00000003",
             "the second rollback done")
@@ -691,10 +699,12 @@ def loop_off_trial(gen):
     sc.begin()
     case, c, control = sc.case, sc.c, sc.control
     (_, _, outcome), = sc.part([dict(beam=beam)])
-    assert outcome.kind == adapt_ctrl.ON_TRIAL
+    assert outcome.kind == adapt_ctrl.ON_TRIAL, (name, outcome.kind)
+    trial = outcome.target
     sc.wait_beam(beam, "on trial")
     case.wr(adapt_ctrl.LOOP_CTRL, 0, "loop off with the trial and no job")
     control.abort()
+    gen.loop_assert_dropped(name, control, c, beam, trial)
     gen.loop_wait_cleanup(case)
     sc.check([beam], "rolled back by the cleanup, nothing counted")
 
@@ -784,28 +794,37 @@ def loop_force_counted(gen):
                            cfg, [beam], 90000)
     sc.begin()
     case, c, control = sc.case, sc.c, sc.control
+    store = control.stores[c]
     force = regmap.beam_reg(c, regmap.FORCE)
 
     (_, _, outcome), = sc.part([dict(beam=beam)])
-    assert outcome.kind == adapt_ctrl.ON_TRIAL
+    assert outcome.kind == adapt_ctrl.ON_TRIAL, (name, outcome.kind)
+    trial, predecessor = outcome.target, store.predecessor[beam]
     sc.wait_beam(beam, "first set on trial")
     (_, _, outcome), = sc.part([dict(beam=beam)])
-    assert outcome.kind == adapt_ctrl.COUNTED
+    assert outcome.kind == adapt_ctrl.COUNTED, (name, outcome.kind)
     sc.wait_counted(beam, "one capture counted")
     sc.check([beam], "one of two trial captures counted")
     case.wr(force, beam | TRIAL_ON, "FORCE accept between the captures")
-    assert control.force(c, beam, True)
+    assert control.force(c, beam, True), (name, "FORCE accept refused")
+    found = (control.beam_state(c, beam), store.on_trial(beam), control.record_of(c, beam),
+             store.map[beam], store.state[predecessor])
+    assert found == (adapt_ctrl.IDLE, False, (None, None), trial, adapt_ctrl.SLOT_FREE), \
+        (name, found)
     sc.check([beam], "accepted by firmware, record cleared")
 
     (_, _, outcome), = sc.part([dict(beam=beam)])
-    assert outcome.kind == adapt_ctrl.ON_TRIAL, outcome.kind
+    assert outcome.kind == adapt_ctrl.ON_TRIAL, (name, outcome.kind)
+    trial = outcome.target
     sc.wait_beam(beam, "second set on trial")
     (_, _, outcome), = sc.part([dict(beam=beam)])
-    assert outcome.kind == adapt_ctrl.COUNTED
+    assert outcome.kind == adapt_ctrl.COUNTED, (name, outcome.kind)
     sc.wait_counted(beam, "one capture counted from zero")
     sc.check([beam], "the new record holds this capture only")
     case.wr(force, beam, "FORCE rollback between the captures")
-    assert control.force(c, beam, False)
+    assert control.force(c, beam, False), (name, "FORCE rollback refused")
+    gen.loop_assert_dropped(name, control, c, beam, trial)
+    assert control.record_of(c, beam) == (None, None), (name, "trial record left")
     sc.check([beam], "rolled back by firmware, record cleared")
     case.op(f"wrerr {force:05X} {beam | TRIAL_ON:08X}", "no trial left")
     sc.finish()
@@ -825,7 +844,8 @@ def loop_force_held_rollback(gen):
     case, c, control = sc.case, sc.c, sc.control
     force = regmap.beam_reg(c, regmap.FORCE)
     (win, measurement, outcome), = sc.part([dict(beam=beam)])
-    assert outcome.kind == adapt_ctrl.ON_TRIAL, outcome.kind
+    assert outcome.kind == adapt_ctrl.ON_TRIAL, (name, outcome.kind)
+    trial = outcome.target
     predecessor = control.stores[c].predecessor[beam]
     sc.wait_beam(beam, "on trial, never scheduled again")
     case.op(f"hold {c} rollback 40", "the store port holds the timer's Rollback")
@@ -837,6 +857,10 @@ def loop_force_held_rollback(gen):
             0x11F, "still on trial")
     case.op(f"holding {c} 1")
     control.trial_timeout(c, beam)
+    count = control.counts["TRIAL_TIMEOUT_COUNT"]
+    assert count == 1, (name, count, control.beam_state(c, beam))
+    gen.loop_assert_dropped(name, control, c, beam, trial)
+    assert control.stores[c].map[beam] == predecessor, (name, control.stores[c].map[beam])
     case.op(f"poll {adapt_ctrl.beam_state_address(c, beam):05X} 00000000 00000003",
             "rolled back once the Rollback is released")
     case.op(f"held {c} 1")
@@ -874,16 +898,18 @@ def loop_refused_tracking(gen):
     case.rd(regmap.beam_reg(c, regmap.MAP + 4 * beam), beam, 0xFF1F, "slot and generation kept")
     slot_state(case, c, spare, SLOT_STATE_FREE)
     (win, measurement, outcome), = sc.part([dict(beam=beam)])
-    assert outcome.kind == adapt_ctrl.ON_TRIAL, outcome.kind
+    assert outcome.kind == adapt_ctrl.ON_TRIAL, (name, outcome.kind)
     sc.wait_beam(beam, "the capture after the refused writes is used")
     sc.check([beam], "first set on trial")
 
     case.wr(force, beam, "FORCE rollback, generation 2")
-    assert control.force(c, beam, False)
+    assert control.force(c, beam, False), (name, "FORCE rollback refused")
+    gen.loop_assert_dropped(name, control, c, beam, outcome.target)
+    assert control.record_of(c, beam) == (None, None), (name, "trial record left")
     case.op(f"wrerr {force:05X} {beam | TRIAL_ON:08X}", "no trial left")
     sc.check([beam], "rolled back by firmware")
     (win, measurement, outcome), = sc.part([dict(beam=beam)])
-    assert outcome.kind == adapt_ctrl.ON_TRIAL, outcome.kind
+    assert outcome.kind == adapt_ctrl.ON_TRIAL, (name, outcome.kind)
     sc.wait_beam(beam, "the capture after the FORCE rollback is used")
     sc.check([beam], "second set on trial")
     sc.readback(outcome.target, "second")

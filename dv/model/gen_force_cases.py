@@ -86,19 +86,26 @@ def force_case(gen, side, accept, seed):
     case.op(f"opsmark {c}")
     (win, measurement, outcome), = sc.part([dict(beam=BEAM, during=placement(control, force,
                                                                             word, side))])
-    assert outcome.kind == adapt_ctrl.ON_TRIAL and outcome.target == spare, outcome.kind
+    found = (outcome.kind, outcome.target)
+    assert found == (adapt_ctrl.ON_TRIAL, spare), (name, found)
 
     # the store executes the FORCE before the timer's Rollback from x+2 on
     counts = dict(control.counts)
     if side <= 1:
-        assert control.force(c, BEAM, accept)
+        assert control.force(c, BEAM, accept), (name, "FORCE refused")
         control.trial_timeout(c, BEAM)
-        assert control.counts == counts, "the refused Rollback counts nothing"
+        assert control.counts == counts, (name, "the refused Rollback counts nothing",
+                                          control.counts)
     else:
         control.trial_timeout(c, BEAM)
-        assert not control.force(c, BEAM, accept)
-        assert control.counts["TRIAL_TIMEOUT_COUNT"] == counts["TRIAL_TIMEOUT_COUNT"] + 1
-    assert store.map[BEAM] == (spare if accept and side <= 1 else slot_before)
+        timeouts = control.counts["TRIAL_TIMEOUT_COUNT"] - counts["TRIAL_TIMEOUT_COUNT"]
+        assert timeouts == 1, (name, timeouts, control.beam_state(c, BEAM))
+        assert not control.force(c, BEAM, accept), (name, "FORCE taken after the Rollback")
+    found = (control.beam_state(c, BEAM), store.on_trial(BEAM), control.record_of(c, BEAM))
+    assert found == (adapt_ctrl.IDLE, False, (None, None)), (name, found)
+    slot, freed = (spare, slot_before) if accept and side <= 1 else (slot_before, spare)
+    found = (store.map[BEAM], store.state[slot], store.state[freed])
+    assert found == (slot, adapt_ctrl.SLOT_MAPPED, adapt_ctrl.SLOT_FREE), (name, found)
     sc.meta["force"] = dict(side=side, accept=accept, accepted=side <= 1)
 
     sc.wait_beam(BEAM, "IDLE")

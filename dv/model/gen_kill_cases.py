@@ -99,10 +99,20 @@ def released(gen, sc, slot, measurement, comment):
     gen.slot_status(sc.case, slot, CAPTURE_STATE_IDLE, 0, False, "released by the control")
 
 
+def assert_cleaned(sc, beams):
+    """The model's cleanup has cleared the reference valid bits and the trial records of the
+    chain, which is what an abort or a disable leaves when it has no iteration or trial to
+    drop."""
+    control, c = sc.control, sc.c
+    for beam in beams:
+        assert control.valid_bits(c, beam) == 0, (sc.name, beam, control.valid_bits(c, beam))
+    assert control.records[c] == [None] * len(control.records[c]), (sc.name, control.records[c])
+
+
 def next_iteration(sc, label, beams=(BEAM,)):
     """A capture of the beam opens an iteration that goes on trial."""
     (win, measurement, outcome), = sc.part([dict(beam=BEAM)])
-    assert outcome.kind == adapt_ctrl.ON_TRIAL, outcome.kind
+    assert outcome.kind == adapt_ctrl.ON_TRIAL, (sc.name, outcome.kind)
     sc.wait_beam(BEAM, "the next iteration goes on trial")
     sc.results(0, measurement, "the capture of the next iteration")
     sc.check(list(beams), "on trial after the kill")
@@ -120,7 +130,8 @@ def after_disable(gen, sc, seed, cfg, beams=(BEAM,)):
 
 def first_trial(sc, beam, spare):
     (win, measurement, outcome), = sc.part([dict(beam=beam)])
-    assert outcome.kind == adapt_ctrl.ON_TRIAL and outcome.target == spare, outcome.kind
+    found = (outcome.kind, outcome.target)
+    assert found == (adapt_ctrl.ON_TRIAL, spare), (sc.name, found)
     sc.wait_beam(beam, "on trial")
     return outcome
 
@@ -145,8 +156,13 @@ def loop_kill_open_abort(gen):
             "evat take 1  # the capture was taken the clock after the release"]
     jobs = sc.part([dict(beam=OTHER, gap=1000),
                     dict(beam=BEAM, kill=adapt_ctrl.KILL_OPEN, during=kill)])
-    assert [o.kind for _, _, o in jobs] == [adapt_ctrl.COUNTED, adapt_ctrl.INTERRUPTED]
+    kinds = [o.kind for _, _, o in jobs]
+    assert kinds == [adapt_ctrl.COUNTED, adapt_ctrl.INTERRUPTED], (name, kinds)
+    assert control.iteration is None, (name, "the dropped Reserve opened an iteration")
     control.abort()
+    gen.loop_assert_dropped(name, control, c, OTHER, spare)
+    assert control.stores[c].map[OTHER] == OTHER, (name, control.stores[c].map[OTHER])
+    assert_cleaned(sc, (BEAM, OTHER))
     gen.loop_wait_cleanup(case, latches=True)
     ops_seen(case, c, {"reserve": 0, "rollback": 1})
     case.rd(adapt_ctrl.LOOP_CTRL, adapt_ctrl.LOOP_CTRL_ENABLE, comment="abort reads 0")
@@ -176,12 +192,17 @@ def loop_kill_reopen_disable(gen):
             f"evat answer {ACCEPT_ANSWER_AFTER_QUALITY}  # Accept answered in R+7"]
     (win, measurement, outcome), = sc.part([dict(beam=BEAM, kill=adapt_ctrl.KILL_REOPEN,
                                                  during=kill)])
-    assert outcome.kind == adapt_ctrl.ACCEPTED and not outcome.opened, outcome.kind
+    found = (outcome.kind, outcome.opened)
+    assert found == (adapt_ctrl.ACCEPTED, False), (name, found)
     control.disable(c)
+    assert control.beam_state(c, BEAM) == adapt_ctrl.IDLE, (name, control.beam_state(c, BEAM))
+    assert control.iteration is None, (name, "iteration open")
+    assert_cleaned(sc, (BEAM,))
     sc.finish(feed_rest=False, save=False)
     gen.loop_wait_cleanup(case, latches=True)
     ops_seen(case, c, {"accept": 1, "reserve": 0, "free": 0})
-    assert store.map[BEAM] == spare and store.state[BEAM] == adapt_ctrl.SLOT_FREE
+    found = (store.map[BEAM], store.state[BEAM])
+    assert found == (spare, adapt_ctrl.SLOT_FREE), (name, found)
     released(gen, sc, 0, measurement, "the accepted trial capture")
     sc.check([BEAM], "accepted, the Reserve dropped, the predecessor FREE")
     status(case, control, "no job, iteration or latch")
@@ -209,12 +230,14 @@ def loop_kill_maptrial_loop_off(gen):
             f"evat compiledone {COMPILE_CLOCKS}  # the compile's length"]
     (win, measurement, outcome), = sc.part([dict(beam=BEAM, kill=adapt_ctrl.KILL_MAP_TRIAL,
                                                  during=kill)])
-    assert outcome.kind == adapt_ctrl.INTERRUPTED and outcome.target == spare
-    assert not outcome.saturated
+    found = (outcome.kind, outcome.target, outcome.saturated)
+    assert found == (adapt_ctrl.INTERRUPTED, spare, 0), (name, found)
+    assert store.state[spare] == adapt_ctrl.SLOT_TARGET, (name, store.state[spare])
     control.abort()
+    gen.loop_assert_dropped(name, control, c, BEAM, spare)
     gen.loop_wait_cleanup(case, latches=True)
     ops_seen(case, c, {"reserve": 1, "maptrial": 0, "free": 1})
-    assert store.map_word(BEAM) == map_before and store.state[spare] == adapt_ctrl.SLOT_FREE
+    assert store.map_word(BEAM) == map_before, (name, store.map_word(BEAM))
     released(gen, sc, 0, measurement, "the capture of the killed iteration")
     sc.check([BEAM], "MapTrial dropped, TARGET freed, beam IDLE on its set, nothing committed")
     status(case, control, "no job, iteration, cleanup or latch")
@@ -240,9 +263,11 @@ def loop_kill_drop_abort(gen):
                   "abort in the decision clock")]
     (win, measurement, outcome), = sc.part([dict(beam=BEAM, kill=adapt_ctrl.KILL_DROP,
                                                  during=kill)])
-    assert outcome.kind == adapt_ctrl.LOW_POWER
-    assert control.stores[c].state[spare] == adapt_ctrl.SLOT_TARGET
+    assert outcome.kind == adapt_ctrl.LOW_POWER, (name, outcome.kind)
+    state = control.stores[c].state[spare]
+    assert state == adapt_ctrl.SLOT_TARGET, (name, "the drop freed the spare", state)
     control.abort()
+    gen.loop_assert_dropped(name, control, c, BEAM, spare)
     gen.loop_wait_cleanup(case, latches=True)
     ops_seen(case, c, {"reserve": 1, "free": 1})
     cleanup_ops_after(case, c, "free", DROP_AFTER_ACCUM, "the Free is the cleanup's, the drop's "
@@ -272,8 +297,10 @@ def loop_kill_open_held(gen):
     kill = held_kill(c, loop_ctrl_line(0, "loop off while the Reserve waits"))
     (win, measurement, outcome), = sc.part([dict(beam=BEAM, kill=adapt_ctrl.KILL_OPEN_ANSWERED,
                                                  during=kill)])
-    assert outcome.kind == adapt_ctrl.INTERRUPTED and outcome.target == gen.loop_spare(0)
+    found = (outcome.kind, outcome.target)
+    assert found == (adapt_ctrl.INTERRUPTED, gen.loop_spare(0)), (name, found)
     control.abort()
+    gen.loop_assert_dropped(name, control, c, BEAM, gen.loop_spare(0))
     gen.loop_wait_cleanup(case, latches=True)
     case.op(f"held {c} 1")
     ops_seen(case, c, {"reserve": 1, "free": 1})
@@ -301,20 +328,23 @@ def loop_kill_maptrial_held(gen):
     case.op(f"opsmark {c}")
     (win, measurement, outcome), = sc.part([dict(beam=BEAM,
                                                  kill=adapt_ctrl.KILL_MAP_TRIAL_ANSWERED)])
-    assert outcome.kind == adapt_ctrl.INTERRUPTED and outcome.target == spare
+    found = (outcome.kind, outcome.target, store.on_trial(BEAM))
+    assert found == (adapt_ctrl.INTERRUPTED, spare, True), (name, found)
     sc.finish(feed_rest=False, save=False)
     for line in held_kill(c, f"wr {regmap.CHAIN_ENABLE:05X} 00000000  # disable while the "
                           "MapTrial waits"):
         case.op(line)
     control.disable(c)
+    gen.loop_assert_dropped(name, control, c, BEAM, spare)
+    assert_cleaned(sc, (BEAM,))
     case.rd(adapt_ctrl.LOOP_STATUS, LATCH << c, LATCH << c,
             "the latch holds while the MapTrial waits")
     case.op(f"holding {c} 1")
     gen.loop_wait_cleanup(case, latches=True)
     case.op(f"held {c} 1")
     ops_seen(case, c, {"maptrial": 1, "rollback": 1, "free": 0})
-    assert store.map[BEAM] == slot_before and store.generation[BEAM] == 2
-    assert store.state[spare] == adapt_ctrl.SLOT_FREE
+    found = (store.map[BEAM], store.generation[BEAM])
+    assert found == (slot_before, 2), (name, found)
     released(gen, sc, 0, measurement, "the capture of the killed iteration")
     sc.check([BEAM], "MapTrial answered after the kill, rolled back by the cleanup, uncounted")
     status(case, control, "no job, iteration or latch")
@@ -336,7 +366,8 @@ def loop_kill_timeout_held(gen):
     sc.begin()
     case, c, control = sc.case, sc.c, sc.control
     (win, measurement, outcome), = sc.part([dict(beam=BEAM)])
-    assert outcome.kind == adapt_ctrl.COLLECTED and outcome.target == spare
+    found = (outcome.kind, outcome.target)
+    assert found == (adapt_ctrl.COLLECTED, spare), (name, found)
     case.op(f"poll {adapt_ctrl.LOOP_STATUS:05X} {control.loop_status():08X} "
             f"{adapt_ctrl.LOOP_STATUS_MASK:08X}", "iteration open with one capture, no job")
     sc.results(0, measurement, "the first capture of the iteration")
@@ -345,9 +376,13 @@ def loop_kill_timeout_held(gen):
     hold(case, c, "free", "the store port holds the next Free")
     case.wr(adapt_ctrl.LOOP_ITER_TIMEOUT, 256, "below the clocks already waited")
     control.iteration_timeout()
+    count = control.counts["ITER_TIMEOUT_COUNT"]
+    assert count == 1, (name, count, control.beam_state(c, BEAM))
+    gen.loop_assert_dropped(name, control, c, BEAM, spare)
     for line in held_kill(c, loop_ctrl_line(0, "loop off while the Free waits")):
         case.op(line)
     control.abort()
+    assert_cleaned(sc, (BEAM,))
     gen.loop_wait_cleanup(case, latches=True)
     case.op(f"held {c} 1")
     ops_seen(case, c, {"free": 1, "rollback": 0})
@@ -379,16 +414,20 @@ def decision_kill(gen, sc, cfg, write, accepted, timing, offset):
     case.op(f"opsmark {c}")
     (win, measurement, outcome), = sc.part([dict(beam=BEAM, kill=adapt_ctrl.KILL_DECISION,
                                                  during=timing)])
-    assert outcome.kind == adapt_ctrl.INTERRUPTED
+    found = (outcome.kind, store.on_trial(BEAM))
+    assert found == (adapt_ctrl.INTERRUPTED, True), (sc.name, found)
     quality = measurement.quality
     sums = (quality.nmse - reference[0], quality.acp - reference[1])
-    assert adapt_ctrl.accepts(*sums, record.captures, cfg.margin, cfg.tolerance) == accepted
+    decision = adapt_ctrl.accepts(*sums, record.captures, cfg.margin, cfg.tolerance)
+    assert decision == accepted, (sc.name, decision, sums)
     sc.meta.setdefault("decisions", []).append((accepted, sums))
     control.abort()
+    gen.loop_assert_dropped(sc.name, control, c, BEAM, spare)
+    assert store.map[BEAM] == slot_before, (sc.name, store.map[BEAM])
+    assert_cleaned(sc, (BEAM,))
     gen.loop_wait_cleanup(case, latches=True)
     ops_seen(case, c, {"accept": 0, "rollback": 1, "reserve": 0})
     cleanup_ops_after(case, c, "rollback", offset, "no Rollback before the cleanup could send it")
-    assert store.map[BEAM] == slot_before and store.state[spare] == adapt_ctrl.SLOT_FREE
     released(gen, sc, 0, measurement, "the trial capture")
     sc.check([BEAM], "the trial not judged or its op dropped, nothing counted, the trial "
              "rolled back by the cleanup")

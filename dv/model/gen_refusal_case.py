@@ -27,12 +27,14 @@ def refused_iteration(gen, sc, refusal, label, saturated=False):
     spare = gen.loop_spare(0)
     map_before = store.map_word(a)
     (win, measurement, outcome), = sc.part([dict(beam=a)])
-    assert outcome.kind == adapt_ctrl.REFUSED and outcome.target == spare, outcome.kind
-    assert bool(outcome.saturated) == saturated, outcome.saturated
+    found = (outcome.kind, outcome.target, bool(outcome.saturated))
+    assert found == (adapt_ctrl.REFUSED, spare, saturated), (sc.name, found)
+    found = (control.counts["REFUSED_COUNT"], sc.c in control.refusals)
+    assert found == (1, False), (sc.name, "REFUSED_COUNT, refusal pending", found)
     gen.loop_wait_cleanup(case)
     case.op(f"refused {c} 1", f"one {refusal} refused by force")
-    assert store.map_word(a) == map_before and store.state[spare] == adapt_ctrl.SLOT_FREE
-    assert control.beam_state(c, a) == adapt_ctrl.IDLE and not store.on_trial(a)
+    gen.loop_assert_dropped(sc.name, control, c, a, spare)
+    assert store.map_word(a) == map_before, (sc.name, store.map_word(a))
     case.rd(adapt_ctrl.LOOP_STATUS, control.loop_status(), adapt_ctrl.LOOP_STATUS_MASK,
             "no job, no iteration, no cleanup, no latch")
     sc.results(0, measurement, "the capture of the refused iteration")
@@ -44,10 +46,11 @@ def refused_iteration(gen, sc, refusal, label, saturated=False):
 
 def next_iteration(gen, sc):
     a = 1
-    case, c = sc.case, sc.c
+    case, c, control = sc.case, sc.c, sc.control
     spare = gen.loop_spare(0)
     (win, measurement, outcome), = sc.part([dict(beam=a)])
-    assert outcome.kind == adapt_ctrl.ON_TRIAL and outcome.target == spare
+    found = (outcome.kind, outcome.target, control.counts["REFUSED_COUNT"])
+    assert found == (adapt_ctrl.ON_TRIAL, spare, 1), (sc.name, found)
     sc.wait_beam(a, "the next iteration goes on trial")
     case.op(f"refused {c} 1", "no further refusal")
     sc.check([a], "on trial after the refusal")
