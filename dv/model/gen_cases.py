@@ -3586,17 +3586,17 @@ CASES = ["regs_reset", "hb_passthrough", "hb_tones", "cfr_ofdm", "cfr_stress", "
          "loop_distortion_free"]
 
 
-def run_cases(description, cases):
+def run_cases(description, cases, builds=("small",)):
     """Command line of a generator of further cases, whose cases map each name to a function
-    of a Generator."""
+    of a Generator. builds are the builds the cases are written for, and the default."""
     parser = argparse.ArgumentParser(description=description)
     parser.add_argument("--out", default=str(DEFAULT_ROOT), help="root of build/cases")
-    parser.add_argument("--build", choices=sorted(BUILDS), action="append")
+    parser.add_argument("--build", choices=sorted(builds), action="append")
     parser.add_argument("--case", choices=sorted(cases), action="append")
     args = parser.parse_args()
 
     coeffs = hb.coefficients_from_spec()
-    for build_name in args.build or sorted(BUILDS):
+    for build_name in args.build or sorted(builds):
         generator = Generator(build_name, args.out, coeffs)
         for name in args.case or sorted(cases):
             cases[name](generator)
