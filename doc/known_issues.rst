@@ -239,6 +239,13 @@ tests as known failures without failing the run.
      - weakness
      - ``capture_adapt_rd_ready`` is low for every firmware buffer read, also of the other
        slot, so firmware reads slow the engine a little more than they need to.
+   * - cleanup after a killed job
+     - weakness
+     - A job killed outside its compile holds back the cleanup's Free of its iteration and
+       Rollback of its own trial for one clock more than it needs to: ``job_live`` in
+       ``lbg_adapt_ctrl`` follows the registered kill, so those ops are decided in Y+1, although
+       the job already sends nothing from Y. The specification gives Y+1, and the
+       ``loop_cleanup_`` cases check it, so removing the clock changes both.
    * - adaptation control size
      - weakness
      - ``lbg_adapt_ctrl`` keeps one table op in flight for all chains, and the engine stays busy
