@@ -263,9 +263,20 @@ the end of C, so the next transfer already sees it. For ``COMMIT`` this means th
 and ``regs_chain_cfg``, change at the end of C. ``CHAIN_ENABLE`` reaches the chains at the same
 edge.
 
-Reading ``SAMPLE_LO`` returns bits 31:0 of the chain's sample number on S+1 and latches bits
-47:32 of that same value into ``SAMPLE_HI``. Software reads ``SAMPLE_LO`` first and then
-``SAMPLE_HI`` to get a consistent 48-bit number. ``STATUS`` is not latched and shows its fields
+The sample number is the switcher's sample count (beam store section), the count against which
+a beam command's start sample is compared. On S+1 it holds the number of lane 0 of the next beat
+at the actuator input, which is the beat whose ``cfr_act_valid`` is high in S+1 or, in a clock
+without a beat, the next beat to come. So it equals the number of samples that entered the
+actuator input after the chain was enabled and before S+1, and it reads 0 while the chain is
+disabled. A start sample equal to that number names the first sample at the actuator input from
+S+1 on. For example, a read of ``SAMPLE_LO`` that returns 1,000 in the large build, with a beat
+in every clock, means that samples 1,000 and 1,001 are at the actuator input in S+1 and sample
+1,000 + 2k in S+1+k. The same samples reach ``m_axis_dac`` later, after the actuator and the
+output FIFO.
+
+Reading ``SAMPLE_LO`` returns bits 31:0 of that number on S+1 and latches bits 47:32 of the same
+value into ``SAMPLE_HI``. Software reads ``SAMPLE_LO`` first and then ``SAMPLE_HI`` to get a
+consistent 48-bit number. ``STATUS`` is not latched and shows its fields
 as they are on S+1.
 
 A reset in the middle of a transfer abandons it. The bank returns to idle, drops any window
