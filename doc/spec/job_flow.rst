@@ -452,10 +452,29 @@ Rollback for every beam on trial, chain by chain and beam by beam in increasing 
 returns every beam to IDLE. The Free goes first, except while the killed job still holds it
 back (see below), when the Rollbacks of the trials that the job does not hold go ahead of it. These ops wait only for an aborted compile to end, never for a measurement or a
 solve of the killed job, whose measurement completes in the background. The job's capture slot
-is released when that job ends. Every reference valid bit and every trial record is cleared. No
-take happens from clock Q+1 until the cleanup has ended and the killed job is over, and the
-datapath keeps running. A capture taken in clock Q is classified in Q+1 by a killed job, so it
-counts nothing either, not even as a discard.
+is released when that job ends. Every reference valid bit and every trial record is cleared, and
+the datapath keeps running. A capture taken in clock Q is classified in Q+1 by a killed job, so
+it counts nothing either, not even as a discard.
+
+Bit 12 of ``LOOP_STATUS`` shows the cleanup, and the take waits for it. We call loop work an open
+iteration, a trial of any chain, or a job of the control in flight, a killed one included. The
+bit is set in clock Q+1 of an abort, and in every clock in which ``LOOP_CTRL.ENABLE`` is clear
+while the control has loop work. It is cleared in the first clock X after that in which the
+control has no loop work and no cleanup or timer op is outstanding (from the clock after its
+decision to the clock of its answer). It reads each new value from the next clock. No take
+happens from Q+1 through X, and the next head can be taken from X+1. With work, X is the clock
+after the answer of the last cleanup op, or E+1 for a killed job that ends in E, whichever comes
+later. For example, with an iteration open, no job in flight and the op port free, an abort
+written in Q has its Free decided in Q+1 and answered in Q+6. Bit 12 reads 1 from Q+2 to Q+7,
+and a head can be taken from Q+8. With a killed job measuring, the bit stays 1 until E+1 and the
+next take can come in E+2.
+
+With no loop work, an abort still sets the bit for one clock: it reads 1 in Q+2 only, no take
+happens in Q+1 or Q+2, and a capture waiting at the head is taken in Q+3 at the earliest. A loop
+disable with no loop work sets nothing. Bit 12 stays 0, the take is not held, and a capture taken
+in Q+1 or later is measured only. A capture taken in Q itself is a job of the control in Q+1,
+where the classification finds the loop disabled and makes it measured only, so bit 12 reads 1
+in Q+2. The engine is then measuring that capture, so this costs no take.
 
 A chain whose ``CHAIN_ENABLE`` bit is low gets the same cleanup for its own work only: the job in
 flight if it holds a capture of that chain, the open iteration if it is that chain's, and the
