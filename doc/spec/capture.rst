@@ -374,8 +374,17 @@ in clock Q+3. A register read returns the value of clock Q. A ``CAP_WATCHDOG`` w
 allocations decided from clock Q on, because a slot takes the count when it is loaded. A
 release or counter clear takes effect in clock Q+1 (the slot is free for a request decided in
 Q+1 and IDLE from Q+2). A firmware release is checked against ``adapt_capture_busy`` in clock
-Q+1. An event decided in clock d is in its counter from clock d+2, and a clear in clock Q+1
-drops the events decided in clock Q.
+Q+1.
+
+A counter event is decided in the deciding clock of its rejection, in clock A of a declined
+request, and for a completion in the clock before the slot becomes COMPLETE. Its strobe toward
+the register bank comes one clock later, and an event decided in clock d is in its counter from
+clock d+2. A ``CAP_COUNTER_CLEAR`` write that arrives in clock Q (S+1 of its APB transfer, which
+completes in S+3) zeroes the counters at the end of Q+1, and the increment of that clock is lost.
+So the events decided up to Q are cleared and those decided from Q+1 on are counted, and a
+counter read that arrives in Q returns the events decided up to Q-2. For example, a capture
+whose completion is decided in d (COMPLETE from d+1) stays counted after a clear arriving in d-1
+or earlier and is cleared by one arriving in d or later.
 
 Collisions
 ~~~~~~~~~~

@@ -13,10 +13,13 @@ This table collects the cases seen at the ports and registers of the whole block
      - every unit takes the new active values on the clock after the commit, and a sample uses
        the values that its unit section says it samples (CFR per input beat of the stage, the
        actuator when the sample enters its tap line)
-   * - counter increment and ``COUNTER_CLEAR`` on one clock
-     - the clear wins and the increment is lost
+   * - counter increment and its clear (``COUNTER_CLEAR``, ``CAP_COUNTER_CLEAR`` or
+       ``LOOP_COUNT_CLEAR``) on one clock
+     - the clear wins and the increment is lost. The register, capture engine and adaptation
+       control sections give the clock of each event and of each clear
    * - ``IRQ_STATUS`` event and write-one-to-clear of the same bit on one clock
-     - the set wins and the bit stays set
+     - the set wins and the bit stays set. The register section gives the clocks from the
+       event's strobe, the adaptation control section from the control's decision
    * - write to a CFR pulse tap while either CFR stage of the chain is enabled
      - refused with ``pslverr``, nothing written
    * - slot write while the chain is enabled to a slot that is not FREE (a spare reserved as

@@ -670,8 +670,8 @@ clock Q+2. The Q8.8 fields (``LOOP_MARGIN``, ``LOOP_ACP_TOL``, ``LOOP_ENERGY_FLO
 ``BEAM_REF``) are base-2 logarithms in the units of the quality section, signed except for
 ``LOOP_MARGIN`` and ``LOOP_ACP_TOL``, which must not be negative, so a write with bit 15 set is
 refused with an error and leaves the register as it was. The trial sums are in the same units. Counters are 16
-bits, saturate at ``0xFFFF`` and are cleared by ``LOOP_COUNT_CLEAR``. An event decided in clock
-d is in its counter from clock d+2, and a clear on the same clock wins. ``LOOP_STATUS`` shows
+bits, saturate at ``0xFFFF`` and are cleared by ``LOOP_COUNT_CLEAR`` (see "Counter and interrupt
+timing" for the clocks). ``LOOP_STATUS`` shows
 whether a job is in flight, whether an iteration is open, its chain, beam and captures
 accumulated so far (chain, beam and captures read 0 while no iteration is open), whether an
 abort or loop-disable cleanup runs (bit 12), and for every chain whether its disable latch holds
@@ -849,3 +849,69 @@ Interrupt bits of the control in ``IRQ_STATUS`` (register section) are ``LOOP_RO
 ``LOOP_TIMEOUT`` (20), ``LOOP_PIVOT`` (21), ``LOOP_SATURATION`` (22), ``LOOP_TRIAL`` (23) and
 ``LOOP_NONFINITE`` (24). Each is set by the event
 that advances the matching counter.
+
+Counter and interrupt timing
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every counter of the control, and its interrupt bit where it has one, follows one event strobe.
+The control decides the event in a clock d and registers the strobe once, the counter adds it
+at the end of d+1 and reads it from d+2, and the register bank registers the strobe again, so
+the ``IRQ_STATUS`` bit is set from d+3 and ``irq`` rises in d+4 when the bit is enabled. The
+table gives d. The answer clock A of an op is the clock in which the store's answer reaches the
+control (see "Store ops and the store port").
+
+.. list-table::
+   :header-rows: 1
+
+   * - Counter
+     - Interrupt bit
+     - Event decided in clock d
+   * - ``DISCARD_COUNT``
+     - none
+     - T+1 for a capture that the classification discards, R' for one discarded at its decision
+   * - ``DECLINE_COUNT``
+     - none
+     - A of the Reserve answered with ``ok`` = 0
+   * - ``LOW_POWER_COUNT``, ``EDGE_LAG_COUNT``, ``TRIAL_NOREF_COUNT``
+     - none
+     - R'
+   * - ``ACCEPT_COUNT``
+     - none
+     - A of the Accept
+   * - ``ROLLBACK_COUNT``
+     - ``LOOP_ROLLBACK``
+     - A of the Rollback of a judged trial
+   * - ``TRIAL_COUNT``
+     - ``LOOP_TRIAL``
+     - A of the MapTrial answered with ``ok`` = 1
+   * - ``REFUSED_COUNT``
+     - none
+     - A of the MapTrial answered with ``ok`` = 0, or the compiler's done clock of a compile
+       error
+   * - ``PIVOT_FAIL_COUNT``, ``NONFINITE_COUNT``
+     - ``LOOP_PIVOT``, ``LOOP_NONFINITE``
+     - the solver's done clock
+   * - ``SATURATION_COUNT``
+     - ``LOOP_SATURATION``
+     - the solver start R'+1 when the accumulator reports saturation, and the compiler's done
+       clock of a compile without an error that saturated an entry
+   * - ``ITER_TIMEOUT_COUNT``
+     - ``LOOP_TIMEOUT``
+     - A of the timer's Free
+   * - ``TRIAL_TIMEOUT_COUNT``
+     - ``LOOP_TIMEOUT``
+     - A of the timer's Rollback answered with ``ok`` = 1
+
+An iteration whose accumulator and compile both saturate therefore counts 2. A
+``LOOP_COUNT_CLEAR`` write that reaches the window in clock Q (S+1 of its APB transfer, which
+completes in S+3) zeroes every counter at the end of Q, and an increment in that clock is lost.
+So the events decided up to Q-1 are cleared and those decided from Q on are counted, and a
+counter read that arrives in Q returns the events decided up to Q-2. A write-one-to-clear of a
+control bit in ``IRQ_STATUS`` takes effect at the end of its completing cycle C, and a set in
+that clock wins, so the events decided up to C-3 are cleared and one decided in C-2 or later
+leaves its bit set.
+
+For example, a MapTrial answered in A reads in ``TRIAL_COUNT`` from A+2. A ``LOOP_COUNT_CLEAR``
+that reaches the window in A or earlier leaves it counted, and one that arrives in A+1 or later
+clears it. ``LOOP_TRIAL`` is set from A+3, and an ``IRQ_STATUS`` clear that completes in A+2 or
+earlier leaves it set, while one that completes in A+3 or later clears it.

@@ -128,8 +128,10 @@ the large build and ``0x000A0811`` in the small build.
      - ``LOOP_NONFINITE``
      - a solve gave a coefficient that is not finite
 
-The control bits (19 to 24) are set from clock d+3 for an event decided in clock d, one clock
-after the counters of the adaptation control. Bits 31:25 are reserved.
+The adaptation control presents its bits (19 to 24) in clock d+1 for an event decided in clock
+d, so they are set from clock d+3, one clock after its counters. The capture engine presents
+its bits (16 to 18) in the clock after it decides the event, so they are set from d+3 too. Bits
+31:25 are reserved.
 
 Chain registers
 ~~~~~~~~~~~~~~~
@@ -374,7 +376,9 @@ counter from clock k+2, and a read returns the events presented up to S-1.
 A counter that would pass ``0xFFFFFFFF`` stays there. Writing 1 to bit c of ``COUNTER_CLEAR``
 zeroes all six counters of chain c at the end of C. The clear wins over an increment on the same
 clock, and that increment is lost. In port terms, every event presented up to C-1 is cleared
-and every event from C on is counted.
+and every event from C on is counted. ``COUNTER_CLEAR`` touches no other counter. The capture
+engine and the adaptation control keep their own counters in their windows, cleared by
+``CAP_COUNTER_CLEAR`` and ``LOOP_COUNT_CLEAR`` with the timing that their sections give.
 
 Interrupts
 ~~~~~~~~~~
