@@ -128,8 +128,10 @@ the large build and ``0x000A0811`` in the small build.
      - ``LOOP_NONFINITE``
      - a solve gave a coefficient that is not finite
 
-The control bits (19 to 24) are set from clock d+3 for an event decided in clock d, one clock
-after the counters of the adaptation control. Bits 31:25 are reserved.
+The adaptation control presents its bits (19 to 24) in clock d+1 for an event decided in clock
+d, so they are set from clock d+3, one clock after its counters. The capture engine presents
+its bits (16 to 18) in the clock after it decides the event, so they are set from d+3 too. Bits
+31:25 are reserved.
 
 Chain registers
 ~~~~~~~~~~~~~~~
@@ -263,9 +265,20 @@ the end of C, so the next transfer already sees it. For ``COMMIT`` this means th
 and ``regs_chain_cfg``, change at the end of C. ``CHAIN_ENABLE`` reaches the chains at the same
 edge.
 
-Reading ``SAMPLE_LO`` returns bits 31:0 of the chain's sample number on S+1 and latches bits
-47:32 of that same value into ``SAMPLE_HI``. Software reads ``SAMPLE_LO`` first and then
-``SAMPLE_HI`` to get a consistent 48-bit number. ``STATUS`` is not latched and shows its fields
+The sample number is the switcher's sample count (beam store section), the count against which
+a beam command's start sample is compared. On S+1 it holds the number of lane 0 of the next beat
+at the actuator input, which is the beat whose ``cfr_act_valid`` is high in S+1 or, in a clock
+without a beat, the next beat to come. So it equals the number of samples that entered the
+actuator input after the chain was enabled and before S+1, and it reads 0 while the chain is
+disabled. A start sample equal to that number names the first sample at the actuator input from
+S+1 on. For example, a read of ``SAMPLE_LO`` that returns 1,000 in the large build, with a beat
+in every clock, means that samples 1,000 and 1,001 are at the actuator input in S+1 and sample
+1,000 + 2k in S+1+k. The same samples reach ``m_axis_dac`` later, after the actuator and the
+output FIFO.
+
+Reading ``SAMPLE_LO`` returns bits 31:0 of that number on S+1 and latches bits 47:32 of the same
+value into ``SAMPLE_HI``. Software reads ``SAMPLE_LO`` first and then ``SAMPLE_HI`` to get a
+consistent 48-bit number. ``STATUS`` is not latched and shows its fields
 as they are on S+1.
 
 A reset in the middle of a transfer abandons it. The bank returns to idle, drops any window
@@ -363,7 +376,9 @@ counter from clock k+2, and a read returns the events presented up to S-1.
 A counter that would pass ``0xFFFFFFFF`` stays there. Writing 1 to bit c of ``COUNTER_CLEAR``
 zeroes all six counters of chain c at the end of C. The clear wins over an increment on the same
 clock, and that increment is lost. In port terms, every event presented up to C-1 is cleared
-and every event from C on is counted.
+and every event from C on is counted. ``COUNTER_CLEAR`` touches no other counter. The capture
+engine and the adaptation control keep their own counters in their windows, cleared by
+``CAP_COUNTER_CLEAR`` and ``LOOP_COUNT_CLEAR`` with the timing that their sections give.
 
 Interrupts
 ~~~~~~~~~~
