@@ -1400,6 +1400,33 @@ def ctrl_kills_drop_the_waiting_op():
 
 
 @test
+def ctrl_kill_at_the_solver_start():
+    # a shift of 3 on order 1 clips the basis values of fake_x
+    x = fake_x()
+    capture_1 = adapt_ctrl.Capture(0, 1, 0, x, fake_measurement(-2560, -3000, 6000))
+
+    # killed in the solver start clock, the saturated accumulator is not counted
+    control = kill_control(accum_shift=0x43213)
+    outcome = control.job(capture_1, kill=adapt_ctrl.KILL_SOLVE_START)
+    assert outcome.kind == adapt_ctrl.INTERRUPTED and outcome.target == 8
+    assert control.iteration.acc.clipped and control.valid_bits(0, 1) == 1
+    assert control.beam_state(0, 1) == adapt_ctrl.SOLVING
+    control.abort()
+    assert control.stores[0].state[8] == adapt_ctrl.SLOT_FREE and control.iteration is None
+    assert control.beam_state(0, 1) == adapt_ctrl.IDLE and control.valid_bits(0, 1) == 0
+    assert not nonzero_counts(control) and not control.irq and control.solve_status == 0
+
+    # killed a clock later, during the solve, it is counted and flagged
+    control = kill_control(accum_shift=0x43213)
+    outcome = control.job(capture_1, interrupted=True)
+    assert outcome.kind == adapt_ctrl.INTERRUPTED and outcome.target == 8
+    control.abort()
+    assert control.stores[0].state[8] == adapt_ctrl.SLOT_FREE and control.iteration is None
+    assert nonzero_counts(control) == {"SATURATION_COUNT": 1}
+    assert control.irq == {adapt_ctrl.IRQ_LOOP_SATURATION}
+
+
+@test
 def compiler_holds_the_update_above_k_max():
     rng = np.random.default_rng(11)
     old = [[(int(rng.integers(-20000, 20000)), int(rng.integers(-20000, 20000)))

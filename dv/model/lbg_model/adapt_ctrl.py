@@ -57,8 +57,9 @@ KILL_MAP_TRIAL = "maptrial"             # the MapTrial after a clean compile
 KILL_MAP_TRIAL_ANSWERED = "maptrial answered"
 KILL_DROP = "drop"                      # the Free of an iteration that its job drops
 KILL_DECISION = "decision"              # the decision of a trial's last capture
+KILL_SOLVE_START = "solve start"        # the solver start of a completed iteration
 KILLS = (KILL_MEASUREMENT, KILL_OPEN, KILL_OPEN_ANSWERED, KILL_REOPEN, KILL_MAP_TRIAL,
-         KILL_MAP_TRIAL_ANSWERED, KILL_DROP, KILL_DECISION)
+         KILL_MAP_TRIAL_ANSWERED, KILL_DROP, KILL_DECISION, KILL_SOLVE_START)
 
 
 # Iteration arithmetic
@@ -640,6 +641,10 @@ class Control:
 
         # solve, compile and commit as trial
         self.state[key] = SOLVING
+        if self.kill == KILL_SOLVE_START:
+            # the saturation is counted at the solver start R'+1, where the job is already
+            # killed, so it is not counted, and the cleanup drops the iteration
+            return Outcome(INTERRUPTED, target=it.target, opened=opened, k_max=it.acc.k_max)
         if it.acc.saturated:
             self.count("SATURATION_COUNT", IRQ_LOOP_SATURATION)
         k_max = it.acc.k_max
