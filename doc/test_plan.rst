@@ -195,6 +195,21 @@ Adaptation loop
        cleanup's Rollback reach the store, the Rollback four clocks or more after the kill
        arrived, and the beam is IDLE on its old slot. The next iteration goes on trial
      -
+   * - ``loop_kill_solve_start_saturated`` (small build only, from
+       ``dv/model/gen_saturation_kill_cases.py``, like ``loop_kill_solve_saturated``)
+     - a capture that completes its iteration with a column shift of 2 on order 1, so the
+       accumulator clips basis values, and an abort written in its decision clock R' = R_a + 2
+       (``wrat accum 2``), so the job is killed from the solver start clock R'+1. The killed job
+       counts nothing, so ``SATURATION_COUNT`` stays 0 and ``LOOP_SATURATION`` clear, and
+       ``SOLVE_STATUS`` reads 0. The cleanup frees the spare and the beam is IDLE on its old
+       slot. The next iteration clips too, counts and flags its saturation and goes on trial
+     -
+   * - ``loop_kill_solve_saturated``
+     - the same capture and an abort written in the solver start clock (``wrat accum 3``, with
+       the solver start checked there), so the kill starts a clock later and the saturation is
+       counted and flagged before it. The end state is that of the case before, and the next
+       iteration brings ``SATURATION_COUNT`` to 2
+     -
    * - ``loop_cleanup_trial_first_measure`` (small build only, from
        ``dv/model/gen_cleanup_cases.py``, like every ``loop_cleanup_`` case)
      - beam 1 on trial on spare 8, then a capture of beam 2 opens an iteration on spare 9 and
@@ -355,7 +370,8 @@ in flight (``loop_busy_refusals``) are not outcomes of the control model, so the
 from the fault or the state that the case sets up.
 
 The generators of the refusal, kill, FORCE and error cases (``gen_refusal_case.py``,
-``gen_kill_cases.py``, ``gen_force_cases.py`` and ``gen_error_cases.py`` in ``dv/model``) check
+``gen_kill_cases.py``, ``gen_saturation_kill_cases.py``, ``gen_force_cases.py`` and
+``gen_error_cases.py`` in ``dv/model``) check
 their loop cases in the same way. After each timer, abort, disable, FORCE, REMAP or refused op
 that a case runs on the control model, the generator asserts the beam state, table, slot states
 and counts that the case names. After an abort or a disable with no iteration or trial left

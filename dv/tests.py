@@ -213,13 +213,15 @@ for _build in ("large", "small"):
              build=TOP_BUILD[_build]))
 
 # A MapTrial and compile writes that the testbench makes the beam store refuse, kills that meet
-# a control op at the store port or a trial decision, the order and clocks of a cleanup's ops,
-# and FORCEs that meet a timer's Rollback, from their own case generators
+# a control op at the store port, a trial decision or a saturated solver start, the order and
+# clocks of a cleanup's ops, and FORCEs that meet a timer's Rollback, from their own case
+# generators
 REFUSAL_CASES = ["loop_maptrial_refused", "loop_compile_refused",
                  "loop_compile_refused_saturation"]
 KILL_CASES = ["loop_kill_open_abort", "loop_kill_reopen_disable", "loop_kill_maptrial_loop_off",
               "loop_kill_drop_abort", "loop_kill_open_held", "loop_kill_maptrial_held",
               "loop_kill_timeout_held", "loop_kill_accept_decision", "loop_kill_rollback_decision"]
+SATURATION_KILL_CASES = ["loop_kill_solve_start_saturated", "loop_kill_solve_saturated"]
 CLEANUP_CASES = ["loop_cleanup_trial_first_measure", "loop_cleanup_trial_first_compile",
                  "loop_cleanup_free_first_idle", "loop_cleanup_first_op",
                  "loop_cleanup_first_op_disable"]
@@ -241,6 +243,7 @@ COLLISION_CASES = ["adapt_measure_take_m1", "adapt_measure_take", "adapt_measure
                    "loop_iter_timeout_take", "loop_trial_timeout_take", "cfr_threshold_commit"]
 for _generator, _cases in (("gen_refusal_case.py", REFUSAL_CASES),
                            ("gen_kill_cases.py", KILL_CASES),
+                           ("gen_saturation_kill_cases.py", SATURATION_KILL_CASES),
                            ("gen_cleanup_cases.py", CLEANUP_CASES),
                            ("gen_force_cases.py", FORCE_CASES),
                            ("gen_error_cases.py", ERROR_CASES),
