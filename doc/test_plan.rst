@@ -371,13 +371,13 @@ from the fault or the state that the case sets up.
 
 The generators of the refusal, kill, FORCE and error cases (``gen_refusal_case.py``,
 ``gen_kill_cases.py``, ``gen_saturation_kill_cases.py``, ``gen_force_cases.py`` and
-``gen_error_cases.py`` in ``dv/model``) check
-their loop cases in the same way. After each timer, abort, disable, FORCE, REMAP or refused op
-that a case runs on the control model, the generator asserts the beam state, table, slot states
-and counts that the case names. After an abort or a disable with no iteration or trial left
-to drop, it checks that the chain's reference valid bits and trial records were cleared. The
-clock in which a kill or a FORCE lands and the ops that reach the store port are not in the
-control model, so only the script of the case checks them.
+``gen_error_cases.py`` in ``dv/model``) check their loop cases in the same way. After each
+timer, abort, disable, FORCE, REMAP or refused op that a case runs on the control model, the
+generator asserts the beam state, table, slot states and counts that the case names. After an
+abort or a disable with no iteration or trial left to drop, it checks that the chain's
+reference valid bits and trial records were cleared. The clock in which a kill or a FORCE
+lands and the ops that reach the store port are not in the control model, so only the script
+of the case checks them.
 
 Refusals and collisions
 -----------------------
