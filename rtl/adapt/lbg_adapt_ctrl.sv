@@ -763,7 +763,7 @@ module lbg_adapt_ctrl
     event_next.nonfinite = job_state_q == JobSolve && !job_killed && solver_ctrl_done
         && !solver_ctrl_pivot_fail && solver_ctrl_nonfinite;
     event_next.solve_start = solver_start_q;
-    event_next.saturation = (solver_start_q && accum_ctrl_saturated)
+    event_next.saturation = (solver_start_q && !job_killed && accum_ctrl_saturated)
         || (job_state_q == JobCompile && !job_killed && compiler_ctrl_done
             && !compiler_ctrl_error && compiler_ctrl_saturated);
     event_next.iteration_timeout = bg_rsp && bg_purpose == BgIterationTimeout;
