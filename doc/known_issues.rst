@@ -384,13 +384,3 @@ tests as known failures without failing the run.
        x = Q+7), the flag rule of the store-port section holds ``adapt_store_job_idle`` low
        from Q+3 to Q+7, so a FORCE in x-1 or x is refused and one in x+1 accepted, as the
        collision row says. No case checks that.
-   * - ``top_small_loop_kill_solve_start_saturated``
-     - failing test
-     - An abort written in the decision clock R' of a capture that completes an iteration
-       whose accumulator clipped kills the job from the solver start clock R'+1, where the
-       adaptation control section decides the saturation event. The killed job must count
-       nothing, but the design reads ``SATURATION_COUNT`` = 1 and sets ``LOOP_SATURATION``
-       (``IRQ_STATUS`` bit 22) for it, so the next iteration's count reads 2 instead of 1. The
-       same abort a clock later (``loop_kill_solve_saturated``) is counted as the section says
-       and passes. The rest of the end state (spare FREE, beam IDLE on its set, ``SOLVE_STATUS``
-       0) matches the model
