@@ -1228,20 +1228,43 @@ package lbg_tb_pkg;
                           ));
     endfunction
 
+    // Op of a store request check that counts from the last timed write's pulse
+    function bit timed_op(string where, string name, output lbg_store_op_e store_op);
+      if (!lbg_tb_force_pkg::parse_control_op(name, store_op)) begin
+        lbg_tb_log::error($sformatf("%s: unknown control op %s", where, name));
+        return 0;
+      end
+      if (lbg_tb_force_pkg::timed_pulse == 0) begin
+        lbg_tb_log::error($sformatf("%s: no timed write to count from", where));
+        return 0;
+      end
+      return 1;
+    endfunction
+
+    // Clocks from the last timed write's pulse to request k of an op at the store of a chain
+    function longint arrival_offset(string where, int chain, string name, lbg_store_op_e store_op,
+                                    int k);
+      longint offset;
+      offset = longint'(lbg_tb_force_pkg::op_arrival_clock[chain][store_op][k])
+          - longint'(lbg_tb_force_pkg::timed_pulse);
+      lbg_tb_log::info($sformatf(
+                       "%s: %s request %0d at the store of chain %0d %0d clocks after the event",
+                       where,
+                       name,
+                       k,
+                       chain,
+                       offset
+                       ));
+      return offset;
+    endfunction
+
     // Every request of a control op at the store of a chain since the last mark arrived clocks
     // or more after the pulse that the last timed write was placed against
     function void check_arrivals(string where, int chain, string name, longint clocks);
       lbg_store_op_e store_op;
       int unsigned count;
       longint offset;
-      if (!lbg_tb_force_pkg::parse_control_op(name, store_op)) begin
-        lbg_tb_log::error($sformatf("%s: unknown control op %s", where, name));
-        return;
-      end
-      if (lbg_tb_force_pkg::timed_pulse == 0) begin
-        lbg_tb_log::error($sformatf("%s: no timed write to count from", where));
-        return;
-      end
+      if (!timed_op(where, name, store_op)) return;
       count = lbg_tb_force_pkg::op_arrivals[chain][store_op];
       if (count == 0 || count > lbg_tb_force_pkg::OpHistory) begin
         lbg_tb_log::error($sformatf(
@@ -1254,16 +1277,7 @@ package lbg_tb_pkg;
         return;
       end
       for (int k = 0; k < count; k++) begin
-        offset = longint'(lbg_tb_force_pkg::op_arrival_clock[chain][store_op][k])
-            - longint'(lbg_tb_force_pkg::timed_pulse);
-        lbg_tb_log::info($sformatf(
-                         "%s: %s request %0d at the store of chain %0d %0d clocks after the event",
-                         where,
-                         name,
-                         k,
-                         chain,
-                         offset
-                         ));
+        offset = arrival_offset(where, chain, name, store_op, k);
         if (offset < clocks)
           lbg_tb_log::error($sformatf(
                             "%s: %s request %0d of chain %0d came %0d clocks after, before %0d",
@@ -1284,14 +1298,7 @@ package lbg_tb_pkg;
       lbg_store_op_e store_op;
       int unsigned count;
       longint offset;
-      if (!lbg_tb_force_pkg::parse_control_op(name, store_op)) begin
-        lbg_tb_log::error($sformatf("%s: unknown control op %s", where, name));
-        return;
-      end
-      if (lbg_tb_force_pkg::timed_pulse == 0) begin
-        lbg_tb_log::error($sformatf("%s: no timed write to count from", where));
-        return;
-      end
+      if (!timed_op(where, name, store_op)) return;
       count = lbg_tb_force_pkg::op_arrivals[chain][store_op];
       if (clocks.size() == 0 || clocks.size() > lbg_tb_force_pkg::OpHistory) begin
         lbg_tb_log::error(
@@ -1310,16 +1317,7 @@ package lbg_tb_pkg;
         return;
       end
       for (int k = 0; k < count; k++) begin
-        offset = longint'(lbg_tb_force_pkg::op_arrival_clock[chain][store_op][k])
-            - longint'(lbg_tb_force_pkg::timed_pulse);
-        lbg_tb_log::info($sformatf(
-                         "%s: %s request %0d at the store of chain %0d %0d clocks after the event",
-                         where,
-                         name,
-                         k,
-                         chain,
-                         offset
-                         ));
+        offset = arrival_offset(where, chain, name, store_op, k);
         if (offset != clocks[k])
           lbg_tb_log::error($sformatf(
                             "%s: %s request %0d of chain %0d came %0d clocks after, expected %0d",
