@@ -67,10 +67,9 @@ setup and hold at each of them.
 The flow's hold repair works to a margin of 15 ps (``HOLD_SLACK_MARGIN`` in ``syn/config.mk``)
 rather than to zero, because a flop that drives a macro pin directly has no cell between them
 and ``lbg_solver_issue`` missed hold at the fast corner by 2.7 ps on such a pin without it. The
-margin only makes repair stricter, and every unit's check is still against zero slack. The
-routed units in the results below were laid out before the margin was set. Those that meet
-hold at both corners need no new run for it, and ``lbg_solver_issue`` is laid out again with
-it.
+margin only makes repair stricter, and every unit's check is still against zero slack. Most
+routed units in the results below were laid out before the margin was set. They meet hold at
+both corners and need no new run for it. The table says which were laid out with it.
 
 Memories
 --------
@@ -461,14 +460,14 @@ synthesis of the large build spends about 70 minutes in ABC, about half of it on
      - passed
    * - ``make pnr-lbg_solver_issue``
      - ``lbg_solver_issue``
-     - 20,381 and 10 macros
-     - +48.9
-     - +52.9
-     - +657.1
-     - -2.7
+     - 20,385 and 10 macros
+     - +50.5
+     - +52.4
+     - +653.4
+     - +16.3
      - 0
-     - 1 h 50 min
-     - failed
+     - 2 h 49 min
+     - passed
    * - ``make pnr-lbg_fp32_fma``
      - ``lbg_fp32_fma``
      - 12,798
@@ -533,20 +532,17 @@ flops with at most two cells between them, except in the CPG, where it runs from
 the pulse macro's read enable. The reset tree, timed from the port, is part of these checks.
 
 ``lbg_solver_issue`` (17,701 cells and ten ``fakeregfile_128x64`` macros before placement)
-routes with every net routed and no router violation, and meets setup at both corners (+48.9
-ps at the slow corner, from the issue queue's head to its pop), but one hold endpoint fails at
-the fast corner by 2.7 ps: ``flight_q[1][179]`` straight into the write address of one
-register-file macro (``waddr_in[3]``), with no cell between them. A flop that drives a macro
-pin directly leaves nothing in the RTL to change, so the fix lies in the layout. The flow's
-hold repair now works to a 15 ps margin. A new layout of the unit with that margin found 2 hold
-endpoints after the global route and buffered them, but it was stopped in its second router
-pass, with about 3,500 violations left after two and a half hours on two threads of the loaded
-machine, so the figures above are still those without the margin. Its detailed routing needs more than 10 GB: two runs were
-ended by the machine running out of memory in the router's first pass, at 8.1 GB and 10.3 GB
-beside other runs, and one was stopped in the second pass at 9.8 GB, with 6,917 violations
-left after the first. The run in the table was resumed from the global route of the one
-ended at 10.3 GB and took five router passes to reach no violation, so its flow time adds the
-steps before the route from that run.
+was laid out with the hold margin, and passes. Its worst hold path at the fast corner, +16.3
+ps, runs from ``flight_q[1][170]`` straight into the write address of one register-file macro
+(``waddr_in[4]``), the kind of pin that missed hold by 2.7 ps in its layout without the margin.
+The global route buffered the 2 endpoints that the margin found there. Setup keeps +50.5 ps at
+the slow corner, from the issue queue's head to its pop (21 cells deep). Its detailed routing
+needs about 11 GB and five router passes (6,738, 875, 695, 15 and then no violations), which
+took 1 h 48 min on three threads of the loaded machine. The run was resumed from the global
+route of an earlier run with the margin that was stopped in detailed routing, so its flow time
+adds the steps before the route from that run. Two earlier runs without the margin were ended
+by the machine running out of memory in the router's first pass, at 8.1 GB and 10.3 GB beside
+other runs.
 
 The following units of ``PNR_UNITS`` have no layout on the present RTL.
 
