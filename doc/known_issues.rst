@@ -160,20 +160,18 @@ tests as known failures without failing the run.
        ``lbg_regs``, ``lbg_hb_interp``, ``lbg_magnitude``, ``lbg_recip``, ``lbg_gmp_branch``,
        ``lbg_align_mac``, ``lbg_align_select``, ``lbg_align_gain``, ``lbg_solver_conv``,
        ``lbg_solver_decode``, ``lbg_solver_seq``, ``lbg_adapt_regs``, ``lbg_adapt_ctrl``, ``lbg_adapt_ctrl_regs``,
-       ``lbg_adapt_store_arb`` and ``lbg_fp32_fma`` have been routed under the present constraints and pass at both
-       corners (``lbg_adapt_ctrl`` and ``lbg_adapt_ctrl_regs`` on the RTL before the adaptation
-       control held the take in the first clock of an abort and showed its chain latches in
-       ``LOOP_STATUS``), and ``lbg_cfr_cpg`` was routed under the earlier ones and passes when timed
-       under the present ones. ``lbg_solver_issue`` (17,701 cells and ten register-file
-       macros) routes with every net routed and no router violation and meets setup at both
-       corners (+48.9 ps), but misses hold at the fast corner by 2.7 ps on one endpoint, a flop
-       that drives a macro's write address with no cell between them (``make
-       pnr-lbg_solver_issue``, resumed from the global route of a run that the machine ended by
-       running out of memory). Its detailed routing needs more than 10 GB. The flow's hold
-       repair now works to a 15 ps margin (``HOLD_SLACK_MARGIN``). A new layout of the unit with
-       it inserted 2 hold buffers at the global route, but was stopped in its second router pass
-       (about 3,500 violations left after two and a half hours on two threads of the loaded
-       machine), so the miss stands with its old figures. ``lbg_beam_switcher``,
+       ``lbg_adapt_store_arb``, ``lbg_fp32_fma`` and ``lbg_solver_issue`` have been routed under
+       the present constraints and pass at both corners, and ``lbg_cfr_cpg`` was routed under the
+       earlier ones and passes when timed under them. ``lbg_adapt_ctrl``, ``lbg_adapt_ctrl_regs``
+       and ``lbg_solver_issue`` were laid out from commit 71edc5a, before the control counted no
+       saturation for a job killed in its solver start clock and before its background unit
+       dropped a repeated output, and those two changes have no layout. ``lbg_solver_issue``
+       (17,701 cells and ten register-file macros) needs the flow's 15 ps hold margin
+       (``HOLD_SLACK_MARGIN``) at a flop that drives a macro's write address with no cell between
+       them: without it the unit missed hold at the fast corner by 2.7 ps, and with it the worst
+       hold slack is +16.3 ps (``make pnr-lbg_solver_issue``, its detailed routing resumed from
+       the global route of a run with the margin that had been stopped, about 11 GB and five
+       router passes). ``lbg_beam_switcher``,
        ``lbg_obs_lowpass``, ``lbg_neq_mac``, ``lbg_capture``, ``lbg_adapt_reader``,
        ``lbg_lut_compiler``, ``lbg_beam_store``, ``lbg_quality``, ``lbg_farrow`` and
        ``lbg_cfr_detect`` have no layout on the present RTL, because a

@@ -410,13 +410,13 @@ synthesis of the large build spends about 70 minutes in ABC, about half of it on
      - passed
    * - ``make pnr-lbg_adapt_ctrl_regs``
      - ``lbg_adapt_ctrl_regs``
-     - 3,251
-     - +924.4
-     - +86.6
-     - +1,099.4
-     - +39.3
+     - 3,281
+     - +920.9
+     - +82.3
+     - +1,084.2
+     - +36.8
      - 0
-     - 14 min
+     - 54 min
      - passed
    * - ``make pnr-lbg_solver_decode``
      - ``lbg_solver_decode``
@@ -450,13 +450,13 @@ synthesis of the large build spends about 70 minutes in ABC, about half of it on
      - passed
    * - ``make pnr-lbg_adapt_ctrl``
      - ``lbg_adapt_ctrl``
-     - 11,723
-     - +533.2
-     - +79.7
-     - +960.5
-     - +35.3
+     - 11,590
+     - +575.0
+     - +83.0
+     - +958.1
+     - +37.5
      - 0
-     - 33 min
+     - 2 h 7 min
      - passed
    * - ``make pnr-lbg_solver_issue``
      - ``lbg_solver_issue``
@@ -492,18 +492,22 @@ synthesis of the large build spends about 70 minutes in ABC, about half of it on
 ``syn/pnr_table.py`` writes this table from the run folders (``make pnr-table``). Its flow
 time adds up the wall time of the flow's steps from their logs, without the final timing by
 ``syn/sta.tcl``. The rows above the last two are runs of ``make pnr-<unit> NUM_CORES=2`` (3
-for ``lbg_solver_seq`` and ``lbg_adapt_ctrl_regs``, 4 for ``lbg_solver_issue``) on the present
-RTL and constraints, up to four at a time on the shared 8-core machine, so most of their times
-were taken under load. ``lbg_hb_interp`` and ``lbg_adapt_regs`` ran on two cores of their own
-beside two syntheses, a closed-loop simulation and CI on the other six, and ``lbg_adapt_ctrl``
-beside three other layouts, on the RTL with the chain-disable latch but before the control
-held the take in the first clock of an abort and showed its latches in ``LOOP_STATUS``. Most of each run is
+for ``lbg_solver_seq`` and the resumed route of ``lbg_solver_issue``, 1 for ``lbg_adapt_ctrl``
+and ``lbg_adapt_ctrl_regs``) on the present constraints, up to four at a time on the shared
+machine, so most of their times were taken under load. ``lbg_hb_interp`` and
+``lbg_adapt_regs`` ran on two cores of their own beside two syntheses, a closed-loop simulation
+and CI on the other six. ``lbg_adapt_ctrl``, ``lbg_adapt_ctrl_regs`` and ``lbg_solver_issue``
+were laid out with the hold margin from commit 71edc5a, on six cores shared with a synthesis,
+other layouts and simulations. Since that commit the control counts no accumulator saturation
+for a job killed in the clock of its solver start (one more term in the saturation event), and
+its background unit no longer drives an output that repeated another. A Yosys miter of the
+control before and after the second change, solved by ABC, proved the two sequentially
+equivalent from reset in both builds. Neither change has been laid out. Most of each run is
 detailed routing, and the largest process of a run peaked at 1.7 GB (``lbg_solver_conv``) to
-9.2 GB (``lbg_hb_interp``), and at 10.3 GB and more for ``lbg_solver_issue``. The last two
-rows come from earlier runs whose step logs were not kept, so their flow time is not recorded;
-each of them took between 1.5 and 2 hours. No unit in the table has an unrouted net or a
-router violation. No endpoint fails at either corner, except one hold endpoint of
-``lbg_solver_issue`` at the fast corner.
+9.2 GB (``lbg_hb_interp``), and at about 11 GB for ``lbg_solver_issue``. The last two rows
+come from earlier runs whose step logs were not kept, so their flow time is not recorded. Each
+of them took between 1.5 and 2 hours. No unit in the table has an unrouted net or a router
+violation, and no endpoint fails at either corner.
 
 The ``lbg_cfr_cpg`` layout was made under the earlier constraints, which put a false path on
 ``rst_n`` and no input delay, and its routed design was then timed again with ``syn/sta.tcl``
@@ -520,12 +524,12 @@ the seed in ``lbg_recip`` (``seed_q5`` to ``square_q6``, 28 cells deep), the
 CPG (30 cells deep). In ``lbg_regs`` it is the read multiplexer into ``prdata`` (10 cells
 deep), in ``lbg_hb_interp`` the first adder level of the filter (``pre_q`` to ``high_tree``, 22
 cells deep) in ``lbg_adapt_regs`` the window request port into the weight table's flops
-(14 cells deep) and in ``lbg_adapt_ctrl`` the beam of the open iteration into the engine's
-take gate, an output port (17 cells deep). In ``lbg_solver_conv`` it is a flop driving an output port, and in
+(14 cells deep) and in ``lbg_adapt_ctrl`` the beam of the job into the engine's
+take gate, an output port (15 cells deep). In ``lbg_solver_conv`` it is a flop driving an output port, and in
 ``lbg_adapt_store_arb`` the path from the input ``ctrl_arb_op`` through 4 cells to the output
 ``arb_ctrl_taken``, which carries both port budgets. In ``lbg_solver_seq`` it is the phase decode into
-the column counter (16 cells deep), and in ``lbg_adapt_ctrl_regs`` the window request port into
-the iteration timeout (9 cells deep). ``lbg_solver_decode`` has no flop of its own, so its
+the column counter (16 cells deep), and in ``lbg_adapt_ctrl_regs`` the window request port to
+the reference read request, an output port (7 cells deep). ``lbg_solver_decode`` has no flop of its own, so its
 worst setup path runs from the column input port to the stream output port through 16 cells,
 under both port budgets. The worst hold paths run between two
 flops with at most two cells between them, except in the CPG, where it runs from a flop into
