@@ -554,8 +554,8 @@ The following units of ``PNR_UNITS`` have no layout on the present RTL.
   ``lbg_adapt_reader``, ``lbg_lut_compiler``, ``lbg_beam_store``, ``lbg_quality``
   (``Taps = 2``), ``lbg_farrow`` and ``lbg_cfr_detect`` have no finished layout. A unit of 12,000 to 28,000 cells takes more than an hour of detailed routing on the
   shared machine and up to 9 GB, and the machine routed one or two of them at a time beside
-  the syntheses. ``lbg_lut_compiler`` was stopped in its first router pass at 6.7 GB, to leave
-  memory for the syntheses. A run of ``lbg_farrow`` stopped in synthesis, because its phase
+  the syntheses. ``lbg_lut_compiler`` was stopped twice in its first router pass, at 6.7 GB and
+  at 5.3 GB, to leave memory for a synthesis and, the second time, a CI run. A run of ``lbg_farrow`` stopped in synthesis, because its phase
   table was above the flow's memory limit of the time, which has since been raised, and a run
   of ``lbg_beam_store`` was ended by the machine running out of memory in its first router
   pass, at 7.7 GB beside three other layouts. An earlier layout of ``lbg_adapt_reader``, on
