@@ -142,17 +142,16 @@ tests as known failures without failing the run.
        (``taskset -c 5,7``, a clean clone, an empty HOME, the other six cores busy with a closed
        loop, two syntheses, a layout and a netlist simulation) took 86 minutes: about 68 minutes
        of ``make test`` (255 tests), under a minute of ``make coverage``, about 4 minutes of
-       ``make formal`` and about 12 of ``make mutants``. That is within CI's limit of 120
-       minutes, with 34 to spare for new cases. The top-level cases of both builds take most
-       of ``make test``. That run predates the nine ``loop_kill_`` cases and
-       ``loop_compile_refused_saturation``, which together took 289 s of CPU time built without
-       coverage (``COVERAGE_FLAGS= python3 dv/run_tests.py -j 3`` with those tests selected). A
-       clean ``.ci/run`` with them (267 tests) passed in 43 minutes on six shared cores, and the
-       two-core figure has not been measured again. The four ``loop_force_timer`` cases and the
-       17 cases of ``dv/model/gen_error_cases.py`` that came after it took 103 s and 282 s of
-       CPU time, built without coverage and run one at a time (``COVERAGE_FLAGS= python3
-       dv/run_tests.py -j 1`` with those tests selected). The 13 cases of
-       ``dv/model/gen_collision_cases.py`` took 144 s of CPU time in the same way.
+       ``make formal`` and about 12 of ``make mutants``, within CI's limit of 120 minutes. The
+       top-level cases of both builds take most of ``make test``. A clean ``.ci/run`` of db840b7 with 308
+       tests (the kill, refusal, FORCE, error, collision, cleanup and saturation cases added
+       since) passed in 43 minutes on six cores shared with a synthesis and two layouts, with
+       ``make test`` at 30 minutes and 9,073 s of processor time. On two cores that processor
+       time alone takes 76 minutes, so the whole run is expected to take about 95 minutes,
+       close to the 100 minutes we keep as a bound. The two-core figure has not been measured
+       again. The longest tests are ``closed_loop_smoke_large`` (382 s) and
+       ``closed_loop_smoke_small`` (206 s), which would be the first to move to a target of
+       their own.
    * - layout
      - partly run
      - ``make pnr`` lays out the units of ``PNR_UNITS`` one by one (``doc/synthesis.rst`` gives

@@ -100,7 +100,7 @@ list.
 | CFR PAPR at 1e-4 CCDF, from unclipped OFDM (about 9.4 dB) | 8.0 dB | 7.73 dB | 7.73 dB | `make test` (`metrics_large`, `metrics_small`) |
 | CFR EVM, demodulated against the unclipped signal | 3% or less | 1.99% | 2.08% | `make test` (`metrics_large`, `metrics_small`) |
 | fixed-point actuator error against float64 GMP, -32 to -12 dBFS rms | -60 dB or less | -67.2 dB | -67.2 dB | `make test` (`metrics_model`); the top-level cases check the design against the fixed-point model bit for bit |
-| line and branch coverage of `rtl/`, unit tests of both builds and top-level cases of the small build | 90% or more | in the unit tests only | 96.7% lines, 98.4% branches | `make coverage` |
+| line and branch coverage of `rtl/`, unit tests of both builds and top-level cases of the small build | 90% or more | in the unit tests only | 96.8% lines, 98.5% branches | `make coverage` |
 | line and branch coverage of `rtl/`, every test of both builds, the large build's top-level cases included | 90% or more | 96.7% lines, 98.4% branches, merged with the small build | the same run | `make coverage-large`, run once |
 | cover points of the test plan, hit at least once | every point | 66 of 66 | 66 of 66 | `make coverage`, `make coverage-large` |
 | solver coefficients against SciPy, worst over 10 matrices per regularized condition up to 1e6 | -70 dB or less | -116.3 dB at 1e6, -150.1 dB or better up to 1e5 | the same unit | `make solver-accuracy` (`make test` runs 3 matrices per condition as `solver_accuracy`) |
@@ -151,11 +151,12 @@ python3 dv/run_tests.py -k 'top_small_*'   # a subset of the tests
 A clean `.ci/run` took 86 minutes on two cores (`taskset -c 5,7`, a clean clone, an empty
 HOME, the other six cores busy with a closed loop, syntheses, a layout and a netlist
 simulation), of which `make test` took about 68 and `make mutants` about 12, against CI's limit
-of 120 and the half hour that the requirements aim at. That measurement predates the ten kill
-and refusal cases and the distortion-free cases (267 tests now). A clean `.ci/run` of b50ce7d,
-which differs from the present tree only in documents, passed in 43 minutes on six shared
-cores of the loaded 8-core machine, with `make test` at 29 minutes; it was not measured again on
-two cores.
+of 120 and the half hour that the requirements aim at. That run had 255 tests. A clean
+`.ci/run` of db840b7 (308 tests), which differs from the present tree only in documents, passed
+in 43 minutes on six cores shared with a synthesis and two layouts, with `make test` at 30
+minutes and 9,073 s of processor time. Spread over two cores, that processor time alone takes
+76 minutes, so we expect the whole run to take about 95 minutes on two cores. That figure is an
+estimate, not a measurement.
 
 `make lint` runs Verilator `-Wall` and slang on both builds, `make elab` reads both builds into
 Yosys and fails on a latch, a combinational loop, an undriven or a multiply driven net, and
