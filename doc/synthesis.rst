@@ -242,12 +242,12 @@ a shared 8-core machine under load.
      - 1 h 55 min
    * - ``make synth BUILD=small``
      - ``lbg_top``, small
-     - 2,060,714
+     - 2,060,666
      - 78
-     - 357,871
-     - +221.8
+     - 357,887
+     - +259.3
      - +1.1
-     - 1 h 24 min
+     - 3 h 3 min
    * - ``make synth BUILD=small SYN_TOP=lbg_chain``
      - ``lbg_chain``, small
      - 398,729
@@ -278,11 +278,19 @@ once the clock tree is built, but the large build's control has not been laid ou
 endpoints are listed in the known issues. The timing step of this run was ended twice by the
 machine running out of memory, at 13.4 and 12.6 GB beside other runs, and then repeated on the
 synthesized netlist with more memory free, which took 10 minutes and 19.6 GB. The small build's run holds every unit
-too. Its ten worst setup paths are the same first adder stage of the quality
-monitor (``pre_i_q2`` and ``taps_q2`` to ``sum_i_q`` and ``sum_q_q``, 35 to 39 cells deep,
-+221.8 ps), and at the fast corner setup keeps +1,171.5 ps and hold +1.1 ps. Both runs synthesized the RTL of commit e694e5b, before the adaptation control latched a
-chain disable and let its timers expire at or past their timeouts, and before the error
-low-pass took the raw error. The present RTL has not been synthesized. The chain's run predates the capture and
+too. It synthesized the RTL of commit 71edc5a, with the error low-pass on the raw error and
+the present adaptation control except for two later changes of ``lbg_adapt_ctrl`` (a killed
+job counts no accumulator saturation in the clock of its solver start, and the background
+unit drives no output that repeats another), which have not been synthesized. Its ten worst
+setup paths are the same first adder stage of the quality monitor (``taps_q2`` and
+``pre_q_q2`` to ``sum_q_q`` and ``sum_i_q``, 36 to 38 cells deep, +259.3 ps), and at the fast
+corner setup keeps +1,189.4 ps and hold +1.1 ps, from the actuator's delayed magnitudes
+(``tap_mag_s24``) straight into the read address of a LUT macro. It took 3 h 3 min beside
+layouts and a CI run, about 2 h 55 min of it in Yosys at 3.3 GB, and the flow's last synthesis step peaked at
+5.1 GB. The large build's run synthesized the RTL of commit e694e5b, before the adaptation
+control latched a chain disable and let its timers expire at or past their timeouts, and
+before the error low-pass took the raw error, and the present RTL of the large build has not
+been synthesized. The chain's run predates the capture and
 adaptation RTL and has not been repeated. In it each of the ten worst setup paths is a
 multiplier stage, the gain products of the GMP branches (``gain_s28`` to ``product_s29``, 30
 to 31 cells deep). The worst hold paths run from a flop straight into a
