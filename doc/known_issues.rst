@@ -159,10 +159,10 @@ tests as known failures without failing the run.
        ``lbg_regs``, ``lbg_hb_interp``, ``lbg_magnitude``, ``lbg_recip``, ``lbg_gmp_branch``,
        ``lbg_align_mac``, ``lbg_align_select``, ``lbg_align_gain``, ``lbg_solver_conv``,
        ``lbg_solver_decode``, ``lbg_solver_seq``, ``lbg_adapt_regs``, ``lbg_adapt_ctrl``, ``lbg_adapt_ctrl_regs``,
-       ``lbg_adapt_store_arb``, ``lbg_fp32_fma`` and ``lbg_solver_issue`` have been routed under
-       the present constraints and pass at both corners, and ``lbg_cfr_cpg`` was routed under the
-       earlier ones and passes when timed under them. ``lbg_adapt_ctrl``, ``lbg_adapt_ctrl_regs``
-       and ``lbg_solver_issue`` were laid out from commit 71edc5a, before the control counted no
+       ``lbg_adapt_store_arb``, ``lbg_fp32_fma``, ``lbg_solver_issue`` and ``lbg_beam_switcher``
+       have been routed under the present constraints and pass at both corners, and ``lbg_cfr_cpg`` was routed under the
+       earlier ones and passes when timed under them. ``lbg_adapt_ctrl``, ``lbg_adapt_ctrl_regs``,
+       ``lbg_beam_switcher`` and ``lbg_solver_issue`` were laid out from commit 71edc5a, before the control counted no
        saturation for a job killed in its solver start clock and before its background unit
        dropped a repeated output, and those two changes have no layout. ``lbg_solver_issue``
        (17,701 cells and ten register-file macros) needs the flow's 15 ps hold margin
@@ -170,12 +170,12 @@ tests as known failures without failing the run.
        them: without it the unit missed hold at the fast corner by 2.7 ps, and with it the worst
        hold slack is +16.3 ps (``make pnr-lbg_solver_issue``, its detailed routing resumed from
        the global route of a run with the margin that had been stopped, about 11 GB and five
-       router passes). ``lbg_beam_switcher``,
-       ``lbg_obs_lowpass``, ``lbg_neq_mac``, ``lbg_capture``, ``lbg_adapt_reader``,
-       ``lbg_lut_compiler``, ``lbg_beam_store``, ``lbg_quality``, ``lbg_farrow`` and
-       ``lbg_cfr_detect`` have no layout on the present RTL, because a
-       unit of 12,000 to 28,000 cells takes more than an hour and up to 9 GB of detailed routing
-       on the shared machine. ``lbg_neq_basis`` (63,220 cells) has no leaf modules and no
+       router passes). ``lbg_obs_lowpass``, ``lbg_neq_mac``, ``lbg_capture``,
+       ``lbg_adapt_reader``, ``lbg_lut_compiler``, ``lbg_beam_store``, ``lbg_quality``,
+       ``lbg_farrow`` and ``lbg_cfr_detect`` have no layout on the present RTL, because a unit
+       of 12,000 to 28,000 cells takes more than an hour and up to 9 GB of detailed routing on
+       the shared machine. Two runs of ``lbg_lut_compiler`` were stopped in their first router
+       pass to leave memory to other runs. ``lbg_neq_basis`` (63,220 cells) has no leaf modules and no
        size parameter, so it is laid out whole, which needs about 19 GB. ``lbg_obs_model``
        (120,065 cells) is laid out only through its low-pass ``lbg_obs_lowpass``, so its own
        equalizer, error stage and queues (71,939 cells) have no layout. Neither build has been

@@ -466,6 +466,16 @@ synthesis of the large build spends about 70 minutes in ABC, about half of it on
      - 0
      - 2 h 7 min
      - passed
+   * - ``make pnr-lbg_beam_switcher``
+     - ``lbg_beam_switcher``
+     - 13,056
+     - +745.7
+     - +67.6
+     - +1,085.1
+     - +31.0
+     - 0
+     - 1 h 11 min
+     - passed
    * - ``make pnr-lbg_solver_issue``
      - ``lbg_solver_issue``
      - 20,385 and 10 macros
@@ -504,8 +514,8 @@ for ``lbg_solver_seq`` and the resumed route of ``lbg_solver_issue``, 1 for ``lb
 and ``lbg_adapt_ctrl_regs``) on the present constraints, up to four at a time on the shared
 machine, so most of their times were taken under load. ``lbg_hb_interp`` and
 ``lbg_adapt_regs`` ran on two cores of their own beside two syntheses, a closed-loop simulation
-and CI on the other six. ``lbg_adapt_ctrl``, ``lbg_adapt_ctrl_regs`` and ``lbg_solver_issue``
-were laid out with the hold margin from commit 71edc5a, on six cores shared with a synthesis,
+and CI on the other six. ``lbg_adapt_ctrl``, ``lbg_adapt_ctrl_regs``, ``lbg_beam_switcher`` and
+``lbg_solver_issue`` were laid out with the hold margin from commit 71edc5a, on six cores shared with a synthesis,
 other layouts and simulations. Since that commit the control counts no accumulator saturation
 for a job killed in the clock of its solver start (one more term in the saturation event), and
 its background unit no longer drives an output that repeated another. A Yosys miter of the
@@ -536,8 +546,9 @@ cells deep) in ``lbg_adapt_regs`` the window request port into the weight table'
 take gate, an output port (15 cells deep). In ``lbg_solver_conv`` it is a flop driving an output port, and in
 ``lbg_adapt_store_arb`` the path from the input ``ctrl_arb_op`` through 4 cells to the output
 ``arb_ctrl_taken``, which carries both port budgets. In ``lbg_solver_seq`` it is the phase decode into
-the column counter (16 cells deep), and in ``lbg_adapt_ctrl_regs`` the window request port to
-the reference read request, an output port (7 cells deep). ``lbg_solver_decode`` has no flop of its own, so its
+the column counter (16 cells deep), in ``lbg_adapt_ctrl_regs`` the window request port to
+the reference read request, an output port (7 cells deep), and in ``lbg_beam_switcher`` the
+input ``cfr_act_valid`` into the upper half of the sample counter (15 cells deep). ``lbg_solver_decode`` has no flop of its own, so its
 worst setup path runs from the column input port to the stream output port through 16 cells,
 under both port budgets. The worst hold paths run between two
 flops with at most two cells between them, except in the CPG, where it runs from a flop into
@@ -558,7 +569,7 @@ other runs.
 
 The following units of ``PNR_UNITS`` have no layout on the present RTL.
 
-- ``lbg_beam_switcher``, ``lbg_obs_lowpass``, ``lbg_neq_mac``, ``lbg_capture``,
+- ``lbg_obs_lowpass``, ``lbg_neq_mac``, ``lbg_capture``,
   ``lbg_adapt_reader``, ``lbg_lut_compiler``, ``lbg_beam_store``, ``lbg_quality``
   (``Taps = 2``), ``lbg_farrow`` and ``lbg_cfr_detect`` have no finished layout. A unit of 12,000 to 28,000 cells takes more than an hour of detailed routing on the
   shared machine and up to 9 GB, and the machine routed one or two of them at a time beside
