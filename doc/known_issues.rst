@@ -185,9 +185,10 @@ tests as known failures without failing the run.
      - ``make netlist-x`` passes on the netlist of ``make synth BUILD=small`` (2,060,714
        cells): with the lean cell models of ``dv/netlist/lean_cells.py`` Icarus compiled it in
        5.4 GB, and every control output was known from the end of reset through 68 clocks and
-       an APB read. That netlist was synthesized from commit e694e5b, before the present error low-pass and
-       adaptation control, whose netlist has not been simulated. ``make netlist-test`` passes
-       on the same netlist: ``tx_off_edges`` ran 13,892 clocks through the chain across its
+       an APB read. That netlist was synthesized from commit e694e5b. The netlist of commit
+       71edc5a (2,060,666 cells, the present error low-pass and adaptation control but for its
+       last two changes) passes ``make netlist-x`` too, in 3 minutes. ``make netlist-test``
+       passes on the netlist of e694e5b, and has not been run on that of 71edc5a: ``tx_off_edges`` ran 13,892 clocks through the chain across its
        switches between TX off and two beams, and all 4,000 DAC beats and the chain counters
        equal the model's (1 h 25 min in Icarus, 5.4 GB). No adaptation iteration has been run on
        a netlist, because at that speed, about 3 clocks a second, one iteration of N = 1,024

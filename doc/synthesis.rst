@@ -746,7 +746,9 @@ output was known from the end of reset through the 68 clocks it checks. ``make n
 on the same netlist passed too: ``tx_off_edges`` ran its 13,892 clocks in 1 h 25 min at the
 same 5.4 GB, with all 4,000 DAC beats and the chain counters equal to the model's. That
 netlist was synthesized from commit e694e5b, before the present error low-pass and
-adaptation control.
+adaptation control. The netlist of commit 71edc5a (2,060,666 cells) passes ``make netlist-x``
+as well, in 3 minutes (its memory was not measured), and ``make netlist-test`` has not been
+run on it.
 Icarus ignores specify blocks unless ``-gspecify`` is given, so removing them alone saves
 nothing. The timing-check gates cost about 15 kB a flop (``DFFASRHQNx1``, the flop with
 asynchronous reset, has eleven of them), and the module scope of a cell instance with its port
