@@ -95,14 +95,13 @@ module lbg_tb_force (
     end
   end
 
-  // Every adaptation request at the beam stores counted by op, and logged in verbose runs
+  // Every adaptation request at the beam stores logged in verbose runs
   for (genvar chain = 0; chain < NumChains; chain++) begin : g_log
     lbg_store_req_t request;
 
     assign request = lbg_tb.u_dut.g_chain[chain].u_chain.u_store.adapt_store_req;
 
     always @(negedge clk) begin
-      if (request.valid && rst_n) lbg_tb_force_pkg::store_ops[chain][request.op]++;
       if (lbg_tb_pkg::lbg_tb_log::verbose && request.valid && request.op != StoreOpRead
           && request.op != StoreOpWrite)
         lbg_tb_pkg::lbg_tb_log::info($sformatf(
@@ -168,14 +167,15 @@ module lbg_tb_force (
     enable_q = lbg_tb.u_dut.u_adapt.regs_adapt_chain_enable;
     compiler_busy_q = lbg_tb.u_dut.u_adapt.u_compiler.compiler_adapt_busy === 1'b1;
 
-    // arrival clocks of the adaptation requests, on the same count as the events
+    // adaptation requests counted by op, with their arrival clocks on the same count as the
+    // events
     for (int chain = 0; chain < NumChains; chain++) begin
       if (store_request[chain].valid === 1'b1 && rst_n) begin
         automatic int unsigned op = int'(store_request[chain].op);
-        automatic int unsigned seen = lbg_tb_force_pkg::op_arrivals[chain][op];
+        automatic int unsigned seen = lbg_tb_force_pkg::store_ops[chain][op];
         if (seen < lbg_tb_force_pkg::OpHistory)
           lbg_tb_force_pkg::op_arrival_clock[chain][op][seen] = lbg_tb_force_pkg::clock;
-        lbg_tb_force_pkg::op_arrivals[chain][op]++;
+        lbg_tb_force_pkg::store_ops[chain][op]++;
       end
     end
   end

@@ -14,7 +14,6 @@ package lbg_tb_force_pkg;
   localparam int unsigned OpHistory = 8;
 
   int unsigned store_ops[NumChains][8];
-  int unsigned op_arrivals[NumChains][8];
   longint unsigned op_arrival_clock[NumChains][8][OpHistory];
 
   lbg_store_op_e hold_op[NumChains];

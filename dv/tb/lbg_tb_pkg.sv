@@ -1265,7 +1265,7 @@ package lbg_tb_pkg;
       int unsigned count;
       longint offset;
       if (!timed_op(where, name, store_op)) return;
-      count = lbg_tb_force_pkg::op_arrivals[chain][store_op];
+      count = lbg_tb_force_pkg::store_ops[chain][store_op];
       if (count == 0 || count > lbg_tb_force_pkg::OpHistory) begin
         lbg_tb_log::error($sformatf(
                           "%s: %0d %s requests at the store of chain %0d, none or too many to time",
@@ -1299,7 +1299,7 @@ package lbg_tb_pkg;
       int unsigned count;
       longint offset;
       if (!timed_op(where, name, store_op)) return;
-      count = lbg_tb_force_pkg::op_arrivals[chain][store_op];
+      count = lbg_tb_force_pkg::store_ops[chain][store_op];
       if (clocks.size() == 0 || clocks.size() > lbg_tb_force_pkg::OpHistory) begin
         lbg_tb_log::error(
             $sformatf("%s: 1 to %0d arrival clocks expected", where, lbg_tb_force_pkg::OpHistory));
@@ -1351,7 +1351,7 @@ package lbg_tb_pkg;
         lbg_tb_log::error($sformatf("%s: no %s event to count from", where, event_name));
         return;
       end
-      count = lbg_tb_force_pkg::op_arrivals[chain][store_op];
+      count = lbg_tb_force_pkg::store_ops[chain][store_op];
       if (count != 1) begin
         lbg_tb_log::error(
             $sformatf(
@@ -1398,8 +1398,8 @@ package lbg_tb_pkg;
         lbg_tb_log::error($sformatf("%s: unknown control op %s or %s", where, first, second));
         return;
       end
-      first_count  = lbg_tb_force_pkg::op_arrivals[chain][first_op];
-      second_count = lbg_tb_force_pkg::op_arrivals[chain][second_op];
+      first_count  = lbg_tb_force_pkg::store_ops[chain][first_op];
+      second_count = lbg_tb_force_pkg::store_ops[chain][second_op];
       if (first_count == 0 || second_count == 0 || first_count > lbg_tb_force_pkg::OpHistory) begin
         lbg_tb_log::error($sformatf(
                           "%s: %0d %s, %0d %s requests at the store of chain %0d, too few or many",
@@ -1879,10 +1879,7 @@ package lbg_tb_pkg;
           "evat": check_after(where, args[0], args[1].atoi());
           "opsmark": begin
             if (valid_chain(chain, where))
-              for (int k = 0; k < 8; k++) begin
-                lbg_tb_force_pkg::store_ops[chain][k]   = 0;
-                lbg_tb_force_pkg::op_arrivals[chain][k] = 0;
-              end
+              for (int k = 0; k < 8; k++) lbg_tb_force_pkg::store_ops[chain][k] = 0;
           end
           "opsseen": begin
             if (valid_chain(chain, where)) begin
