@@ -84,7 +84,7 @@ T is the 16-bit threshold taken as an unsigned number, and ``T^2`` is exact.
 Samples are numbered from 0 at the first beat after reset or a clear, and the stage starts
 from zero history. Every sample before index 0 is zero, and ``q[j]`` is taken as 0 for every grid point
 ``j < 0``, including the midpoints just before sample 0. Nothing is therefore detected before
-sample 0, and a peak at ``j = 0`` needs only ``q[0] > q[1]`` and the threshold.
+sample 0, and a peak at ``j = 0`` needs only ``q[0] >= q[1]`` and the threshold.
 
 Clock groups
 ~~~~~~~~~~~~

@@ -96,7 +96,8 @@ the large build and ``0x000A0811`` in the small build.
      - chain c dropped a command with an invalid beam id
    * - ``4c+2``
      - ``CFR_DROP``
-     - a peak of chain c found every CPG of its stage busy
+     - chain c dropped a peak in either CFR stage (a peak of a group that was not taken, or a
+       taken peak that found every CPG busy)
    * - ``4c+3``
      - ``DPD_SAT``
      - the actuator of chain c saturated an output component
@@ -369,7 +370,7 @@ counter from clock k+2, and a read returns the events presented up to S-1.
    * - ``INVALID_COUNT``
      - 1 for every command dropped for an invalid beam id
    * - ``CFR_DROP0_COUNT``, ``CFR_DROP1_COUNT``
-     - the dropped peaks of that stage on this clock (0 to 3)
+     - the dropped peaks of that stage on this clock (0 to ``Lanes``)
    * - ``DPD_SAT_COUNT``
      - the saturated output samples of this clock (0 to ``Lanes``)
 

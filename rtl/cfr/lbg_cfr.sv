@@ -79,7 +79,7 @@ module lbg_cfr
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      quiet_q <= '0;
+      quiet_q <= QuietWidth'(QuietClocks);
     end else if (any_enable) begin
       quiet_q <= '0;
     end else if (!quiet) begin

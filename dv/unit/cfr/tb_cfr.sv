@@ -143,6 +143,12 @@ module tb_cfr;
         $display("ERROR pulse write to tap %0d refused", t);
         errors++;
       end
+
+      // No enable has been set since reset, so the first access is not held
+      if (t == 0 && clocks != 5) begin
+        $display("ERROR first pulse write after reset answered in %0d clocks", clocks);
+        errors++;
+      end
     end
     for (int t = 0; t <= PulseTaps; t++) begin
       window(1'b0, t, '0, err, rdata, clocks);
