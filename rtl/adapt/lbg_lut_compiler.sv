@@ -559,19 +559,21 @@ module lbg_lut_compiler
         stop_q  <= 1'b0;
         abort_q <= 1'b0;
       end else if (busy_q) begin
+        // An abort while busy suppresses the done pulse, also in the clock of the last answer
+        // and after a refusal
+        if (adapt_compiler_abort) begin
+          abort_q <= 1'b1;
+        end
         if (finish_ok) begin
           busy_q <= 1'b0;
-          done_q <= 1'b1;
+          done_q <= !adapt_compiler_abort;
         end else if (finish_stop) begin
           busy_q  <= 1'b0;
           stop_q  <= 1'b0;
-          done_q  <= !abort_q;
-          error_q <= !abort_q;
-        end else if (store_fail) begin
+          done_q  <= !(abort_q || adapt_compiler_abort);
+          error_q <= !(abort_q || adapt_compiler_abort);
+        end else if (store_fail || adapt_compiler_abort) begin
           stop_q <= 1'b1;
-        end else if (adapt_compiler_abort && !stop_q) begin
-          stop_q  <= 1'b1;
-          abort_q <= 1'b1;
         end
       end
     end

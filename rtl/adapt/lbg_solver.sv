@@ -74,17 +74,22 @@ module lbg_solver
             failed_q <= 1'b0;
           end
         end
+        // An abort while busy wins over a pivot failure, also one found before it, so that
+        // no done follows the abort
         SolverRun: begin
           if (issue_pivot_fail || adapt_solver_abort) begin
             state_q  <= SolverFlush;
-            failed_q <= issue_pivot_fail;
+            failed_q <= issue_pivot_fail && !adapt_solver_abort;
           end else if (seq_finished && all_returned) begin
             state_q <= SolverDone;
           end
         end
         SolverFlush: begin
+          if (adapt_solver_abort) begin
+            failed_q <= 1'b0;
+          end
           if (issue_idle && !ram_write_q) begin
-            state_q <= failed_q ? SolverDone : SolverIdle;
+            state_q <= (failed_q && !adapt_solver_abort) ? SolverDone : SolverIdle;
           end
         end
         default: begin

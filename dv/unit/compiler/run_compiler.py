@@ -154,6 +154,14 @@ def build_cases(rng, build):
     add("large", "random", extra_max=0, k_max=TOP_ENTRY)
     # refused while saturating, so the count after the error is not 0
     add("large", "random", extra_max=2, refuse=rng.randrange(60, 100))
+    # an abort in the clock of the last write's answer, and one in the done clock, where busy
+    # is already low and the abort is ignored; abort_at counts from the clock after the start
+    last_answer = compiler.done_clock(0, FMA_LATENCY) - 1
+    add("small", "random", extra_max=0, abort_at=last_answer - 1)
+    add("small", "random", extra_max=0, abort_at=last_answer)
+    # the last write refused, so the compile stops in the clock after its answer, and an abort
+    # in that clock, while busy is still high
+    add("small", "random", extra_max=0, refuse=127, abort_at=last_answer)
     return cases
 
 
@@ -298,13 +306,19 @@ def check_case(case, run):
     if stop is None and (len(reads) != ENTRIES or len(writes) != ENTRIES):
         errors.append(f"{len(reads)} reads and {len(writes)} writes, expected 64 each")
 
-    # End of the compile
+    # End of the compile. An abort counts only while busy is high in its clock, and then no
+    # done may follow, also after a refusal or in the clock of the last answer.
     done = run["done"]
+    busy_at_abort = False
+    if run["abort"] is not None:
+        for clock, value in run["busy"]:
+            if clock <= run["abort"]:
+                busy_at_abort = bool(value)
     if run["reset"] is not None:
         pass
-    elif run["abort"] is not None and not refused:
+    elif busy_at_abort:
         if done is not None:
-            errors.append(f"done pulse in clock {done[0]} after an abort")
+            errors.append(f"done pulse in clock {done[0]} after an abort in clock {run['abort']}")
     elif done is None:
         errors.append("no done pulse")
     else:

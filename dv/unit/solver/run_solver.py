@@ -152,6 +152,9 @@ def compare(case, run, result, trace=True):
         return problems
     if run["done"] is None:
         return ["no done pulse"]
+    if run["abort"] is not None and run["start"] < run["abort"] < run["done"][0]:
+        # busy is high from the clock after the start until the done clock
+        return [f"done in clock {run['done'][0]} after an abort in clock {run['abort']}"]
     if None in run["coef"]:
         return ["coefficients not logged, the run stopped early"]
     if latency is not None and latency != FMA_LATENCY and issues:
@@ -281,6 +284,11 @@ def build_cases(seed):
     negative = list(re)
     negative[0] = -abs(negative[0]) - 5
     add(negative, im, solver.SolveConfig(0, fp32.ONE, 0, 2, [0] * solver.N), "negative pivot")
+    # aborts around the failing pivot check, which ends this solve about 545 clocks after its
+    # start: the abort wins also after the failure was found, so no done follows any of them
+    for abort_at in (520, 528, 532, 536, 540):
+        add(negative, im, solver.SolveConfig(0, fp32.ONE, 0, 2, [0] * solver.N),
+            f"negative pivot, abort at {abort_at}", abort_at=abort_at)
 
     # abort, reset and a start while busy, each followed by a clean solve
     system = solver_accuracy.make_system(rng, 1e4)
