@@ -12,6 +12,15 @@ tests as known failures without failing the run.
    * - Item
      - Kind
      - Reason
+   * - ``top_small_loop_on_take``
+     - failing test
+     - The control takes whether a job belongs to the loop from ``LOOP_CTRL.ENABLE`` in the
+       take clock T but classifies the capture with the enable of T+1. With the loop turned on
+       by a write that arrives in T, the capture opens an iteration as a job that is not marked
+       as the loop's: ``LOOP_STATUS`` bit 0 reads 0, the slot's busy flag falls when the
+       measurement ends and rises again on the release (``busy_after_take`` of
+       ``lbg_adapt_chk`` fails), and an abort neither kills the job nor clears the accumulator,
+       so such a job can go on to count events and send ops after the abort.
    * - closed-loop margin and the large build's beams
      - weakness
      - The design's closed loop (``make closed-loop``, N = 8,064, trials of four captures)

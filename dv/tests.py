@@ -238,7 +238,8 @@ ERROR_CASES = ["cfr_pulse_gate", "window_align", "commit_streaming", "beam_start
 # Writes placed on the take clock of a queued capture, timers expiring there, and a CFR
 # threshold commit while samples flow
 COLLISION_CASES = ["adapt_measure_take_m1", "adapt_measure_take", "adapt_measure_take_p1",
-                   "loop_off_take_m1", "loop_off_take", "loop_off_take_p1", "loop_force_take",
+                   "loop_off_take_m1", "loop_off_take", "loop_off_take_p1", "loop_on_take",
+                   "loop_force_take",
                    "loop_force_take_rollback", "loop_force_take_m1", "loop_force_take_p1",
                    "loop_iter_timeout_take", "loop_trial_timeout_take", "cfr_threshold_commit"]
 for _generator, _cases in (("gen_refusal_case.py", REFUSAL_CASES),
