@@ -21,6 +21,12 @@ tests as known failures without failing the run.
        measurement ends and rises again on the release (``busy_after_take`` of
        ``lbg_adapt_chk`` fails), and an abort neither kills the job nor clears the accumulator,
        so such a job can go on to count events and send ops after the abort.
+   * - ``top_small_loop_solve_busy``
+     - failing test
+     - ``RES_STATUS.BUSY`` of a slot follows only the engine's own measurement, not
+       ``adapt_capture_busy`` as the engine section gives it, so it reads 0 while the control's
+       job still holds the slot through the decision, the solve and the compile.
+       ``CAP_SLOT_STATUS`` shows the same slot busy.
    * - closed-loop margin and the large build's beams
      - weakness
      - The design's closed loop (``make closed-loop``, N = 8,064, trials of four captures)

@@ -480,6 +480,12 @@ and DAC beats come from the reference model, and the refusals from the register 
        and one of beam 4, which does not adapt, is served and measured only; while beam 1 is
        SOLVING its own request and beam 2's are declined, and ``CAP_DECLINE_COUNT`` counts all
        three
+   * - ``loop_solve_busy``
+     - the slot of a capture that completes its iteration, read while the solver runs:
+       ``CAP_SLOT_STATUS`` shows it COMPLETE and busy and ``RES_STATUS`` valid and busy, since
+       both busy bits are ``adapt_capture_busy`` of the slot, which the control's job holds
+       until it releases the slot. Once the beam is on trial ``RES_STATUS`` reads valid and not
+       busy
 
 The cases below come from ``dv/model/gen_collision_cases.py``, also in the small build only. Each
 places a write on the take clock T of a capture that waits at the queue head behind a

@@ -234,7 +234,7 @@ ERROR_CASES = ["cfr_pulse_gate", "window_align", "commit_streaming", "beam_start
                "loop_busy_held_reserve", "loop_accept_remap_held", "loop_compile_window_traffic",
                "loop_trials_timeout_together", "loop_off_trial", "loop_force_counted",
                "loop_margin_clock", "loop_force_held_rollback", "loop_refused_tracking",
-               "loop_request_decline"]
+               "loop_request_decline", "loop_solve_busy"]
 # Writes placed on the take clock of a queued capture, timers expiring there, and a CFR
 # threshold commit while samples flow
 COLLISION_CASES = ["adapt_measure_take_m1", "adapt_measure_take", "adapt_measure_take_p1",

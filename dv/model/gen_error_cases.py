@@ -973,6 +973,33 @@ def loop_request_decline(gen):
     sc.finish()
 
 
+# The busy bits of a capture slot that the control's job still holds after the measurement
+
+def loop_solve_busy(gen):
+    name = "loop_solve_busy"
+    beam = 1
+    sc = gen.loop_scenario(name, "the slot of a capture that completes its iteration, read while "
+                           "the solver runs: the control's job still holds the slot, so "
+                           "CAP_SLOT_STATUS and RES_STATUS both show it busy next to its valid "
+                           "results, and both busy bits clear once the job has released it", 1820,
+                           gen.loop_config(), [beam], 34000)
+    sc.begin()
+    case, c = sc.case, sc.c
+    (_, measurement, outcome), = sc.part([dict(beam=beam)])
+    assert outcome.kind == adapt_ctrl.ON_TRIAL, outcome.kind
+    gen.loop_wait_state(case, c, beam, adapt_ctrl.SOLVING, 0, "solving")
+    case.rd(regmap.cap_slot_status(0), CAPTURE_STATE_COMPLETE | CAP_SLOT_BUSY, SLOT_STATUS_MASK,
+            "complete and held by the job")
+    case.rd(adapt.result_reg(0, adapt.RES_STATUS), adapt.RES_VALID | adapt.RES_BUSY,
+            adapt.RES_VALID | adapt.RES_BUSY, "valid and busy while the job holds the slot")
+    sc.wait_beam(beam, "on trial")
+    case.rd(adapt.result_reg(0, adapt.RES_STATUS), adapt.RES_VALID,
+            adapt.RES_VALID | adapt.RES_BUSY, "valid and no longer busy")
+    sc.results(0, measurement, "the capture that completed the iteration")
+    sc.check([beam], "on trial")
+    sc.finish()
+
+
 CASES = {"cfr_pulse_gate": cfr_pulse_gate,
          "commit_streaming": commit_streaming,
          "beam_start_wrap": beam_start_wrap,
@@ -989,7 +1016,8 @@ CASES = {"cfr_pulse_gate": cfr_pulse_gate,
          "loop_margin_clock": loop_margin_clock,
          "loop_force_held_rollback": loop_force_held_rollback,
          "loop_refused_tracking": loop_refused_tracking,
-         "loop_request_decline": loop_request_decline}
+         "loop_request_decline": loop_request_decline,
+         "loop_solve_busy": loop_solve_busy}
 
 
 def main():
