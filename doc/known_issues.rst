@@ -19,8 +19,11 @@ tests as known failures without failing the run.
        by a write that arrives in T, the capture opens an iteration as a job that is not marked
        as the loop's: ``LOOP_STATUS`` bit 0 reads 0, the slot's busy flag falls when the
        measurement ends and rises again on the release (``busy_after_take`` of
-       ``lbg_adapt_chk`` fails), and an abort neither kills the job nor clears the accumulator,
-       so such a job can go on to count events and send ops after the abort.
+       ``lbg_adapt_chk`` fails), and an abort neither kills the job nor clears the accumulator.
+       An abort that arrives while the job's Reserve is in flight ends its cleanup before the
+       answer, so the iteration opens after the abort and the job goes on to its solve, and an
+       abort during the solve lets the compile run on the freed spare, whose refused writes
+       then count in ``REFUSED_COUNT``.
    * - ``top_small_loop_solve_busy``
      - failing test
      - ``RES_STATUS.BUSY`` of a slot follows only the engine's own measurement, not
