@@ -480,6 +480,12 @@ and DAC beats come from the reference model, and the refusals from the register 
        and one of beam 4, which does not adapt, is served and measured only; while beam 1 is
        SOLVING its own request and beam 2's are declined, and ``CAP_DECLINE_COUNT`` counts all
        three
+   * - ``loop_solve_busy``
+     - the slot of a capture that completes its iteration, read while the solver runs:
+       ``CAP_SLOT_STATUS`` shows it COMPLETE and busy and ``RES_STATUS`` valid and busy, since
+       both busy bits are ``adapt_capture_busy`` of the slot, which the control's job holds
+       until it releases the slot. Once the beam is on trial ``RES_STATUS`` reads valid and not
+       busy
 
 The cases below come from ``dv/model/gen_collision_cases.py``, also in the small build only. Each
 places a write on the take clock T of a capture that waits at the queue head behind a
@@ -506,6 +512,13 @@ adapt and which is measured only and left for firmware.
        measured only and left COMPLETE. From T+1 it is classified with the loop on, its Reserve
        is dropped before the store port, and it is released without a measurement. No Reserve
        or Free reaches the store and nothing is counted
+   * - ``loop_on_take``
+     - ``LOOP_CTRL.ENABLE`` set by a write arriving in T of a capture queued behind a
+       measured-only capture, with the loop off before. The capture is classified with the loop
+       on in T+1 and opens an iteration, so its job is a job of the loop: ``LOOP_STATUS`` shows
+       the job and the open iteration, the slot stays busy until its release, and an abort
+       during the measurement kills the job, frees the spare and clears the accumulator
+       (``ACCUM_STATUS`` reads 0 after the cleanup)
    * - ``loop_force_take``, ``loop_force_take_rollback``
      - FORCE accept and FORCE rollback of the beam on trial executed in the store in T of its
        trial capture, which is accepted because ``adapt_store_job_idle`` is still high. The
