@@ -12,24 +12,6 @@ tests as known failures without failing the run.
    * - Item
      - Kind
      - Reason
-   * - ``top_small_loop_on_take``
-     - failing test
-     - The control takes whether a job belongs to the loop from ``LOOP_CTRL.ENABLE`` in the
-       take clock T but classifies the capture with the enable of T+1. With the loop turned on
-       by a write that arrives in T, the capture opens an iteration as a job that is not marked
-       as the loop's: ``LOOP_STATUS`` bit 0 reads 0, the slot's busy flag falls when the
-       measurement ends and rises again on the release (``busy_after_take`` of
-       ``lbg_adapt_chk`` fails), and an abort neither kills the job nor clears the accumulator.
-       An abort that arrives while the job's Reserve is in flight ends its cleanup before the
-       answer, so the iteration opens after the abort and the job goes on to its solve, and an
-       abort during the solve lets the compile run on the freed spare, whose refused writes
-       then count in ``REFUSED_COUNT``.
-   * - ``top_small_loop_solve_busy``
-     - failing test
-     - ``RES_STATUS.BUSY`` of a slot follows only the engine's own measurement, not
-       ``adapt_capture_busy`` as the engine section gives it, so it reads 0 while the control's
-       job still holds the slot through the decision, the solve and the compile.
-       ``CAP_SLOT_STATUS`` shows the same slot busy.
    * - closed-loop margin and the large build's beams
      - weakness
      - The design's closed loop (``make closed-loop``, N = 8,064, trials of four captures)

@@ -512,13 +512,15 @@ adapt and which is measured only and left for firmware.
        measured only and left COMPLETE. From T+1 it is classified with the loop on, its Reserve
        is dropped before the store port, and it is released without a measurement. No Reserve
        or Free reaches the store and nothing is counted
-   * - ``loop_on_take``
-     - ``LOOP_CTRL.ENABLE`` set by a write arriving in T of a capture queued behind a
-       measured-only capture, with the loop off before. The capture is classified with the loop
-       on in T+1 and opens an iteration, so its job is a job of the loop: ``LOOP_STATUS`` shows
-       the job and the open iteration, the slot stays busy until its release, and an abort
+   * - ``loop_on_take_m1``, ``loop_on_take``
+     - ``LOOP_CTRL.ENABLE`` set by a write arriving in T-1 and T of a capture queued behind a
+       measured-only capture, with the loop off before. From T-1 the loop is on in the take
+       clock and in T+1, so the capture opens an iteration as a job of the loop: ``LOOP_STATUS``
+       shows the job and the open iteration, the slot stays busy until its release, and an abort
        during the measurement kills the job, frees the spare and clears the accumulator
-       (``ACCUM_STATUS`` reads 0 after the cleanup)
+       (``ACCUM_STATUS`` reads 0 after the cleanup). From T the loop is still off in the take
+       clock, so the capture is measured only and left COMPLETE although the loop is on from
+       T+1, and nothing opens
    * - ``loop_force_take``, ``loop_force_take_rollback``
      - FORCE accept and FORCE rollback of the beam on trial executed in the store in T of its
        trial capture, which is accepted because ``adapt_store_job_idle`` is still high. The

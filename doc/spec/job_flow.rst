@@ -78,7 +78,7 @@ that holds decides:
 
    * - Case in clock T+1
      - Outcome
-   * - loop disabled, or the beam's ``LOOP_BEAM_ENABLE`` bit clear
+   * - loop disabled, or the beam's ``LOOP_BEAM_ENABLE`` bit clear, in clock T or in T+1
      - measured only, the slot stays COMPLETE for firmware
    * - the capture's chain is disabled
      - discarded
@@ -92,6 +92,11 @@ that holds decides:
      - joins the open iteration
    * - the beam is on TRIAL
      - judged, and opens an iteration if it is accepted
+
+The loop and beam enables are read in both clocks because the job's flags toward the store and
+``LOOP_STATUS`` follow the take clock (see "Store ops and the store port"). For example, a
+capture taken in the clock in which a write sets ``LOOP_CTRL.ENABLE``, so the loop is on from
+T+1 only, is measured only.
 
 A discarded capture ends its job in clock T+2 and is released in clock T+3
 (``adapt_capture_release`` high for one clock),
@@ -438,10 +443,10 @@ Abort and chain disable
 ~~~~~~~~~~~~~~~~~~~~~~~
 
 A write of 1 to ``LOOP_CTRL.ABORT`` in clock Q, and a write that clears ``LOOP_CTRL.ENABLE``,
-abort the loop from clock Q+1. The job in flight ends as follows: during a measurement the
-error stream is dropped, the accumulator is cleared (``ACCUM_STATUS`` reads 0 once the cleanup
-has ended) and the measurement completes with its results, during a solve the solver
-is aborted, during a compile the compiler is aborted and its outstanding store request is
+abort the loop from clock Q+1. The kill clears the accumulator whatever step the job in flight
+is at (``ACCUM_STATUS`` reads 0 once the cleanup has ended), and the job ends as follows: during
+a measurement the error stream is dropped and the measurement completes with its results,
+during a solve the solver is aborted, during a compile the compiler is aborted and its outstanding store request is
 answered first. No further op of the job is sent: an op that the job has decided but not yet
 handed to the store port is dropped from clock Q+1 on, and the job ends. An op handed over
 before that executes in the store, the control follows its answer so that its records match the

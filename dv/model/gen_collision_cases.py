@@ -231,43 +231,70 @@ def loop_off_take_p1(gen):
     loop_off_case(gen, 1, 1913)
 
 
-# LOOP_CTRL.ENABLE set against the take of a capture that then opens an iteration
+# LOOP_CTRL.ENABLE set against the take of a queued capture
 
-def loop_on_take(gen):
-    name = "loop_on_take"
+def loop_on_case(gen, side, seed):
+    name = f"loop_on_take{SIDES[side]}"
     c = gen.capture_chain(2)
     cfg = gen.loop_config(adapt_enable={(c, BEAM), (c, LOOP_SPACER)}, loop_enable=False)
-    sc = gen.loop_scenario(name, "LOOP_CTRL.ENABLE set by a write arriving in T of a capture "
-                           "queued behind a measured-only capture, so the capture is classified "
-                           "with the loop on and opens an iteration. The job is then a loop job "
-                           "in every respect: LOOP_STATUS shows it, and an abort during its "
-                           "measurement kills it and clears the accumulator", 1914, cfg,
-                           [BEAM, MEASURED], 30000)
+    if side < 0:
+        outcome_text = ("the loop is on in T and T+1, so the capture opens an iteration as a "
+                        "loop job: LOOP_STATUS shows it, and an abort during its measurement "
+                        "kills it and clears the accumulator")
+    else:
+        outcome_text = ("the loop is still off in the take clock, so the capture is measured "
+                        "only and stays for firmware, although the loop is on from T+1")
+    sc = gen.loop_scenario(name, f"LOOP_CTRL.ENABLE set by a write arriving in {clock(side)} of "
+                           f"a capture queued behind a measured-only capture: {outcome_text}",
+                           seed, cfg, [BEAM, MEASURED], 30000)
     sc.begin(enable=False)
     case, control = sc.case, sc.control
-    during = [kill.timed("qlast", TAKE, adapt_ctrl.LOOP_CTRL, adapt_ctrl.LOOP_CTRL_ENABLE,
-                         "loop on in T"),
+    during = [kill.timed("qlast", TAKE + side, adapt_ctrl.LOOP_CTRL, adapt_ctrl.LOOP_CTRL_ENABLE,
+                         f"loop on in {clock(side)}"),
               f"evat quality {QUALITY_LAST_TO_DONE}  # R of the measured-only capture",
-              f"evat take {TAKE}  # taken in R+1",
-              f"poll {adapt_ctrl.LOOP_STATUS:05X} 00000003 00000003  # job in flight, "
-              "iteration open",
-              kill.loop_ctrl_line(adapt_ctrl.LOOP_CTRL_ENABLE | adapt_ctrl.LOOP_CTRL_ABORT,
-                                  "abort during the measurement")]
+              f"evat take {TAKE}  # taken in R+1"]
+    if side < 0:
+        during += [f"poll {adapt_ctrl.LOOP_STATUS:05X} 00000003 00000003  # job in flight, "
+                   "iteration open",
+                   kill.loop_ctrl_line(adapt_ctrl.LOOP_CTRL_ENABLE | adapt_ctrl.LOOP_CTRL_ABORT,
+                                       "abort during the measurement")]
 
-    def loop_on(measurement):
+        def loop_on(measurement):
+            control.config.loop_enable = True
+
+        jobs = queued_part(sc, during, before_job=loop_on,
+                           kill_point=adapt_ctrl.KILL_MEASUREMENT)
+        assert jobs[1][2].kind == adapt_ctrl.INTERRUPTED, jobs[1][2].kind
+        control.abort()
+        gen.loop_wait_cleanup(case, latches=True)
+        measured_only(gen, sc, 0, jobs[0][1], "the measured-only capture")
+        kill.released(gen, sc, 1, jobs[1][1], "the aborted measurement completes")
+        sc.check([BEAM, MEASURED], "nothing used, spare freed")
+        kill.status(case, control, "no job, iteration, cleanup or latch")
+        case.rd(adapt.ACCUM_STATUS, 0, 0x3F, "accumulator cleared by the abort")
+        firmware_release(gen, case, 0)
+    else:
+        jobs = queued_part(sc, during)
+        assert jobs[1][2].kind == adapt_ctrl.NOT_ADAPTED, jobs[1][2].kind
         control.config.loop_enable = True
-
-    jobs = queued_part(sc, during, before_job=loop_on, kill_point=adapt_ctrl.KILL_MEASUREMENT)
-    assert jobs[1][2].kind == adapt_ctrl.INTERRUPTED, jobs[1][2].kind
-    control.abort()
-    gen.loop_wait_cleanup(case, latches=True)
-    measured_only(gen, sc, 0, jobs[0][1], "the measured-only capture")
-    kill.released(gen, sc, 1, jobs[1][1], "the aborted measurement completes")
-    sc.check([BEAM, MEASURED], "nothing used, spare freed")
-    kill.status(case, control, "no job, iteration, cleanup or latch")
-    case.rd(adapt.ACCUM_STATUS, 0, 0x3F, "accumulator cleared by the abort")
-    firmware_release(gen, case, 0)
+        case.op(f"poll {adapt.result_reg(1, adapt.RES_STATUS):05X} {adapt.RES_VALID:08X} "
+                f"{adapt.RES_VALID:08X}", "measured with the loop off in the take clock")
+        measured_only(gen, sc, 0, jobs[0][1], "the measured-only capture")
+        measured_only(gen, sc, 1, jobs[1][1], "the queued capture, measured only")
+        case.rd(adapt_ctrl.LOOP_CTRL, adapt_ctrl.LOOP_CTRL_ENABLE, comment="loop on")
+        sc.check([BEAM, MEASURED], "nothing opened, nothing counted")
+        kill.status(case, control, "no job, iteration, cleanup or latch")
+        firmware_release(gen, case, 0)
+        firmware_release(gen, case, 1)
     sc.finish()
+
+
+def loop_on_take_m1(gen):
+    loop_on_case(gen, -1, 1915)
+
+
+def loop_on_take(gen):
+    loop_on_case(gen, 0, 1914)
 
 
 # FORCE of a beam on trial executed in the take clock of its trial capture
@@ -597,6 +624,7 @@ CASES = {"adapt_measure_take_m1": adapt_measure_take_m1,
          "loop_off_take_m1": loop_off_take_m1,
          "loop_off_take": loop_off_take,
          "loop_off_take_p1": loop_off_take_p1,
+         "loop_on_take_m1": loop_on_take_m1,
          "loop_on_take": loop_on_take,
          "loop_force_take": loop_force_take,
          "loop_force_take_rollback": loop_force_take_rollback,

@@ -297,7 +297,7 @@ module lbg_adapt
       .engine_cfg_take_slot   (capture_adapt_head.slot),
       .engine_cfg_take_rec    (capture_adapt_head.rec),
       .engine_cfg_busy        (|busy_q),
-      .engine_cfg_slot_busy   (busy_q),
+      .engine_cfg_slot_busy   (adapt_capture_busy),
       .engine_cfg_result_write(result_write),
       .engine_cfg_result_slot (slot_q),
       .engine_cfg_align       (align_adapt_result),

@@ -396,12 +396,11 @@ module lbg_adapt_ctrl
         job_op_q.valid <= 1'b0;
       end
 
+      // A kill clears the accumulator whatever the job's step
       if (job_kill_now && !job_kill_q) begin
-        job_kill_q <= 1'b1;
-        if (accumulate_q) begin
-          accumulate_q  <= 1'b0;
-          accum_clear_q <= 1'b1;
-        end
+        job_kill_q    <= 1'b1;
+        accumulate_q  <= 1'b0;
+        accum_clear_q <= 1'b1;
       end
 
       if (engine_ctrl_quality_done) begin
@@ -418,7 +417,7 @@ module lbg_adapt_ctrl
           if (engine_ctrl_take) begin
             job_state_q <= JobClassify;
             job_active_q <= 1'b1;
-            job_loop_q <= regs_ctrl_cfg.enable;
+            job_loop_q <= take_loop;
             job_kill_q <= 1'b0;
             job_started_q <= 1'b0;
             job_clear_q <= 1'b0;
@@ -432,7 +431,8 @@ module lbg_adapt_ctrl
         end
 
         JobClassify: begin
-          if (!regs_ctrl_cfg.enable || !regs_ctrl_cfg.beam_enable[jc][jb]) begin
+          // Adapted only with the loop and the beam enabled in both the take clock and this one
+          if (!job_loop_q || !regs_ctrl_cfg.enable || !regs_ctrl_cfg.beam_enable[jc][jb]) begin
             job_state_q  <= JobIdle;
             job_active_q <= 1'b0;
             job_loop_q   <= 1'b0;
@@ -512,7 +512,7 @@ module lbg_adapt_ctrl
           job_state_q   <= JobMeasure;
           job_started_q <= 1'b1;
           accumulate_q  <= !job_killed && !job_trial_q;
-          accum_clear_q <= job_clear_q;
+          accum_clear_q <= job_clear_q || job_kill_now;
           job_clear_q   <= 1'b0;
         end
 
@@ -616,7 +616,7 @@ module lbg_adapt_ctrl
           job_trial_q   <= 1'b0;
           release_q     <= 1'b1;
           accumulate_q  <= 1'b0;
-          accum_clear_q <= job_clear_q;
+          accum_clear_q <= job_clear_q || job_kill_now;
         end
 
         default: job_state_q <= JobIdle;
