@@ -231,6 +231,7 @@ FORCE_CASES = ["loop_force_timer_m1", "loop_force_timer", "loop_force_timer_p1",
 # case generator
 ERROR_CASES = ["cfr_pulse_gate", "window_align", "commit_streaming", "beam_start_wrap",
                "remap_preload", "adapt_release_edge", "adapt_weight_take",
+               "adapt_release_take",
                "loop_busy_held_reserve", "loop_accept_remap_held", "loop_compile_window_traffic",
                "loop_trials_timeout_together", "loop_off_trial", "loop_force_counted",
                "loop_margin_clock", "loop_force_held_rollback", "loop_refused_tracking",
@@ -238,7 +239,8 @@ ERROR_CASES = ["cfr_pulse_gate", "window_align", "commit_streaming", "beam_start
 # Writes placed on the take clock of a queued capture, timers expiring there, and a CFR
 # threshold commit while samples flow
 COLLISION_CASES = ["adapt_measure_take_m1", "adapt_measure_take", "adapt_measure_take_p1",
-                   "loop_off_take_m1", "loop_off_take", "loop_off_take_p1", "loop_on_take",
+                   "loop_off_take_m1", "loop_off_take", "loop_off_take_p1", "loop_on_take_m1",
+                   "loop_on_take",
                    "loop_force_take",
                    "loop_force_take_rollback", "loop_force_take_m1", "loop_force_take_p1",
                    "loop_iter_timeout_take", "loop_trial_timeout_take", "cfr_threshold_commit"]

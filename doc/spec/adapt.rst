@@ -529,7 +529,7 @@ Collisions
      - returns the values before the write
    * - ``MEASURE`` cleared by a write arriving in clock Q
      - a head that the idle engine can take in clock Q is still taken, and none from Q+1 on
-   * - firmware release of the measured slot
+   * - firmware release of the measured slot, also one checked in the take clock
      - no effect (capture engine), the measurement completes
    * - firmware release of a slot whose results are valid
      - the results stay readable and valid until the slot's next capture is taken

@@ -246,8 +246,10 @@ also leaves the queue.
 
 While ``adapt_capture_busy[s]`` is high the adaptation engine is measuring slot s. A firmware
 release of that slot has no effect then: the slot stays COMPLETE, keeps its place in the queue
-if it had one, and ``CAP_SLOT_STATUS`` shows state 3 with the busy bit set. A release by
-``adapt_capture_release`` works whatever the busy input. The busy bit shows the input of the
+if it had one, and ``CAP_SLOT_STATUS`` shows state 3 with the busy bit set. A firmware release
+of the head in the clock in which the engine takes it has no effect either, because the engine
+raises the busy input only from the next clock. A release by ``adapt_capture_release`` works
+whatever the busy input. The busy bit shows the input of the
 clock of the register read.
 
 With all of these inputs at zero, every completed capture stays in its slot for firmware until
@@ -418,6 +420,8 @@ Collisions
      - the window read is served, and the engine request is not taken in that clock
    * - firmware release of a slot while ``adapt_capture_busy`` is high for it
      - no effect, the slot stays COMPLETE and busy
+   * - firmware release of the head checked in the clock the engine takes it
+     - no effect, the engine measures the capture and the slot stays COMPLETE
    * - engine release and firmware release of one slot on one clock
      - the slot is released once
    * - engine read of a slot that is not COMPLETE

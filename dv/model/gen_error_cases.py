@@ -507,6 +507,80 @@ def adapt_weight_take(gen):
                     "nmse_db": [adapt_ctrl.nmse_db(m.quality.nmse) for m in measured]})
 
 
+# Firmware releases checked in the take clock of a queued capture and in the clock before it
+
+def adapt_release_take(gen):
+    name = "adapt_release_take"
+    case = Case(name, gen.build, "firmware releases of a queued capture's slot: one checked in "
+                "the take clock T has no effect, because the engine takes the slot in that clock, "
+                "so the capture is measured from its own buffers and its slot stays for "
+                "firmware; one checked in T-1 releases the slot before the take, so that capture "
+                "is never measured and the next one reuses the slot")
+    rng = np.random.default_rng(1808)
+    c = 0
+    port = 1
+    beam = 3
+    settle = 256
+    delay = PLAY_DELAY + 3
+    count = adapt.PROC_MIN
+    weight = q14(0.9 * np.exp(0.1j))
+
+    # as in adapt_weight_take, each capture after the first completes while the one before it
+    # is measured, and the third starts after the first slot's release
+    starts = [1001, 1001 + settle + CAPTURE_SAMPLES + 200, 1001 + 24000, 1001 + 41000]
+    wins = [gen.window(c, beam, start, settle, delay) for start in starts]
+    luts = {beam: stimulus.pa_inverse_lut(rng)}
+    lags = (30.3, 31.7, 29.1, 33.9)
+    gains = (0.7 * np.exp(0.4j), 0.65 * np.exp(-0.6j), 0.8 * np.exp(2.0j), 0.6 * np.exp(-2.2j))
+    plants = []
+    for lag, gain in zip(lags, gains):
+        def plant(u, shift, lag=lag, gain=gain):
+            return gen.plant_observation(u, lag, shift, gain, 0.07, -58.0, None, rng)
+        plants.append(plant)
+    gen.adapt_begin(case, c, settle, delay, luts, {(beam, port): weight}, None, count)
+    stream = gen.adapt_stream(case, c, name, wins, plants, luts, rng, port)
+    measured = [gen.expected_measurement(win, stream, adapt.Settings(count=count, weight=weight))
+                for win in wins]
+    for m in measured:
+        assert not m.edge and not m.alignment.no_peak
+    take_after_last = QUALITY_LAST_TO_DONE + 1
+
+    # second capture queued in slot 1, its release checked in T
+    gen.wait_complete(case, wins[0])
+    gen.measuring_checks(case, 0, wins[0])
+    case.op(f"wrat qlast {take_after_last} {regmap.CAP_RELEASE:05X} 00000002",
+            "release of the queued slot 1 checked in T, the engine's take clock")
+    case.op(f"evat take {take_after_last}", "the queued capture is taken in R+1")
+    gen.check_results(case, 0, measured[0], "first capture")
+    case.wr(regmap.CAP_RELEASE, 1, "slot 0 for the third capture")
+    case.op(f"poll {adapt.result_reg(1, adapt.RES_STATUS):05X} {adapt.RES_BUSY:08X} "
+            f"{adapt.RES_BUSY:08X}", "taken by the engine")
+    case.rd(regmap.cap_slot_status(1), CAPTURE_STATE_COMPLETE | CAP_SLOT_BUSY, SLOT_STATUS_MASK,
+            "complete and busy, the release had no effect")
+
+    # third capture queued in slot 0, its release checked in T-1
+    gen.wait_complete(case, wins[2])
+    case.op(f"wrat qlast {take_after_last - 1} {regmap.CAP_RELEASE:05X} 00000001",
+            "release of the queued slot 0 checked in T-1, before the take")
+    case.op(f"evat quality {QUALITY_LAST_TO_DONE}", "R of the second capture")
+    gen.check_results(case, 1, measured[1], "second capture, from its own buffers")
+    gen.slot_status(case, 1, CAPTURE_STATE_COMPLETE, 0, False, "left for firmware")
+    gen.slot_status(case, 0, CAPTURE_STATE_IDLE, 0, False, "released before the take")
+    case.rd(adapt.ADAPT_STATUS, 0, 0x1, "nothing taken after the second capture")
+    gen.check_results(case, 0, measured[0], "slot 0 still holds the first capture's results")
+
+    # fourth capture in the freed slot 0
+    gen.wait_complete(case, wins[3])
+    gen.check_results(case, 0, measured[3], "fourth capture, in the slot freed in T-1")
+    case.op(f"drain {c}")
+    gen.capture_counts(case, 4)
+    case.wr(regmap.CAP_RELEASE, 3, "both slots")
+    gen.slot_status(case, 0, CAPTURE_STATE_IDLE, 0, False)
+    gen.slot_status(case, 1, CAPTURE_STATE_IDLE, 0, False)
+    gen.save(case, {"triggers": [w.t for w in wins],
+                    "nmse_db": [adapt_ctrl.nmse_db(m.quality.nmse) for m in measured]})
+
+
 # REMAP while the Reserve of an opening capture waits at the store port
 
 def loop_busy_held_reserve(gen):
@@ -1007,6 +1081,7 @@ CASES = {"cfr_pulse_gate": cfr_pulse_gate,
          "remap_preload": remap_preload,
          "adapt_release_edge": adapt_release_edge,
          "adapt_weight_take": adapt_weight_take,
+         "adapt_release_take": adapt_release_take,
          "loop_busy_held_reserve": loop_busy_held_reserve,
          "loop_compile_window_traffic": loop_compile_window_traffic,
          "loop_accept_remap_held": loop_accept_remap_held,

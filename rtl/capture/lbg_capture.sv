@@ -138,6 +138,7 @@ module lbg_capture
   logic                                                          head_slot;
   logic                                                          head_pop;
   logic               [    CaptureSlots-1:0]                     queued_next;
+  logic               [    CaptureSlots-1:0]                     head_taken;
 
   // Observation input flags
   always_comb begin
@@ -427,8 +428,15 @@ module lbg_capture
     );
   end
 
-  // A firmware release of a slot the engine is measuring is dropped
-  assign slot_release = (cfg_core_release & ~adapt_capture_busy) | adapt_capture_release;
+  // A firmware release of a slot the engine is measuring is dropped. The engine's busy bit rises
+  // only after its take, so a release of the head in the take clock is dropped as well.
+  always_comb begin
+    head_taken = '0;
+    head_taken[head_slot] = head_pop;
+  end
+
+  assign slot_release = (cfg_core_release & ~adapt_capture_busy & ~head_taken)
+      | adapt_capture_release;
 
   // Completion queue, two entries in completion order, lower slot first on a tie
   assign head_slot = (queued_q[0] && queued_q[1]) ? older_q : queued_q[1];
