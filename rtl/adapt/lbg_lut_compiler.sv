@@ -54,8 +54,8 @@ module lbg_lut_compiler
   localparam logic [ExpWidth-1:0] ExpHalf = 8'd126;
   localparam logic [ExpWidth-1:0] ExpBig = 8'd143;
   localparam logic [ExpWidth-1:0] ExpShiftBase = 8'd150;
-  localparam logic [SampleWidth:0] PositiveLimit = 17'd32767;
-  localparam logic [SampleWidth:0] NegativeLimit = 17'd32768;
+  localparam logic [SampleWidth-1:0] PositiveLimit = {1'b0, {(SampleWidth - 1) {1'b1}}};
+  localparam logic [SampleWidth-1:0] NegativeLimit = {1'b1, {(SampleWidth - 1) {1'b0}}};
   localparam logic signed [SampleWidth-1:0] SampleMax = 16'sh7FFF;
   localparam logic signed [SampleWidth-1:0] SampleMin = -16'sh8000;
 
@@ -355,9 +355,14 @@ module lbg_lut_compiler
     end
   end
 
-  // Round to nearest even and saturate
-  logic        [  SampleWidth:0] rounded;
+  // Round to nearest even and saturate. The limits are compared on the integer part and the
+  // rounding bit, and the negative value is formed as ~i + !r, so the stage has no more than
+  // one carry chain.
   logic                          round_up;
+  logic                          positive_over;
+  logic                          negative_over;
+  logic        [SampleWidth-1:0] positive_value;
+  logic        [SampleWidth-1:0] negative_value;
   logic                          convert_valid_q;
   logic        [ ChainWidth-1:0] convert_chain_q;
   logic                          convert_keep_q;
@@ -365,7 +370,12 @@ module lbg_lut_compiler
   logic signed [SampleWidth-1:0] convert_value_q;
 
   assign round_up = split_half_q && (split_sticky_q || split_integer_q[0]);
-  assign rounded  = (SampleWidth + 1)'(split_integer_q) + (SampleWidth + 1)'(round_up);
+  assign positive_over = split_integer_q > PositiveLimit
+      || (split_integer_q == PositiveLimit && round_up);
+  assign negative_over = split_integer_q > NegativeLimit
+      || (split_integer_q == NegativeLimit && round_up);
+  assign positive_value = split_integer_q + SampleWidth'(round_up);
+  assign negative_value = ~split_integer_q + SampleWidth'(!round_up);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -383,15 +393,11 @@ module lbg_lut_compiler
         convert_count_q <= 1'b1;
         convert_value_q <= '0;
       end else if (split_sign_q) begin
-        convert_count_q <= split_huge_q || (rounded > NegativeLimit);
-        convert_value_q <= (split_huge_q || (rounded > NegativeLimit)) ? SampleMin : -$signed(
-            rounded[SampleWidth-1:0]
-        );
+        convert_count_q <= split_huge_q || negative_over;
+        convert_value_q <= (split_huge_q || negative_over) ? SampleMin : $signed(negative_value);
       end else begin
-        convert_count_q <= split_huge_q || (rounded > PositiveLimit);
-        convert_value_q <= (split_huge_q || (rounded > PositiveLimit)) ? SampleMax : $signed(
-            rounded[SampleWidth-1:0]
-        );
+        convert_count_q <= split_huge_q || positive_over;
+        convert_value_q <= (split_huge_q || positive_over) ? SampleMax : $signed(positive_value);
       end
     end
   end
