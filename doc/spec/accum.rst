@@ -14,8 +14,9 @@ Hermitian matrix, and the products with the main-lobe error e into a 40-entry ve
 
 Column ``c = 5*b + p - 1`` is the basis function of branch b and order p. The sums run over
 every sample of every capture since the last clear, so an iteration of 1 to 4 captures of one
-beam opens with a clear and then streams its captures one after the other. That is 860 complex
-products a sample, which 32 complex multiply-accumulate units (MACs) compute in 27 clocks, so the
+beam opens with a clear and then streams its captures one after the other. That is 861 complex
+products a sample (820 of the matrix's upper triangle, 40 of the vector and the error energy),
+which 32 complex multiply-accumulate units (MACs) compute in 27 clocks, so the
 accumulator takes one sample every 27 clocks.
 
 Input beats and history

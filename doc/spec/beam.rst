@@ -228,8 +228,8 @@ FREE), so no REMAP or window write can take it in between. The encoding 7 of
 zero otherwise.
 
 A request that arrives in clock A is examined in clock A+1. A table op executes in the first
-clock from A+1 on in which the window does not execute a REMAP or FORCE write, and it is
-answered in the next clock. A Read or Write uses the RAM in the first clock from A+2 on in which
+clock from A+1 on in which the window does not decide a REMAP or FORCE write, accepted or
+refused, and it is answered in the next clock. A Read or Write uses the RAM in the first clock from A+2 on in which
 no preload reads and no window slot access is in progress (from two clocks after the window
 request until the clock before its answer). A Read is
 answered 3 clocks after its RAM read and a Write in the clock after its RAM write.
@@ -311,8 +311,8 @@ Collisions
      - the preload uses the table before the change, and the latched slot stays locked for the
        whole read even if it becomes FREE
    * - window REMAP or FORCE and an adaptation table op on the same clock
-     - the window op executes first, and the adaptation op executes in the next clock against
-       the new state
+     - the window op is decided first, and the adaptation op executes in the next clock against
+       the new state (the same clock's state when the window op is refused)
    * - window slot write and a Reserve of that slot on the same clock
      - the write is checked against the state before the clock and is accepted, and the
        compiler overwrites the slot later

@@ -72,7 +72,7 @@ list.
   correlation peak lies on the first or last lag of the search ends at once with its own reason
   and counter, before anything of it reaches the accumulator. Results stay readable per capture
   slot.
-- Adaptation back end: the normal-equation accumulator (40 basis functions, 860 complex
+- Adaptation back end: the normal-equation accumulator (40 basis functions, 861 complex
   products a sample on 32 MACs at 27 clocks a sample, 48-bit saturating sums), a pipelined
   binary32 FMA (13 clocks, bit exact to SoftFloat), an LDL^H solver with two double-binary32
   refinement steps on that FMA (175,785 clocks, 96% FMA use, its vector registers in
