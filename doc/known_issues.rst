@@ -237,6 +237,15 @@ tests as known failures without failing the run.
      - weakness
      - ``capture_adapt_rd_ready`` is low for every firmware buffer read, also of the other
        slot, so firmware reads slow the engine a little more than they need to.
+   * - ``unit_capture_small_double_reject``
+     - failing test
+     - Two captures of one chain fill at once, and a chain disable rejects both on one clock
+       with code 2. The capture section counts every event, so ``CAP_REJECT_COUNT`` of code 2
+       must read 2, and the small build reads 0. ``lbg_capture_regs`` sizes the per-clock event
+       sums by ``NumChains``, which gives them one bit in the small build, so two events of one
+       kind on one clock wrap to zero. Two completions decided on one clock would be lost the
+       same way, which no test runs. The large build passes the same case
+       (``unit_capture_double_reject``).
    * - cleanup after a killed job
      - weakness
      - A job killed outside its compile holds back the cleanup's Free of its iteration and

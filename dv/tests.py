@@ -287,6 +287,12 @@ TESTS += [
          build="make -s unit-capture"),
     Test("unit_capture_small", f"{CAPTURE_UNIT['small']} +seed=2 +verilator+seed+2 {RANDOM_INIT}",
          build="make -s unit-capture-small"),
+    Test("unit_capture_double_reject",
+         f"{CAPTURE_UNIT['large']} +seed=3 +double_reject +verilator+seed+3 {RANDOM_INIT}",
+         build="make -s unit-capture"),
+    Test("unit_capture_small_double_reject",
+         f"{CAPTURE_UNIT['small']} +seed=4 +double_reject +verilator+seed+4 {RANDOM_INIT}",
+         build="make -s unit-capture-small"),
 ]
 
 # Binary32 FMA against softfloatpy, and the quality monitor against its directed model

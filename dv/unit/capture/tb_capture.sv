@@ -920,12 +920,14 @@ module tb_capture;
       end
     end
 
-    // Event strobes
+    // Event strobes, one a clock however many events that clock decides
+    expect_reject   = expect_reject.unique();
+    expect_complete = expect_complete.unique();
+    expect_reject.sort();
+    expect_complete.sort();
     expect_eq(reject_events.size(), expect_reject.size(), "rejected strobes");
     expect_eq(decline_events.size(), expect_decline.size(), "declined strobes");
     expect_eq(complete_events.size(), expect_complete.size(), "complete strobes");
-    expect_reject.sort();
-    expect_complete.sort();
     foreach (reject_events[k]) begin
       if (k < expect_reject.size()) expect_eq(reject_events[k], expect_reject[k], "reject clock");
     end
@@ -1391,6 +1393,17 @@ module tb_capture;
     check_test(1'b1);
   endtask
 
+  // Two captures of one chain filling at once, both rejected on one clock by a chain disable
+  task automatic test_double_reject();
+    longint start;
+    start_test("double_reject", 10, 2000, 0);
+    start = ahead(0, 30);
+    push_cmd(0, cmd(start, 1'b1, 1, 1));
+    push_cmd(0, cmd(start + 8300, 1'b1, 2, 2, FaultDisable, 100));
+    run_for(2 * WindowBeats + 6000, 1'b0);
+    check_test(1'b1);
+  endtask
+
   initial begin
     int seed;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -1409,6 +1422,12 @@ module tb_capture;
     settle = '0;
     delay = '0;
 
+    if ($test$plusargs("double_reject")) begin
+      test_double_reject();
+      $display("%0d checks, %0d errors", checks, errors);
+      if (errors != 0) $fatal(1, "tb_capture failed with %0d errors", errors);
+      $finish;
+    end
     test_clean(0, 0);
     test_clean(1, 1);
     test_clean(37, 300);
