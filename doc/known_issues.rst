@@ -237,28 +237,6 @@ tests as known failures without failing the run.
      - weakness
      - ``capture_adapt_rd_ready`` is low for every firmware buffer read, also of the other
        slot, so firmware reads slow the engine a little more than they need to.
-   * - ``unit_capture_small_double_reject``
-     - failing test
-     - Two captures of one chain fill at once, and a chain disable rejects both on one clock
-       with code 2. The capture section counts every event, so ``CAP_REJECT_COUNT`` of code 2
-       must read 2, and the small build reads 0. ``lbg_capture_regs`` sizes the per-clock event
-       sums by ``NumChains``, which gives them one bit in the small build, so two events of one
-       kind on one clock wrap to zero. Two completions decided on one clock would be lost the
-       same way, which no test runs. The large build passes the same case
-       (``unit_capture_double_reject``).
-   * - firmware release in the take clock
-     - weakness
-     - ``adapt_capture_busy`` of a slot rises in T+1 of its take, and ``lbg_capture`` checks a
-       firmware release against it, so a ``CAP_RELEASE`` write that arrives in T-1 releases the
-       slot that the engine takes in T. The engine then measures an IDLE slot, whose reads return
-       zeros, and the slot can be allocated again and complete under the measurement, whose later
-       passes then read the new capture. This was seen in the small build with a release of the
-       queued slot arriving in R of the measurement before it: slot 1 read IDLE and busy, filled
-       and completed again while ``ADAPT_STATUS`` showed slot 1 busy, and
-       ``lbg_align_chk`` failed at the alignment's done (no peak without lag 0). With the loop
-       enabled the job's own release at its end would then drop the newer capture. Neither the
-       capture nor the engine section gives the outcome of this collision, and no committed test
-       runs it.
    * - cleanup after a killed job
      - weakness
      - A job killed outside its compile holds back the cleanup's Free of its iteration and

@@ -548,8 +548,8 @@ def adapt_release_take(gen):
     # second capture queued in slot 1, its release checked in T
     gen.wait_complete(case, wins[0])
     gen.measuring_checks(case, 0, wins[0])
-    case.op(f"wrat qlast {take_after_last} {regmap.CAP_RELEASE:05X} 00000002",
-            "release of the queued slot 1 checked in T, the engine's take clock")
+    case.op(f"wrat qlast {take_after_last - 1} {regmap.CAP_RELEASE:05X} 00000002",
+            "release of the queued slot 1 arriving in R, checked in T, the engine's take clock")
     case.op(f"evat take {take_after_last}", "the queued capture is taken in R+1")
     gen.check_results(case, 0, measured[0], "first capture")
     case.wr(regmap.CAP_RELEASE, 1, "slot 0 for the third capture")
@@ -560,8 +560,8 @@ def adapt_release_take(gen):
 
     # third capture queued in slot 0, its release checked in T-1
     gen.wait_complete(case, wins[2])
-    case.op(f"wrat qlast {take_after_last - 1} {regmap.CAP_RELEASE:05X} 00000001",
-            "release of the queued slot 0 checked in T-1, before the take")
+    case.op(f"wrat qlast {take_after_last - 2} {regmap.CAP_RELEASE:05X} 00000001",
+            "release of the queued slot 0 arriving in R-1, checked in T-1, before the take")
     case.op(f"evat quality {QUALITY_LAST_TO_DONE}", "R of the second capture")
     gen.check_results(case, 1, measured[1], "second capture, from its own buffers")
     gen.slot_status(case, 1, CAPTURE_STATE_COMPLETE, 0, False, "left for firmware")

@@ -50,7 +50,10 @@ module lbg_capture_regs
   localparam int unsigned CounterWidth = 32;
   localparam logic [CounterWidth-1:0] CounterMax = '1;
   localparam int unsigned NumCounters = NumRejectReasons + 2;
-  localparam int unsigned CountAddWidth = $clog2(NumChains + 1);
+  // Per-clock event sums: every slot can complete or be rejected, and every chain declined, in
+  // one clock
+  localparam int unsigned MaxEvents = (NumChains > CaptureSlots) ? NumChains : CaptureSlots;
+  localparam int unsigned CountAddWidth = $clog2(MaxEvents + 1);
   localparam int unsigned ObsSampleSelWidth = $clog2(WordSamples);
   localparam int unsigned TxSampleSelWidth = $clog2(TxWordSamples);
   localparam int unsigned BufSelWidth = 2;
