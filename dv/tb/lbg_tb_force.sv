@@ -118,20 +118,27 @@ module lbg_tb_force (
   // of a capture into the quality monitor, its done pulse, the take of a queue head, a capture
   // release, the accumulator's done pulse, solver and compiler starts, the compiler's done
   // pulse, the first clock in which the compiler is no longer busy, any answer on a store's
-  // adaptation port, a request on the adaptation engine's register window and a change of the
-  // chain enables that the engine sees, and the clocks at which adaptation requests reach the
-  // stores
+  // adaptation port, a request on the adaptation engine's register window, a change of the
+  // chain enables that the engine sees and a window request that reaches a beam store, and the
+  // clocks at which adaptation requests reach the stores
   logic [lbg_tb_force_pkg::EventCount-1:0] happened;
   logic [NumChains-1:0] store_answered;
+  logic [NumChains-1:0] window_requested;
   logic [NumChains-1:0] enable_q = '0;
   logic compiler_busy_q = 1'b0;
+  logic apb_completed;
+  int unsigned window_last;
+  int unsigned window_next;
   lbg_store_req_t store_request[NumChains];
 
   for (genvar chain = 0; chain < NumChains; chain++) begin : g_answer
     assign store_answered[chain] =
         lbg_tb.u_dut.g_chain[chain].u_chain.u_store.store_adapt_rsp.valid;
     assign store_request[chain] = lbg_tb.u_dut.g_chain[chain].u_chain.u_store.adapt_store_req;
+    assign window_requested[chain] = lbg_tb.u_dut.chain_win_req[chain].valid;
   end
+
+  assign apb_completed = lbg_tb.u_pins.psel && lbg_tb.u_pins.penable && lbg_tb.u_pins.pready;
 
   always_comb begin
     happened = '0;
@@ -152,6 +159,7 @@ module lbg_tb_force (
     happened[lbg_tb_force_pkg::EventRequest] = lbg_tb.u_dut.u_adapt.regs_adapt_win_req.valid;
     happened[lbg_tb_force_pkg::EventEnable] =
         lbg_tb.u_dut.u_adapt.regs_adapt_chain_enable != enable_q;
+    happened[lbg_tb_force_pkg::EventWindow] = |window_requested;
   end
 
   always @(negedge clk) begin
@@ -176,6 +184,26 @@ module lbg_tb_force (
         if (seen < lbg_tb_force_pkg::OpHistory)
           lbg_tb_force_pkg::op_arrival_clock[chain][op][seen] = lbg_tb_force_pkg::clock;
         lbg_tb_force_pkg::store_ops[chain][op]++;
+      end
+    end
+
+    // window requests at the stores after the hold of a disabled chain, and the completing
+    // cycle of the APB access that each one belongs to
+    for (int chain = 0; chain < NumChains; chain++) begin
+      window_last = (lbg_tb_force_pkg::window_count[chain] + lbg_tb_force_pkg::WindowHistory - 1)
+          % lbg_tb_force_pkg::WindowHistory;
+      if (apb_completed === 1'b1 && lbg_tb_force_pkg::window_count[chain] != 0
+          && lbg_tb_force_pkg::window_request[chain][window_last].done == 0)
+        lbg_tb_force_pkg::window_request[chain][window_last].done = lbg_tb_force_pkg::clock;
+      if (window_requested[chain] === 1'b1 && rst_n) begin
+        window_next = lbg_tb_force_pkg::window_count[chain] % lbg_tb_force_pkg::WindowHistory;
+        lbg_tb_force_pkg::window_request[chain][window_next] = '{
+            addr: lbg_tb.u_dut.chain_win_req[chain].addr,
+            write: lbg_tb.u_dut.chain_win_req[chain].write,
+            arrival: lbg_tb_force_pkg::clock,
+            done: 0
+        };
+        lbg_tb_force_pkg::window_count[chain]++;
       end
     end
   end

@@ -38,6 +38,7 @@ package lbg_tb_force_pkg;
     EventAnswer,
     EventRequest,
     EventEnable,
+    EventWindow,
     EventCount
   } event_e;
 
@@ -49,6 +50,20 @@ package lbg_tb_force_pkg;
   longint unsigned event_history[EventCount][EventHistory];
   // The clock of the event pulse that the last timed write was placed against
   longint unsigned timed_pulse;
+
+  // The latest window requests that reached each chain's beam store, with the clock of their
+  // arrival and of the completing cycle of their APB access (0 while it is open)
+  localparam int unsigned WindowHistory = 8;
+
+  typedef struct {
+    logic [ApbAddrWidth-1:0] addr;
+    bit write;
+    longint unsigned arrival;
+    longint unsigned done;
+  } window_request_t;
+
+  window_request_t window_request[NumChains][WindowHistory];
+  int unsigned window_count[NumChains];
 
   function automatic bit parse_event(string name, output event_e kind);
     kind = EventQuality;
@@ -65,6 +80,7 @@ package lbg_tb_force_pkg;
       "answer": kind = EventAnswer;
       "request": kind = EventRequest;
       "enable": kind = EventEnable;
+      "window": kind = EventWindow;
       default: return 1'b0;
     endcase
     return 1'b1;

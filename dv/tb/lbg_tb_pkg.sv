@@ -1147,31 +1147,17 @@ package lbg_tb_pkg;
     // start on the edge of the pulse's own clock gives an offset of 2.
     task write_at(string where, string name, int unsigned offset, logic [ApbAddrWidth-1:0] addr,
                   logic [ApbDataWidth-1:0] wdata);
-      lbg_tb_force_pkg::event_e kind;
-      int unsigned count;
-      int unsigned waited;
       longint unsigned pulse;
       longint unsigned arrival;
-      if (!lbg_tb_force_pkg::parse_event(name, kind)) begin
-        lbg_tb_log::error($sformatf("%s: unknown event %s", where, name));
-        return;
-      end
+      bit found;
       if (offset < 2) begin
         lbg_tb_log::error($sformatf(
                           "%s: a timed write starts 2 clocks or more after its event", where));
         return;
       end
-      count  = lbg_tb_force_pkg::event_count[kind];
-      waited = 0;
-      forever begin
-        @(negedge vif.clk);
-        #(SettleDelay);
-        if (lbg_tb_force_pkg::event_count[kind] != count) break;
-        waited++;
-        if (waited > op_timeout) timed_out($sformatf("%s, no %s event", where, name));
-      end
-      pulse = lbg_tb_force_pkg::event_clock[kind];
-      lbg_tb_force_pkg::timed_pulse = pulse;
+      wait_pulse(where, name, found);
+      if (!found) return;
+      pulse = lbg_tb_force_pkg::timed_pulse;
       repeat (offset - 2) @(negedge vif.clk);
       apb_op(where, 1'b1, addr, wdata, 4'hF, 1'b0, 1'b0, '0, '0);
 
@@ -1201,6 +1187,131 @@ package lbg_tb_pkg;
                             ));
       end
     endtask
+
+    // Waits for the next pulse of an event, just past the falling edge of its clock, and makes
+    // it the pulse that timed writes and checks count from
+    task wait_pulse(string where, string name, output bit found);
+      lbg_tb_force_pkg::event_e kind;
+      int unsigned count;
+      int unsigned waited;
+      found = 1'b0;
+      if (!lbg_tb_force_pkg::parse_event(name, kind)) begin
+        lbg_tb_log::error($sformatf("%s: unknown event %s", where, name));
+        return;
+      end
+      count  = lbg_tb_force_pkg::event_count[kind];
+      waited = 0;
+      forever begin
+        @(negedge vif.clk);
+        #(SettleDelay);
+        if (lbg_tb_force_pkg::event_count[kind] != count) break;
+        waited++;
+        if (waited > op_timeout) timed_out($sformatf("%s, no %s event", where, name));
+      end
+      lbg_tb_force_pkg::timed_pulse = lbg_tb_force_pkg::event_clock[kind];
+      found = 1'b1;
+    endtask
+
+    // A write whose setup cycle is offset - 1 clocks after the pulse that the last timed write
+    // or pulse op waited for, with no clock spent after it, so two of them can follow each other
+    // with a single idle clock between the transfers. The setup clock must still be ahead.
+    task write_from(string where, int unsigned offset, logic [ApbAddrWidth-1:0] addr,
+                    logic [ApbDataWidth-1:0] wdata, bit expect_err);
+      longint unsigned setup;
+      longint unsigned now;
+      int unsigned requests;
+      int unsigned windows;
+      longint unsigned arrival;
+      #(SettleDelay);
+      now   = lbg_tb_force_pkg::clock;
+      setup = lbg_tb_force_pkg::timed_pulse + longint'(offset) - 1;
+      if (lbg_tb_force_pkg::timed_pulse == 0 || setup <= now) begin
+        lbg_tb_log::error($sformatf(
+                          "%s: setup %0d clocks after the pulse, but %0d clocks have passed",
+                          where,
+                          offset - 1,
+                          now - lbg_tb_force_pkg::timed_pulse
+                          ));
+        return;
+      end
+      repeat (setup - now - 1) @(negedge vif.clk);
+      requests = lbg_tb_force_pkg::event_count[lbg_tb_force_pkg::EventRequest];
+      windows  = lbg_tb_force_pkg::event_count[lbg_tb_force_pkg::EventWindow];
+      apb_op(where, 1'b1, addr, wdata, 4'hF, expect_err, 1'b0, '0, '0);
+
+      // a window request of the write must have come in S+1
+      #(SettleDelay);
+      if (lbg_tb_force_pkg::event_count[lbg_tb_force_pkg::EventRequest] != requests)
+        arrival = lbg_tb_force_pkg::event_clock[lbg_tb_force_pkg::EventRequest];
+      else if (lbg_tb_force_pkg::event_count[lbg_tb_force_pkg::EventWindow] != windows)
+        arrival = lbg_tb_force_pkg::event_clock[lbg_tb_force_pkg::EventWindow];
+      else return;
+      if (arrival != setup + 1)
+        lbg_tb_log::error($sformatf(
+                          "%s: the write reached its window %0d clocks after the pulse, not %0d",
+                          where,
+                          arrival - lbg_tb_force_pkg::timed_pulse,
+                          offset
+                          ));
+    endtask
+
+    // The latest window request to an address at the beam store of a chain reached it exactly
+    // clocks after the pulse that the last timed write or pulse op waited for and, when done is
+    // not negative, its APB access completed done clocks after that pulse
+    function void check_window(string where, int chain, logic [ApbAddrWidth-1:0] addr,
+                               longint clocks, longint done);
+      lbg_tb_force_pkg::window_request_t request;
+      bit found;
+      int unsigned count;
+      longint arrival;
+      longint completion;
+      found = 1'b0;
+      count = lbg_tb_force_pkg::window_count[chain];
+      for (int k = 1; k <= lbg_tb_force_pkg::WindowHistory && k <= count; k++) begin
+        request = lbg_tb_force_pkg::window_request[chain][(count - k)
+            % lbg_tb_force_pkg::WindowHistory];
+        if (request.addr == addr) begin
+          found = 1'b1;
+          break;
+        end
+      end
+      if (!found) begin
+        lbg_tb_log::error($sformatf(
+                          "%s: no request to %h among the latest %0d at the store of chain %0d",
+                          where,
+                          addr,
+                          lbg_tb_force_pkg::WindowHistory,
+                          chain
+                          ));
+        return;
+      end
+      arrival = longint'(request.arrival) - longint'(lbg_tb_force_pkg::timed_pulse);
+      completion = longint'(request.done) - longint'(lbg_tb_force_pkg::timed_pulse);
+      lbg_tb_log::info($sformatf(
+                       "%s: request to %h at store %0d %0d clocks after the pulse, done after %0d",
+                       where,
+                       addr,
+                       chain,
+                       arrival,
+                       completion
+                       ));
+      if (arrival != clocks)
+        lbg_tb_log::error($sformatf(
+                          "%s: request to %h reached the store %0d clocks after the pulse, not %0d",
+                          where,
+                          addr,
+                          arrival,
+                          clocks
+                          ));
+      if (done >= 0 && (request.done == 0 || completion != done))
+        lbg_tb_log::error($sformatf(
+                          "%s: window access to %h completed %0d clocks after the pulse, not %0d",
+                          where,
+                          addr,
+                          request.done == 0 ? -1 : completion,
+                          done
+                          ));
+    endfunction
 
     // One of the latest pulses of an event came exactly clocks after the pulse that the last
     // timed write was placed against
@@ -1877,6 +1988,19 @@ package lbg_tb_pkg;
           "wrat":
           write_at(where, args[0], args[1].atoi(), value[2][ApbAddrWidth-1:0], value[3][31:0]);
           "evat": check_after(where, args[0], args[1].atoi());
+          "pulse": begin
+            bit found;
+            wait_pulse(where, args[0], found);
+          end
+          "wrfrom":
+          write_from(where, args[0].atoi(), value[1][ApbAddrWidth-1:0], value[2][31:0], 1'b0);
+          "wrfromerr":
+          write_from(where, args[0].atoi(), value[1][ApbAddrWidth-1:0], value[2][31:0], 1'b1);
+          "winat": begin
+            if (valid_chain(chain, where))
+              check_window(where, chain, value[1][ApbAddrWidth-1:0], longint'(args[2].atoi()),
+                           args[3] == "" ? -1 : longint'(args[3].atoi()));
+          end
           "opsmark": begin
             if (valid_chain(chain, where))
               for (int k = 0; k < 8; k++) lbg_tb_force_pkg::store_ops[chain][k] = 0;
