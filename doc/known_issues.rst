@@ -352,17 +352,19 @@ tests as known failures without failing the run.
        two decades of margin.
    * - FORCE beside a timer's Rollback
      - weakness
-     - ``loop_force_timer_m1`` to ``_p2`` place a FORCE by its APB setup cycle S. The register
-       bank issues the window request in S+1, and the beam store receives it in the same
-       clock, so the FORCE executes in S+2 (register section). The testbench reports no clock of a chain window
-       request, so the cases check the clocks of the compiler's done pulse, the MapTrial's
-       answer and the timer Rollback's answer but not that of the FORCE itself.
+     - ``loop_force_timer_m1`` to ``_p2`` place a FORCE by its APB setup cycle S and check with
+       ``winat`` that its window request reached the beam store in S+1 and that its access
+       completed in S+4, against the same compiler done pulse as the MapTrial's and the timer
+       Rollback's answers. The execution in S+2 itself is not seen at any port. It follows from
+       the register section, which puts the store's answer in S+3, and from the outcome, which
+       changes between x+1 and x+2.
    * - FORCE beside the take of a trial capture
      - weakness
-     - ``loop_force_take`` and its variants place the FORCE by its APB setup cycle in the same
-       way, so they check the clocks of the quality monitor's done pulse and of the take but
-       not that of the FORCE itself. ``loop_force_take_p1`` follows its FORCE after a timed
-       write of ``LOOP_MARGIN``, because a refused FORCE cannot be a timed write.
+     - ``loop_force_take`` and its variants check the FORCE's arrival in S+1 and completion in
+       S+4 in the same way, beside the clocks of the quality monitor's done pulse and of the
+       take, so here too the execution clock is inferred and not observed.
+       ``loop_force_take_p1`` follows its FORCE after a timed write of ``LOOP_MARGIN``, because
+       a refused FORCE cannot be a timed write.
    * - CFR threshold commit against the transmit stream
      - weakness
      - The testbench has no timed write against the transmit input, and ``waitin`` sees an

@@ -261,9 +261,9 @@ Adaptation loop
        with ``pslverr``, and the Rollback rolls the trial back with ``TRIAL_TIMEOUT_COUNT``
        and ``LOOP_TIMEOUT``. That FORCE follows a timed write of ``LOOP_MARGIN`` with the
        value it holds, because a timed write expects no ``pslverr``. Each time the next
-       iteration goes on trial. The beam store receives the window request in S+1 (register
-       section), and the testbench reports no clock of a chain window request, so the FORCE's
-       own clock is not checked
+       iteration goes on trial. ``winat`` checks that the FORCE's window request reached the
+       beam store in S+1 (x-2 to x+1 after the same pulse) and that its access completed in S+4,
+       so the store executed it in S+2 as the register section gives
      -
    * - ``loop_obs_watchdog``, ``loop_iteration_traffic``
      - a stalled observation ended by the capture watchdog with the loop on, and an iteration
@@ -511,13 +511,14 @@ adapt and which is measured only and left for firmware.
        trial capture, which is accepted because ``adapt_store_job_idle`` is still high. The
        control classifies the capture as a trial capture first, so the capture is measured and
        discarded at its decision (``DISCARD_COUNT``), no Accept, Rollback or Reserve is sent
-       and the beam is IDLE on the slot that the FORCE left
+       and the beam is IDLE on the slot that the FORCE left. ``winat`` checks that the FORCE
+       reached the store in T-1 and completed in T+2, so it executed in T
    * - ``loop_force_take_m1``, ``loop_force_take_p1``
      - FORCE accept of the beam on trial executed in T-1 and in T+1. In T-1 it is accepted and
        followed in T, so the capture is classified against the accepted set, opens the beam's
        next iteration in the freed predecessor and goes on trial. In T+1 it is refused with
        ``pslverr``, because ``adapt_store_job_idle`` is low from T+1, and the trial capture is
-       judged as usual
+       judged as usual. ``winat`` checks the FORCE's arrival and completion in both
    * - ``loop_iter_timeout_take``
      - an open iteration of two captures holding one, and ``LOOP_ITER_TIMEOUT`` lowered below
        its count by a write arriving in T-1, so the timer expires in T. The Free is answered in

@@ -27,8 +27,9 @@ from lbg_model.params import (CAPTURE_SAMPLES, CAPTURE_STATE_COMPLETE,  # noqa: 
 QUALITY_LAST_TO_DONE = 25
 TAKE = QUALITY_LAST_TO_DONE + 1
 
-# A chain window request reaches the beam store in S+1 and a FORCE with setup S executes in S+2.
-# The setup of a timed write is k-1 clocks after its event, so the FORCE executes in k+1.
+# A chain window request reaches the beam store in S+1 and a FORCE with setup S executes in S+2
+# and completes in S+4. The setup of a timed write is k-1 clocks after its event, so the FORCE
+# executes in k+1.
 FORCE_AFTER_OFFSET = 1
 
 # A FORCE that the store refuses answers with pslverr, which a timed write does not take. So it
@@ -254,6 +255,7 @@ def force_take_case(gen, accept, seed):
     word = BEAM | (TRIAL_ON if accept else 0)
     during = [kill.timed("qlast", TAKE - FORCE_AFTER_OFFSET, force, word,
                          f"FORCE {kind} executed in T"),
+              kill.force_clocks(c, force, TAKE),
               f"evat quality {QUALITY_LAST_TO_DONE}  # R of the measured-only capture",
               f"evat take {TAKE}  # the trial capture taken in R+1"]
 
@@ -311,7 +313,8 @@ def force_beside_take_case(gen, side, seed):
         during = [kill.timed("qlast", TAKE + side - AFTER_ANCHOR, adapt_ctrl.LOOP_MARGIN, margin,
                              "the margin it holds, to place the FORCE after it"),
                   f"wrerr {force:05X} {word:08X}  # FORCE accept executed in T+1, refused"]
-    during += [f"evat quality {QUALITY_LAST_TO_DONE}  # R of the measured-only capture",
+    during += [kill.force_clocks(c, force, TAKE + side),
+               f"evat quality {QUALITY_LAST_TO_DONE}  # R of the measured-only capture",
                f"evat take {TAKE}  # the trial capture taken in R+1"]
 
     def forced(measurement):

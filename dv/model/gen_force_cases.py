@@ -22,10 +22,9 @@ MAPTRIAL_ANSWER = 5
 EXPIRY = MAPTRIAL_ANSWER + 2 + TRIAL_TIMEOUT
 ROLLBACK_ANSWER = EXPIRY + 5
 
-# The bank issues a window request in S+1 for a setup cycle S. The specification gives no clock
-# in which the beam store receives a chain window request, and we take S+1, so the store
-# executes a FORCE in S+2. A timed write at offset k has its setup k-1 clocks after the event,
-# so its FORCE executes k+1 clocks after it.
+# A FORCE whose setup cycle is S reaches the beam store of an enabled chain in S+1, executes in
+# S+2 and completes in S+4 (register section). A timed write at offset k has its setup k-1
+# clocks after the event, so its FORCE executes k+1 clocks after it.
 FORCE_AFTER_OFFSET = 1
 
 # A FORCE that the store refuses answers with pslverr, which a timed write does not take. So it
@@ -44,7 +43,7 @@ def clock(side):
     return f"x{side:+d}" if side else "x"
 
 
-def placement(control, force, word, side):
+def placement(control, c, force, word, side):
     """The script lines that make the store execute the FORCE in x + side, and the checks of the
     clocks that the placement relies on."""
     executes = EXPIRY + side
@@ -56,7 +55,8 @@ def placement(control, force, word, side):
         lines = [kill.timed("compiledone", executes - AFTER_ANCHOR, adapt_ctrl.LOOP_MARGIN,
                             margin, "the margin it holds, to place the FORCE after it"),
                  f"wrerr {force:05X} {word:08X}  # FORCE executed in {clock(side)}, refused"]
-    return lines + [f"evat answer {MAPTRIAL_ANSWER}  # MapTrial answered in d+5",
+    return lines + [kill.force_clocks(c, force, executes),
+                    f"evat answer {MAPTRIAL_ANSWER}  # MapTrial answered in d+5",
                     f"wait {SETTLE}",
                     f"evat answer {ROLLBACK_ANSWER}  # timer Rollback answered in x+5"]
 
@@ -84,7 +84,7 @@ def force_case(gen, side, accept, seed):
     force = regmap.beam_reg(c, regmap.FORCE)
     word = BEAM | (int(accept) << 8)
     case.op(f"opsmark {c}")
-    (win, measurement, outcome), = sc.part([dict(beam=BEAM, during=placement(control, force,
+    (win, measurement, outcome), = sc.part([dict(beam=BEAM, during=placement(control, c, force,
                                                                             word, side))])
     found = (outcome.kind, outcome.target)
     assert found == (adapt_ctrl.ON_TRIAL, spare), (name, found)

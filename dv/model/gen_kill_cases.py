@@ -48,6 +48,10 @@ QUALITY_LAST_TO_DONE = 25
 # in Q decides its ops from Q+1, so they reach the store from Q+4, while an op that the job
 # decided in Q and that escaped the kill would reach it in Q+3.
 OP_ARRIVAL = 3
+# A FORCE whose setup cycle is S reaches the beam store of an enabled chain in S+1, executes in
+# S+2 and completes in S+4 (register section)
+FORCE_ARRIVAL = 1
+FORCE_COMPLETION = 2
 
 BEAM = 1
 OTHER = 2
@@ -61,6 +65,13 @@ def loop_ctrl_line(value, comment):
 
 def timed(event, offset, address, value, comment):
     return f"wrat {event} {offset} {address:05X} {value:08X}  # {comment}"
+
+
+def force_clocks(c, force, executes):
+    """The check that a FORCE that executes in the given clock after the timed pulse reached the
+    store one clock before and completed two clocks after it."""
+    return (f"winat {c} {force:05X} {executes - FORCE_ARRIVAL} {executes + FORCE_COMPLETION}"
+            "  # FORCE at the store in S+1, executed in S+2, complete in S+4")
 
 
 def hold(case, c, op, comment):
