@@ -376,11 +376,16 @@ tests as known failures without failing the run.
        peaks one sample outside the pair would lie three samples apart and merge.
    * - FORCE beside a cleanup Rollback
      - weakness
-     - No case places a FORCE against the Rollback of an abort or chain-disable cleanup. APB
-       has one access in flight, so a FORCE and the write that starts the cleanup execute at
-       least 6 clocks apart. When the trial's Rollback is the cleanup's first op, decided in
-       Y, clocks Y-1 to Y+1 cannot be reached. When a Free comes first (an abort in Q with an
-       iteration open frees its TARGET slot, answered in Q+6, and decides the Rollback in
-       x = Q+7), the flag rule of the store-port section holds ``adapt_store_job_idle`` low
-       from Q+3 to Q+7, so a FORCE in x-1 or x is refused and one in x+1 accepted, as the
-       collision row says. No case checks that.
+     - ``loop_force_cleanup_m1`` to ``_p2`` abort with no job in flight, an iteration open and a
+       beam on trial, so the cleanup's Free is answered in Q+6 and its Rollback decided in
+       x = Q+7, and place a FORCE of the trial beam in x-1, x, x+1 and x+2, each checked with
+       ``winat``. The FORCEs of x-1, x and x+2 are refused, the one of x+1 is accepted and the
+       Rollback is then refused, as the collision row says. A FORCE in x-2 would need its setup
+       in the clock after the abort completes, which the testbench's APB driver always leaves
+       idle, so that point is not run (the flag rule makes it a refusal too). Not placed at
+       all: a FORCE beside a cleanup whose Rollback is its first op, decided in Y, because APB
+       has one access in flight and a FORCE then executes 6 clocks or more after the abort
+       reaches the engine, so Y-1 to Y+1 cannot be reached. A FORCE beside the second of two
+       Rollbacks has no case either. The cleanup of a chain disable cannot meet a FORCE of its
+       own chain, because ``lbg_top`` holds the chain's window requests back until that
+       cleanup has ended.

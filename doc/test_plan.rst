@@ -265,6 +265,23 @@ Adaptation loop
        beam store in S+1 (x-2 to x+1 after the same pulse) and that its access completed in S+4,
        so the store executed it in S+2 as the register section gives
      -
+   * - ``loop_force_cleanup_m1``, ``loop_force_cleanup``, ``loop_force_cleanup_p1``,
+       ``loop_force_cleanup_p2`` (small build only, from ``dv/model/gen_force_cases.py``)
+     - beam 1 on trial on spare 8 and beam 2's iteration of two captures open on spare 9 with
+       one capture, as in ``loop_cleanup_free_first_idle``, and an abort arriving in Q, 200
+       clocks after that capture's release (``pulse release`` and ``wrfrom``). The cleanup
+       decides the Free in Q+1, which is answered in Q+6, and the trial's Rollback in x = Q+7,
+       answered in x+5, both checked with ``opsat`` and ``evat``. A FORCE follows the abort
+       with ``wrfrom`` and executes in x-1 (accept), x (rollback), x+1 (accept) and x+2
+       (accept), with its window request at the store and its completion checked by
+       ``winat``. Because ``adapt_store_job_idle`` is low from Q+3 to Q+7 and again from Q+9,
+       the FORCEs of x-1, x and x+2 are refused with ``pslverr`` and the cleanup rolls the
+       trial back. The FORCE of x+1 is accepted, the Rollback still reaches the store and is
+       refused, and beam 1 stays IDLE on spare 8 with its predecessor FREE. In every case spare
+       9 is FREE, nothing is counted and no interrupt bit is set. Then the next iteration goes
+       on trial. A FORCE in x-2 or earlier would need its setup in Q+3, the clock after the
+       abort completes, which the testbench's APB driver leaves idle
+     -
    * - ``loop_obs_watchdog``, ``loop_iteration_traffic``
      - a stalled observation ended by the capture watchdog with the loop on, and an iteration
        with DAC backpressure and input gaps outside the capture windows
@@ -377,7 +394,9 @@ generator asserts the beam state, table, slot states and counts that the case na
 abort or a disable with no iteration or trial left to drop, it checks that the chain's
 reference valid bits and trial records were cleared. The clock in which a kill or a FORCE
 lands and the ops that reach the store port are not in the control model, so only the script
-of the case checks them.
+of the case checks them. For the ``loop_force_cleanup`` cases the generator derives from the
+flag rule of the store-port section whether the FORCE is accepted and asserts that this is the
+outcome the case names.
 
 Refusals and collisions
 -----------------------

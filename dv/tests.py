@@ -214,8 +214,8 @@ for _build in ("large", "small"):
 
 # A MapTrial and compile writes that the testbench makes the beam store refuse, kills that meet
 # a control op at the store port, a trial decision or a saturated solver start, the order and
-# clocks of a cleanup's ops, and FORCEs that meet a timer's Rollback, from their own case
-# generators
+# clocks of a cleanup's ops, and FORCEs that meet a timer's or a cleanup's Rollback, from their
+# own case generators
 REFUSAL_CASES = ["loop_maptrial_refused", "loop_compile_refused",
                  "loop_compile_refused_saturation"]
 KILL_CASES = ["loop_kill_open_abort", "loop_kill_reopen_disable", "loop_kill_maptrial_loop_off",
@@ -226,7 +226,8 @@ CLEANUP_CASES = ["loop_cleanup_trial_first_measure", "loop_cleanup_trial_first_c
                  "loop_cleanup_free_first_idle", "loop_cleanup_first_op",
                  "loop_cleanup_first_op_disable"]
 FORCE_CASES = ["loop_force_timer_m1", "loop_force_timer", "loop_force_timer_p1",
-               "loop_force_timer_p2"]
+               "loop_force_timer_p2", "loop_force_cleanup_m1", "loop_force_cleanup",
+               "loop_force_cleanup_p1", "loop_force_cleanup_p2"]
 # Refused accesses and requests that meet on one slot, register or job, from their own
 # case generator
 ERROR_CASES = ["cfr_pulse_gate", "window_align", "commit_streaming", "beam_start_wrap",
