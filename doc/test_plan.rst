@@ -261,9 +261,26 @@ Adaptation loop
        with ``pslverr``, and the Rollback rolls the trial back with ``TRIAL_TIMEOUT_COUNT``
        and ``LOOP_TIMEOUT``. That FORCE follows a timed write of ``LOOP_MARGIN`` with the
        value it holds, because a timed write expects no ``pslverr``. Each time the next
-       iteration goes on trial. The beam store receives the window request in S+1 (register
-       section), and the testbench reports no clock of a chain window request, so the FORCE's
-       own clock is not checked
+       iteration goes on trial. ``winat`` checks that the FORCE's window request reached the
+       beam store in S+1 (x-2 to x+1 after the same pulse) and that its access completed in S+4,
+       so the store executed it in S+2 as the register section gives
+     -
+   * - ``loop_force_cleanup_m1``, ``loop_force_cleanup``, ``loop_force_cleanup_p1``,
+       ``loop_force_cleanup_p2`` (small build only, from ``dv/model/gen_force_cases.py``)
+     - beam 1 on trial on spare 8 and beam 2's iteration of two captures open on spare 9 with
+       one capture, as in ``loop_cleanup_free_first_idle``, and an abort arriving in Q, 200
+       clocks after that capture's release (``pulse release`` and ``wrfrom``). The cleanup
+       decides the Free in Q+1, which is answered in Q+6, and the trial's Rollback in x = Q+7,
+       answered in x+5, both checked with ``opsat`` and ``evat``. A FORCE follows the abort
+       with ``wrfrom`` and executes in x-1 (accept), x (rollback), x+1 (accept) and x+2
+       (accept), with its window request at the store and its completion checked by
+       ``winat``. Because ``adapt_store_job_idle`` is low from Q+3 to Q+7 and again from Q+9,
+       the FORCEs of x-1, x and x+2 are refused with ``pslverr`` and the cleanup rolls the
+       trial back. The FORCE of x+1 is accepted, the Rollback still reaches the store and is
+       refused, and beam 1 stays IDLE on spare 8 with its predecessor FREE. In every case spare
+       9 is FREE, nothing is counted and no interrupt bit is set. Then the next iteration goes
+       on trial. A FORCE in x-2 or earlier would need its setup in Q+3, the clock after the
+       abort completes, which the testbench's APB driver leaves idle
      -
    * - ``loop_obs_watchdog``, ``loop_iteration_traffic``
      - a stalled observation ended by the capture watchdog with the loop on, and an iteration
@@ -377,7 +394,9 @@ generator asserts the beam state, table, slot states and counts that the case na
 abort or a disable with no iteration or trial left to drop, it checks that the chain's
 reference valid bits and trial records were cleared. The clock in which a kill or a FORCE
 lands and the ops that reach the store port are not in the control model, so only the script
-of the case checks them.
+of the case checks them. For the ``loop_force_cleanup`` cases the generator derives from the
+flag rule of the store-port section whether the FORCE is accepted and asserts that this is the
+outcome the case names.
 
 Refusals and collisions
 -----------------------
@@ -526,13 +545,14 @@ adapt and which is measured only and left for firmware.
        trial capture, which is accepted because ``adapt_store_job_idle`` is still high. The
        control classifies the capture as a trial capture first, so the capture is measured and
        discarded at its decision (``DISCARD_COUNT``), no Accept, Rollback or Reserve is sent
-       and the beam is IDLE on the slot that the FORCE left
+       and the beam is IDLE on the slot that the FORCE left. ``winat`` checks that the FORCE
+       reached the store in T-1 and completed in T+2, so it executed in T
    * - ``loop_force_take_m1``, ``loop_force_take_p1``
      - FORCE accept of the beam on trial executed in T-1 and in T+1. In T-1 it is accepted and
        followed in T, so the capture is classified against the accepted set, opens the beam's
        next iteration in the freed predecessor and goes on trial. In T+1 it is refused with
        ``pslverr``, because ``adapt_store_job_idle`` is low from T+1, and the trial capture is
-       judged as usual
+       judged as usual. ``winat`` checks the FORCE's arrival and completion in both
    * - ``loop_iter_timeout_take``
      - an open iteration of two captures holding one, and ``LOOP_ITER_TIMEOUT`` lowered below
        its count by a write arriving in T-1, so the timer expires in T. The Free is answered in
