@@ -233,6 +233,17 @@ tests as known failures without failing the run.
        two 16-tap Farrow filters 64 and the error low-pass 38 constant multipliers, because each
        runs at the throughput that the architecture gives it. ``lbg_obs_model`` with its
        low-pass synthesizes to about 102,600 generic cells, against 63,700 without it.
+   * - adders beside a compare or another adder in one stage
+     - weakness
+     - A few stages of the front end keep more than one carry chain, against the rule of one
+       adder level a stage: the high half of the correlator MAC's sum adds four operands
+       (``lbg_align_mac``), the gain fit sums five and six 10-bit exponents into ``gain_q``
+       (``lbg_align_gain``), the alignment sequencer adds the step to the position, compares
+       the lag and adds into its request and beat counts in one clock (``lbg_align``), and the
+       equalizer and error stage add and then saturate y, d and v in one clock
+       (``lbg_obs_model``). They meet timing before placement (``make synth BUILD=small``,
+       ``lbg_obs_model`` alone +109 ps), and ``lbg_align_mac`` passes its layout, but the others
+       have no layout of their own yet.
    * - capture read port
      - weakness
      - ``capture_adapt_rd_ready`` is low for every firmware buffer read, also of the other
@@ -252,7 +263,9 @@ tests as known failures without failing the run.
        ``REFUSED_COUNT``. By reasoning it cannot happen: the TARGET slot is moved back only by
        the control's own Free, the store sets a beam on trial only on the control's MapTrial,
        and REMAP and FORCE are refused while the job runs. This is not proven, so the path
-       stays. Two top-level cases of the small build make the store refuse an op by a force in
+       stays. A job taken in the clock in which the loop was enabled reached it once, because
+       its kill was missed, until the job took its loop flag from the take clock
+       (``loop_on_take``). Two top-level cases of the small build make the store refuse an op by a force in
        the testbench. ``loop_maptrial_refused`` refuses one MapTrial, and
        ``loop_compile_refused`` the compile write of entry 40, so the compile ends with an
        error. Both check against the reference model the Free, the TARGET slot

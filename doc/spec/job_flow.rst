@@ -443,10 +443,11 @@ Abort and chain disable
 ~~~~~~~~~~~~~~~~~~~~~~~
 
 A write of 1 to ``LOOP_CTRL.ABORT`` in clock Q, and a write that clears ``LOOP_CTRL.ENABLE``,
-abort the loop from clock Q+1. The kill clears the accumulator whatever step the job in flight
-is at (``ACCUM_STATUS`` reads 0 once the cleanup has ended), and the job ends as follows: during
-a measurement the error stream is dropped and the measurement completes with its results,
-during a solve the solver is aborted, during a compile the compiler is aborted and its outstanding store request is
+abort the loop from clock Q+1. A killed job clears the accumulator whatever step it is at, during
+a measurement at once and otherwise in the clock after it ends, because a solve may read the
+sums until its flush is over (``ACCUM_STATUS`` reads 0 once the cleanup has ended). The job ends
+as follows: during a measurement the error stream is dropped and the measurement completes with
+its results, during a solve the solver is aborted, during a compile the compiler is aborted and its outstanding store request is
 answered first. No further op of the job is sent: an op that the job has decided but not yet
 handed to the store port is dropped from clock Q+1 on, and the job ends. An op handed over
 before that executes in the store, the control follows its answer so that its records match the

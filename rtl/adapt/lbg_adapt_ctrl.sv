@@ -217,6 +217,7 @@ module lbg_adapt_ctrl
   logic                                    job_on_iteration;
   logic             [   CapturesWidth-1:0] captures_next;
   logic                                    take_loop;
+  logic                                    job_measured_only;
 
   assign job_chain = job_rec_q.chain;
   assign job_beam = job_rec_q.beam;
@@ -237,6 +238,10 @@ module lbg_adapt_ctrl
       && judge_acp_sum_q <= judge_acp_limit_q;
   assign captures_next = iter_captures_q + CapturesWidth'(1);
   assign take_loop = engine_ctrl_take && regs_ctrl_cfg.enable && regs_ctrl_cfg.beam_enable[hc][hb];
+
+  // Adapted only with the loop and the beam enabled in both the take clock and the next
+  assign job_measured_only = !job_loop_q || !regs_ctrl_cfg.enable
+      || !regs_ctrl_cfg.beam_enable[jc][jb];
 
   // Kill from the first clock of an abort or a disable. A killed job sends no op it has not sent
   // yet, and outside its compile it no longer touches the store.
@@ -335,8 +340,7 @@ module lbg_adapt_ctrl
       && !bg_want && !cleanup && !regs_ctrl_abort && chain_cleanup_held == '0;
 
   // Engine controls
-  assign ctrl_engine_go = (job_state_q == JobClassify
-      && (!regs_ctrl_cfg.enable || !regs_ctrl_cfg.beam_enable[jc][jb]))
+  assign ctrl_engine_go = (job_state_q == JobClassify && job_measured_only)
       || job_state_q == JobStart;
   assign ctrl_engine_drop = job_state_q == JobEnd && !job_started_q;
   assign ctrl_engine_accumulate = accumulate_q;
@@ -396,11 +400,14 @@ module lbg_adapt_ctrl
         job_op_q.valid <= 1'b0;
       end
 
-      // A kill clears the accumulator whatever the job's step
+      // A kill during accumulation clears the accumulator at once. Any other killed job clears
+      // it at its end, because a solve may still read the sums until its flush is over.
       if (job_kill_now && !job_kill_q) begin
-        job_kill_q    <= 1'b1;
-        accumulate_q  <= 1'b0;
-        accum_clear_q <= 1'b1;
+        job_kill_q <= 1'b1;
+        if (accumulate_q) begin
+          accumulate_q  <= 1'b0;
+          accum_clear_q <= 1'b1;
+        end
       end
 
       if (engine_ctrl_quality_done) begin
@@ -431,8 +438,7 @@ module lbg_adapt_ctrl
         end
 
         JobClassify: begin
-          // Adapted only with the loop and the beam enabled in both the take clock and this one
-          if (!job_loop_q || !regs_ctrl_cfg.enable || !regs_ctrl_cfg.beam_enable[jc][jb]) begin
+          if (job_measured_only) begin
             job_state_q  <= JobIdle;
             job_active_q <= 1'b0;
             job_loop_q   <= 1'b0;
@@ -512,7 +518,7 @@ module lbg_adapt_ctrl
           job_state_q   <= JobMeasure;
           job_started_q <= 1'b1;
           accumulate_q  <= !job_killed && !job_trial_q;
-          accum_clear_q <= job_clear_q || job_kill_now;
+          accum_clear_q <= job_clear_q;
           job_clear_q   <= 1'b0;
         end
 
@@ -616,7 +622,7 @@ module lbg_adapt_ctrl
           job_trial_q   <= 1'b0;
           release_q     <= 1'b1;
           accumulate_q  <= 1'b0;
-          accum_clear_q <= job_clear_q || job_kill_now;
+          accum_clear_q <= job_clear_q || job_killed;
         end
 
         default: job_state_q <= JobIdle;
