@@ -41,7 +41,10 @@ rtl/adapt/lbg_align_select.sv
 rtl/adapt/lbg_align_gain.sv
 rtl/adapt/lbg_align.sv
 rtl/adapt/lbg_adapt_reader.sv
+rtl/adapt/lbg_obs_equalizer.sv
+rtl/adapt/lbg_obs_error.sv
 rtl/adapt/lbg_obs_lowpass.sv
+rtl/adapt/lbg_obs_output.sv
 rtl/adapt/lbg_obs_model.sv
 rtl/adapt/lbg_quality.sv
 rtl/adapt/lbg_neq_basis.sv

@@ -260,14 +260,17 @@ if that is later. So with an accumulator that is ready and a pass whose beats le
 beat of the last processed sample comes 19 clocks after the stage takes the last beat of the
 pass.
 
-The low-pass is its own unit, ``lbg_obs_lowpass``. Its window of 37 samples and a delay line of
-x move only on beats that the stage takes, so a stalled accumulator changes the timing of the
-outputs but never their values. It adds each symmetric pair of v, multiplies the 19 sums per
-component by the constant coefficients in 17x18-bit products, and adds the products in a tree
-of one level a clock. Each product is split into its low 17 bits and the rest, and the two parts
-are summed in separate trees of at most 23 bits, because ``floor((S + 2^16) / 2^17)`` is the sum
-of the high parts plus ``floor((sum of the low parts + 2^16) / 2^17)``. The whole filter takes
-eight clocks and ``ml_q`` one more.
+The model is made of four units in the order of the data: the equalizer (``lbg_obs_equalizer``),
+the steps up to v with the take and the beat count (``lbg_obs_error``), the low-pass
+(``lbg_obs_lowpass``) and the output stage (``lbg_obs_output``), which forms ``ml_q`` and holds
+the accumulator queue, its credit count and the order of the history beats. The low-pass's
+window of 37 samples and a delay line of x move only on beats that the stage takes, so a stalled
+accumulator changes the timing of the outputs but never their values. It adds each symmetric
+pair of v, multiplies the 19 sums per component by the constant coefficients in 17x18-bit
+products, and adds the products in a tree of one level a clock. Each product is split into its
+low 17 bits and the rest, and the two parts are summed in separate trees of at most 23 bits,
+because ``floor((S + 2^16) / 2^17)`` is the sum of the high parts plus ``floor((sum of the low
+parts + 2^16) / 2^17)``. The whole filter takes eight clocks and ``ml_q`` one more.
 
 The unit testbench (``dv/unit/obs_model``, run by ``dv/unit/obs_model/run_obs_model.py``) plays
 37 apply passes through ``lbg_obs_model`` and checks every main-lobe and accumulator beat, and

@@ -4,11 +4,11 @@ bind lbg_obs_model lbg_obs_model_chk #(
 ) u_obs_model_chk (
     .clk                   (clk),
     .rst_n                 (rst_n),
-    .err_take              (err_take),
-    .err_output_beat       (err_output_beat),
-    .xe_push               (xe_push),
-    .xe_count_q            (xe_count_q),
-    .xe_level              (xe_level),
+    .err_take              (u_error.err_take),
+    .err_output_beat       (u_error.err_output_beat),
+    .xe_push               (u_output.xe_push),
+    .xe_count_q            (u_output.xe_count_q),
+    .xe_level              (u_output.xe_level),
     .model_align_beat_ready(model_align_beat_ready),
     .model_quality_beat    (model_quality_beat)
 );

@@ -188,6 +188,14 @@ package lbg_adapt_pkg;
 
   localparam int unsigned EqLatency = 7;
 
+  // Flags of an error-stage beat beside its raw error: the beat completes a filter span, that
+  // span is the pass's first, and the beat is the pass's last
+  typedef struct packed {
+    logic output_beat;
+    logic output_first;
+    logic last;
+  } lbg_obs_tag_t;
+
   // Clocks from taking the beat that completes a filter span (processed sample i + 18) to the
   // main-lobe beat of processed sample i
   localparam int unsigned ErrorLatency = 19;
