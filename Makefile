@@ -144,10 +144,10 @@ PNR_DATAPATH = lbg_regs lbg_hb_interp lbg_cfr_detect lbg_cfr_cpg lbg_magnitude l
 	lbg_gmp_branch lbg_beam_store lbg_beam_switcher
 PNR_CAPTURE = lbg_capture
 PNR_ADAPT = lbg_adapt_reader lbg_farrow lbg_align_mac lbg_align_gain \
-	lbg_align_select lbg_obs_lowpass lbg_quality lbg_neq_basis lbg_neq_mac lbg_fp32_fma \
-	lbg_solver_conv lbg_solver_decode lbg_solver_seq lbg_solver_issue lbg_lut_compiler \
-	lbg_adapt_ctrl lbg_adapt_ctrl_regs lbg_adapt_regs \
-	lbg_adapt_store_arb
+	lbg_align_select lbg_obs_equalizer lbg_obs_error lbg_obs_lowpass lbg_obs_output \
+	lbg_quality lbg_neq_basis lbg_neq_mac lbg_fp32_fma lbg_solver_conv lbg_solver_decode \
+	lbg_solver_seq lbg_solver_issue lbg_lut_compiler lbg_adapt_ctrl lbg_adapt_ctrl_regs \
+	lbg_adapt_regs lbg_adapt_store_arb
 PNR_UNITS ?= $(PNR_DATAPATH) $(PNR_CAPTURE) $(PNR_ADAPT)
 PNR_PARAMS_lbg_quality = Taps 2
 

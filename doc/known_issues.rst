@@ -177,9 +177,11 @@ tests as known failures without failing the run.
        the shared machine. Two runs of ``lbg_lut_compiler`` were stopped in their first router
        pass to leave memory to other runs. ``lbg_neq_basis`` (63,220 cells) has no leaf modules and no
        size parameter, so it is laid out whole, which needs about 19 GB. ``lbg_obs_model``
-       (120,065 cells) is laid out only through its low-pass ``lbg_obs_lowpass``, so its own
-       equalizer, error stage and queues (71,939 cells) have no layout. Neither build has been
-       laid out whole, because both are far past the size the flow routes in reasonable time.
+       (120,065 cells) is laid out through its leaves ``lbg_obs_equalizer``, ``lbg_obs_error``,
+       ``lbg_obs_lowpass`` and ``lbg_obs_output`` (38,515, 19,981, 48,126 and 14,836 cells in
+       ``make synth BUILD=small``), and the three that hold its equalizer, error stage and
+       queues have not been laid out yet. Neither build has been laid out whole, because both
+       are far past the size the flow routes in reasonable time.
    * - netlist runs
      - partly run
      - ``make netlist-x`` passes on the netlist of ``make synth BUILD=small`` (2,060,714

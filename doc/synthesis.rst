@@ -165,7 +165,8 @@ constraints from the same config and SDC. A unit of more than about 60,000 cells
 through its leaf modules, and the quality monitor, which has no leaves, at a reduced filter
 size. ``lbg_neq_basis`` is just past that size and has neither leaves nor a size parameter,
 so it is laid out whole, which needs about 19 GB. ``lbg_obs_model`` is laid out through its
-error low-pass ``lbg_obs_lowpass``. The table gives the choice for every unit of the unit list.
+four leaves, the equalizer, the error stage, the error low-pass and the output stage with the
+accumulator queue. The table gives the choice for every unit of the unit list.
 
 .. list-table::
    :header-rows: 1
@@ -184,8 +185,9 @@ error low-pass ``lbg_obs_lowpass``. The table gives the choice for every unit of
      - whole
      - 13,250 to 28,257
    * - ``lbg_obs_model``
-     - ``lbg_obs_lowpass``
-     - 120,065 (``lbg_obs_lowpass`` 48,126)
+     - ``lbg_obs_equalizer``, ``lbg_obs_error``, ``lbg_obs_lowpass`` and ``lbg_obs_output``
+     - 120,065 (``lbg_obs_equalizer`` 38,515, ``lbg_obs_error`` 19,981, ``lbg_obs_lowpass``
+       48,126, ``lbg_obs_output`` 14,836)
    * - ``lbg_align``
      - ``lbg_align_mac`` (one of the correlator's MACs), ``lbg_align_gain``,
        ``lbg_align_select`` and ``lbg_farrow``
@@ -209,6 +211,7 @@ error low-pass ``lbg_obs_lowpass``. The table gives the choice for every unit of
 The logic that a parent keeps between its children is not laid out on its own. That is the
 case for ``lbg_top``, ``lbg_chain``, ``lbg_cfr``, ``lbg_cfr_stage``, ``lbg_gmp_actuator``,
 ``lbg_adapt``, ``lbg_align``, ``lbg_align_corr``, ``lbg_neq_accum`` and ``lbg_solver``.
+``lbg_obs_model`` keeps no logic of its own, only the connections of its four leaves.
 Note that ``Taps`` of ``lbg_quality`` only sets the length of the channel filter
 (``2 * Taps - 1`` taps), so the energy sums, the logarithms and their pipeline are laid out
 at full size.
@@ -581,9 +584,9 @@ The following units of ``PNR_UNITS`` have no layout on the present RTL.
   older RTL, was ended by the machine running out of memory in detailed routing, at 8 GB.
 - ``lbg_neq_basis`` (63,220 cells) was not laid out, because a layout of its size needs about
   19 GB, more than the shared machine leaves free.
-- The equalizer, the error stage and the queues of ``lbg_obs_model`` (71,939 of its 120,065
-  cells) sit in the module itself, which has no size parameter, so only its low-pass is laid
-  out and they have no layout.
+- ``lbg_obs_equalizer``, ``lbg_obs_error`` and ``lbg_obs_output``, which hold the equalizer,
+  the error stage and the queues of ``lbg_obs_model``, are in ``PNR_UNITS`` but have not been
+  laid out yet. Their figures before placement are in the table below.
 
 .. list-table:: Adaptation units alone, slow corner setup and fast corner hold, before placement
    :header-rows: 1
@@ -633,18 +636,37 @@ The following units of ``PNR_UNITS`` have no layout on the present RTL.
      - 0
      - +109.0
      - +30.8
+   * - ``make synth BUILD=small SYN_TOP=lbg_obs_equalizer``
+     - 38,515
+     - 0
+     - +202.5
+     - +30.8
+   * - ``make synth BUILD=small SYN_TOP=lbg_obs_error``
+     - 19,981
+     - 0
+     - +219.6
+     - +41.0
+   * - ``make synth BUILD=small SYN_TOP=lbg_obs_output``
+     - 14,836
+     - 0
+     - +1,089.6
+     - +46.7
 
-None of these units depends on the build's chain, beam or lane counts, so the small build's
-list serves both. Their worst setup paths are the multiplier stages (the FMA's 12x12 partial
+None of these units depends on the build's chain, beam or lane counts, so the small build's list
+serves both. Their worst setup paths are the multiplier stages (the FMA's 12x12 partial
 products, the 18x16 correlation products of the alignment, the 17x18 channel-filter products of
 the quality monitor, the accumulator's 16x16 MAC products), the solver's issue check through its
-queue pop, and the compiler's FMA result split. The worst paths of ``lbg_obs_model`` start
-at its equalizer-tap and reader ports and end in the equalizer's first multiplier stage. A unit
-run delays every input by 20 % of the period, while in the block ``lbg_adapt_regs`` drives the
-tap ports straight from its job-settings flops, so the block's path is a flop-to-multiplier
-stage like the others. In the synthesis of the large build no path of ``lbg_obs_model`` is among the ten worst, whose
-slack is +253.3 ps or more. The accumulator's cells are mostly its 83,000 flops of sums and
-their read multiplexers.
+queue pop, and the compiler's FMA result split. The worst paths of ``lbg_obs_model`` start at
+its equalizer-tap and reader ports and end in the equalizer's first multiplier stage, and
+``lbg_obs_equalizer`` alone has the same paths. In ``lbg_obs_error`` the worst path runs from
+the weight port into the weight products, and in ``lbg_obs_output`` from the accumulator's ready
+through the queue's pop into the read register of its RAM (13 cells deep). A unit run delays
+every input by 20 % of the period, while in the block ``lbg_adapt_regs`` drives the tap and
+weight ports straight from its job-settings flops, so the block's paths are flop-to-multiplier
+stages like the others. The three leaves were synthesized from the split RTL and
+``lbg_obs_model`` from the RTL before the split, which has the same logic. In the synthesis of
+the large build no path of ``lbg_obs_model`` is among the ten worst, whose slack is +253.3 ps or
+more. The accumulator's cells are mostly its 83,000 flops of sums and their read multiplexers.
 
 Netlist simulation
 ------------------
