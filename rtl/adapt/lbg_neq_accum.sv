@@ -116,7 +116,9 @@ module lbg_neq_accum
   logic                        basis_index_valid;
   logic    [LutIndexWidth-1:0] basis_index;
 
-  lbg_neq_basis u_basis (
+  lbg_neq_basis #(
+      .Branches(NumBranches)
+  ) u_basis (
       .clk                    (clk),
       .rst_n                  (rst_n),
       .flush                  (sweep_valid_q),

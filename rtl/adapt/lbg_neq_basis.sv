@@ -6,8 +6,12 @@
 module lbg_neq_basis
   import lbg_pkg::*;
   import lbg_adapt_pkg::*;
-  import lbg_neq_pkg::*;
-(
+#(
+    // Branches served, each with its own multiplier pair and operand buffer
+    parameter  int unsigned Branches = NumBranches,
+    localparam int unsigned Columns  = Branches * NumOrders,
+    localparam int unsigned Operands = Columns + 1
+) (
     input  logic                                              clk,
     input  logic                                              rst_n,
     input  logic                                              flush,
@@ -16,15 +20,15 @@ module lbg_neq_basis
     input  logic                                              beat_last,
     input  lbg_iq_t                                           beat_x,
     input  lbg_iq_t                                           beat_e,
-    input  logic    [  NumBranches-1:0][BranchDelayWidth-1:0] x_delay,
-    input  logic    [  NumBranches-1:0][BranchDelayWidth-1:0] mag_delay,
+    input  logic    [     Branches-1:0][BranchDelayWidth-1:0] x_delay,
+    input  logic    [     Branches-1:0][BranchDelayWidth-1:0] mag_delay,
     input  logic    [    NumOrders-1:0][      ShiftWidth-1:0] order_shift,
     output logic                                              basis_accum_pre,
     output logic                                              basis_accum_load,
     output logic                                              basis_accum_last,
     output logic                                              basis_accum_index_valid,
     output logic    [LutIndexWidth-1:0]                       basis_accum_index,
-    output lbg_iq_t [  NeqOperands-1:0]                       basis_accum_operand,
+    output lbg_iq_t [     Operands-1:0]                       basis_accum_operand,
     output logic                                              basis_accum_clipped
 );
 
@@ -229,10 +233,10 @@ module lbg_neq_basis
       ProductWidth'(1) << (PowerWidth - 1 - 32'(product_shift));
 
   // Branch datapaths
-  logic [NumBranches-1:0] branch_clip;
-  lbg_iq_t [NumBranches-1:0][NumOrders-1:0] buffer_q;
+  logic [Branches-1:0] branch_clip;
+  lbg_iq_t [Branches-1:0][NumOrders-1:0] buffer_q;
 
-  for (genvar b = 0; b < NumBranches; b++) begin : g_branch
+  for (genvar b = 0; b < Branches; b++) begin : g_branch
     lbg_iq_t                        select_x_q;
     power_t      [  HighPowers-1:0] select_power_q;
     logic        [OperandWidth-1:0] branch_factor_q;
@@ -341,13 +345,13 @@ module lbg_neq_basis
   end
 
   // Column 5b + p-1 is order p of branch b
-  for (genvar b = 0; b < NumBranches; b++) begin : g_column
+  for (genvar b = 0; b < Branches; b++) begin : g_column
     for (genvar p = 0; p < NumOrders; p++) begin : g_order
       assign basis_accum_operand[b*NumOrders+p] = buffer_q[b][NumOrders-1-p];
     end
   end
 
-  assign basis_accum_operand[NumBasis] = buffer_e_q;
+  assign basis_accum_operand[Columns] = buffer_e_q;
 
   // Ring timing and the clip flag of samples
   logic clipped_q;
