@@ -138,8 +138,8 @@ synth: flow-check
 # Layout unit by unit on the small build, because the whole small build is past what the
 # flow routes in reasonable time. Each unit goes to a routed, extracted design and is timed
 # at both corners with the reset tree timed. Units past about 60,000 cells are laid out
-# through their leaves, and lbg_quality at a reduced filter size (PNR_PARAMS_<unit>). Runs
-# outside CI and takes hours.
+# through their leaves, lbg_quality at a reduced filter size and lbg_neq_basis with two of its
+# eight branches (PNR_PARAMS_<unit>). Runs outside CI and takes hours.
 PNR_DATAPATH = lbg_regs lbg_hb_interp lbg_cfr_detect lbg_cfr_cpg lbg_magnitude lbg_recip \
 	lbg_gmp_branch lbg_beam_store lbg_beam_switcher
 PNR_CAPTURE = lbg_capture
@@ -150,6 +150,7 @@ PNR_ADAPT = lbg_adapt_reader lbg_farrow lbg_align_mac lbg_align_gain \
 	lbg_adapt_store_arb
 PNR_UNITS ?= $(PNR_DATAPATH) $(PNR_CAPTURE) $(PNR_ADAPT)
 PNR_PARAMS_lbg_quality = Taps 2
+PNR_PARAMS_lbg_neq_basis = Branches 2
 
 pnr: $(addprefix pnr-,$(PNR_UNITS))
 	$(PYTHON) syn/pnr_table.py $(addprefix $(BUILD_DIR)/pnr/$(PNR_BUILD)_,$(PNR_UNITS))

@@ -175,8 +175,10 @@ tests as known failures without failing the run.
        ``lbg_farrow`` and ``lbg_cfr_detect`` have no layout on the present RTL, because a unit
        of 12,000 to 28,000 cells takes more than an hour and up to 9 GB of detailed routing on
        the shared machine. Two runs of ``lbg_lut_compiler`` were stopped in their first router
-       pass to leave memory to other runs. ``lbg_neq_basis`` (63,220 cells) has no leaf modules and no
-       size parameter, so it is laid out whole, which needs about 19 GB. ``lbg_obs_model``
+       pass to leave memory to other runs. ``lbg_neq_basis`` has no layout either. Whole (63,220
+       cells) it would need about 19 GB, so ``make pnr`` now takes it with 2 of its 8 branches
+       (``Branches = 2``), at which its synthesis has 25,855 cells, and that layout has not
+       been run. ``lbg_obs_model``
        (120,065 cells) is laid out only through its low-pass ``lbg_obs_lowpass``, so its own
        equalizer, error stage and queues (71,939 cells) have no layout. Neither build has been
        laid out whole, because both are far past the size the flow routes in reasonable time.

@@ -163,9 +163,10 @@ The whole small build is far past what the flow routes in reasonable time, so th
 unit by unit (``PNR_UNITS``), each unit taking its sources from the small build's list and its
 constraints from the same config and SDC. A unit of more than about 60,000 cells is laid out
 through its leaf modules, and the quality monitor, which has no leaves, at a reduced filter
-size. ``lbg_neq_basis`` is just past that size and has neither leaves nor a size parameter,
-so it is laid out whole, which needs about 19 GB. ``lbg_obs_model`` is laid out through its
-error low-pass ``lbg_obs_lowpass``. The table gives the choice for every unit of the unit list.
+size. ``lbg_neq_basis`` (63,220 cells) has no leaves either, so ``make pnr`` takes it with 2
+of its 8 branches (``Branches = 2``, 25,855 cells), because a layout of the whole unit would
+need about 19 GB. ``lbg_obs_model`` is laid out through its error low-pass
+``lbg_obs_lowpass``. The table gives the choice for every unit of the unit list.
 
 .. list-table::
    :header-rows: 1
@@ -194,8 +195,10 @@ error low-pass ``lbg_obs_lowpass``. The table gives the choice for every unit of
      - whole, with ``Taps = 2`` (2 of the 32 unique filter coefficients)
      - 188,222 (48,884 at ``Taps = 4``)
    * - ``lbg_neq_accum``
-     - ``lbg_neq_basis`` (whole, as one of the last runs) and one ``lbg_neq_mac``
-     - 837,224 (``lbg_neq_basis`` 63,220, one ``lbg_neq_mac`` 23,750)
+     - ``lbg_neq_basis`` with ``Branches = 2`` (2 of its 8 branch datapaths) and one
+       ``lbg_neq_mac``
+     - 837,224 (``lbg_neq_basis`` 63,220 and 25,855 at ``Branches = 2``, one ``lbg_neq_mac``
+       23,750)
    * - ``lbg_solver``
      - ``lbg_solver_conv``, ``lbg_solver_decode``, ``lbg_solver_seq``, ``lbg_solver_issue``
        and ``lbg_fp32_fma``
@@ -211,7 +214,10 @@ case for ``lbg_top``, ``lbg_chain``, ``lbg_cfr``, ``lbg_cfr_stage``, ``lbg_gmp_a
 ``lbg_adapt``, ``lbg_align``, ``lbg_align_corr``, ``lbg_neq_accum`` and ``lbg_solver``.
 Note that ``Taps`` of ``lbg_quality`` only sets the length of the channel filter
 (``2 * Taps - 1`` taps), so the energy sums, the logarithms and their pipeline are laid out
-at full size.
+at full size. In the same way ``Branches`` of ``lbg_neq_basis`` sets only the number of branch
+datapaths (the delayed-sample select, the multiplier pair, the rounding and the operand
+buffer of each), so its magnitude unit, power multiplier and history are laid out at full
+size. The accumulator instantiates it with all 8 branches.
 
 Results
 -------
@@ -579,8 +585,10 @@ The following units of ``PNR_UNITS`` have no layout on the present RTL.
   of ``lbg_beam_store`` was ended by the machine running out of memory in its first router
   pass, at 7.7 GB beside three other layouts. An earlier layout of ``lbg_adapt_reader``, on
   older RTL, was ended by the machine running out of memory in detailed routing, at 8 GB.
-- ``lbg_neq_basis`` (63,220 cells) was not laid out, because a layout of its size needs about
-  19 GB, more than the shared machine leaves free.
+- ``lbg_neq_basis`` has no layout. Whole (63,220 cells) it would need about 19 GB, more than
+  the shared machine leaves free, so it is now set up to be laid out with ``Branches = 2``
+  (``PNR_PARAMS_lbg_neq_basis``), at which it synthesizes to 25,855 cells. That run has not
+  been made.
 - The equalizer, the error stage and the queues of ``lbg_obs_model`` (71,939 of its 120,065
   cells) sit in the module itself, which has no size parameter, so only its low-pass is laid
   out and they have no layout.
@@ -618,6 +626,16 @@ The following units of ``PNR_UNITS`` have no layout on the present RTL.
      - 0
      - +386.0
      - +32.6
+   * - ``make synth BUILD=small SYN_TOP=lbg_neq_basis``
+     - 63,220
+     - 0
+     - +393.5
+     - +32.6
+   * - ``make synth BUILD=small SYN_TOP=lbg_neq_basis SYN_PARAMS="Branches 2"``
+     - 25,855
+     - 0
+     - +517.1
+     - +32.6
    * - ``make synth BUILD=small SYN_TOP=lbg_solver``
      - 169,922
      - 7
@@ -642,9 +660,12 @@ queue pop, and the compiler's FMA result split. The worst paths of ``lbg_obs_mod
 at its equalizer-tap and reader ports and end in the equalizer's first multiplier stage. A unit
 run delays every input by 20 % of the period, while in the block ``lbg_adapt_regs`` drives the
 tap ports straight from its job-settings flops, so the block's path is a flop-to-multiplier
-stage like the others. In the synthesis of the large build no path of ``lbg_obs_model`` is among the ten worst, whose
-slack is +253.3 ps or more. The accumulator's cells are mostly its 83,000 flops of sums and
-their read multiplexers.
+stage like the others. The worst paths of ``lbg_neq_basis`` at both sizes run from its
+``order_shift`` port through the selected rounding constant into a branch's rounding add (30
+to 31 cells deep with 8 branches, 24 to 26 with 2), and in the block that port is driven by
+the accumulator's sampled shifts, which are flops. In the synthesis of the large build no path of ``lbg_obs_model`` is among the
+ten worst, whose slack is +253.3 ps or more. The accumulator's cells are mostly its 83,000
+flops of sums and their read multiplexers.
 
 Netlist simulation
 ------------------

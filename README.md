@@ -126,9 +126,9 @@ because at 4.45 million cells (large) both are far past what the flow routes in 
 build, from one config and one SDC. Units past about 60,000 cells go through their leaf modules:
 `lbg_align` through `lbg_align_mac` (one MAC of its correlator), `lbg_align_gain`,
 `lbg_align_select` and `lbg_farrow`, `lbg_neq_accum` through `lbg_neq_basis` (63,220 cells,
-whole) and one `lbg_neq_mac`, and `lbg_solver` (61,940 cells) through its leaves, among them
-`lbg_solver_issue` (17,701 cells, its vector registers in ten register-file macros) and
-`lbg_fp32_fma`. `lbg_quality`, which has no leaves, is laid out with 2 of its 32 filter
+laid out with 2 of its 8 branches, 25,855 cells) and one `lbg_neq_mac`, and `lbg_solver`
+(61,940 cells) through its leaves, among them `lbg_solver_issue` (17,701 cells, its vector
+registers in ten register-file macros) and `lbg_fp32_fma`. `lbg_quality`, which has no leaves, is laid out with 2 of its 32 filter
 coefficients (`Taps = 2`), and `lbg_obs_model` (120,065 cells) through its error low-pass
 `lbg_obs_lowpass` (48,126 cells), so the equalizer and error stage in the module itself have no
 layout. So far `lbg_regs`, `lbg_hb_interp`, `lbg_magnitude`, `lbg_recip`, `lbg_gmp_branch`,
