@@ -86,9 +86,14 @@ unit-%-small:
 unit-%:
 	$(call verilate,$(BUILD_DIR)/unit_$*,Vtb,unit,--top-module tb_$* -f dv/unit/$*/files.f)
 
-# Tests
+# Tests. make test runs the CI suite of dv/tests.py and make test-long, outside CI, the long
+# runs of the large build that have their twins in the small build.
+.PHONY: test-long
 test:
 	$(PYTHON) dv/run_tests.py -j $(JOBS)
+
+test-long:
+	$(PYTHON) dv/run_tests.py --suite long -j $(JOBS)
 
 # Solver accuracy against SciPy over the whole condition sweep, with the coefficients from the
 # solver unit testbench (make test runs a shorter sweep)
@@ -240,9 +245,9 @@ coverage: test
 	$(PYTHON) dv/coverage.py --out $(BUILD_DIR)/cov
 
 # The same with the top-level cases of the large build as well, outside CI. It runs make test
-# again with the large build's top-level testbench built with coverage.
+# and make test-long again with the large build's top-level testbench built with coverage.
 coverage-large:
-	$(MAKE) --no-print-directory test COVERAGE_TOP="small large"
+	$(MAKE) --no-print-directory test test-long COVERAGE_TOP="small large"
 	$(PYTHON) dv/coverage.py --out $(BUILD_DIR)/cov_large --large
 
 # SymbiYosys proofs and the random run of their concurrent forms. The FIFO, skid and switcher

@@ -6,7 +6,19 @@ against an independent model (softfloatpy for the FMA, the softfloatpy models of
 accumulator and compiler, injected delays and gains for the alignment). The top-level testbench
 runs ``lbg_top`` of both builds against vectors from the NumPy reference model, and bound
 checkers watch every handshake, queue and invariant in all of them. ``dv/tests.py`` lists every
-test that ``make test`` runs, and each top-level case below runs in both builds.
+test, and each top-level case below runs in both builds.
+
+``make test`` runs the CI suite, which is every test but the long runs below. They run with
+``make test-long``, outside CI, so that CI stays within its time on two cores. Each has a twin
+of the same case in the small build, which ``make test`` runs.
+
+- ``closed_loop_smoke_large``
+- ``top_large_loop_trial_one_port``, ``top_large_loop_spares``, ``top_large_loop_spares_init2``,
+  ``top_large_loop_margin_four``, ``top_large_loop_margin_one``,
+  ``top_large_loop_compile_abort_reset``, ``top_large_loop_compile_abort_reset_init2``,
+  ``top_large_loop_trial_counted_timeout``, ``top_large_loop_remap_timeouts``,
+  ``top_large_loop_reload_noref``, ``top_large_loop_queued``, ``top_large_loop_port_figures``,
+  ``top_large_loop_busy_refusals``, ``top_large_loop_nonfinite`` and ``top_large_loop_force``
 
 Adaptation engine
 -----------------
@@ -814,8 +826,9 @@ above, and when a test of those builds did not pass in that run or left no data 
 own merges the latest run of each test.
 
 The large build's top-level testbench is built without coverage in ``make test``, because its
-coverage build alone takes several minutes. ``make coverage-large`` runs ``make test`` with that
-testbench built with coverage as well and then merges the data of every test, outside CI. The
+coverage build alone takes several minutes. ``make coverage-large`` runs ``make test`` and
+``make test-long`` with that testbench built with coverage as well and then merges the data of
+every test, outside CI. The
 mutant copies of ``make mutants`` and both testbenches of ``make closed-loop`` are built without
 coverage.
 

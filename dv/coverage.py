@@ -213,7 +213,8 @@ def collect(args):
     from tests import TESTS  # noqa: E402
 
     skip = args.skip or []
-    tests = [t for t in TESTS if t.build
+    suites = ("ci", "long") if args.large else ("ci",)
+    tests = [t for t in TESTS if t.build and t.suite in suites
              and (args.large or LARGE_TOP_BUILD not in t.build)
              and (not args.select or any(fnmatch.fnmatch(t.name, p) for p in args.select))
              and not any(fnmatch.fnmatch(t.name, p) for p in skip)]

@@ -103,8 +103,11 @@ def main():
     parser.add_argument("-j", "--jobs", type=int, default=os.cpu_count() or 1)
     parser.add_argument("-k", "--select", action="append", default=[],
                         help="run only tests whose name matches this pattern")
+    parser.add_argument("--suite", choices=("ci", "long", "all"), default=None,
+                        help="tests of this suite of dv/tests.py (default: ci, or all with -k)")
     parser.add_argument("--list", action="store_true", help="list the tests and stop")
     args = parser.parse_args()
+    suite = args.suite or ("all" if args.select else "ci")
     start = time.monotonic()
 
     names = [test.name for test in TESTS]
@@ -113,7 +116,9 @@ def main():
         sys.exit(f"duplicate test names: {', '.join(sorted(duplicates))}")
 
     tests = [t for t in TESTS
-             if not args.select or any(fnmatch.fnmatch(t.name, p) for p in args.select)]
+             if (suite == "all" or t.suite == suite)
+             and (not args.select or any(fnmatch.fnmatch(t.name, p) for p in args.select))]
+    full_run = not args.select and suite == "ci"
     if args.list:
         for test in tests:
             print(test.name)
@@ -124,11 +129,12 @@ def main():
         print(f"note: {name} is listed in {KNOWN_ISSUES.name} but is not a test")
     LOG_DIR.mkdir(parents=True, exist_ok=True)
 
-    # A full run starts the results and the coverage data afresh, a selection replaces its own
+    # A run of the whole CI suite starts the results and the coverage data afresh, any other
+    # run replaces its own
     previous = read_results()
-    results = dict(previous) if args.select else {}
+    results = {} if full_run else dict(previous)
     last_seconds = {name: seconds for name, (_, seconds, _) in previous.items()}
-    if not args.select:
+    if full_run:
         shutil.rmtree(COVERAGE_DATA, ignore_errors=True)
     for test in tests:
         results.pop(test.name, None)

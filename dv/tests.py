@@ -6,7 +6,7 @@ any test. A test passes when its command exits with 0 and prints no error line. 
 are listed in the known-issues table of doc/known_issues.rst.
 """
 
-from dataclasses import dataclass
+from dataclasses import dataclass, replace
 from pathlib import Path
 
 
@@ -16,6 +16,7 @@ class Test:
     run: str
     build: str = ""
     timeout: int = 900
+    suite: str = "ci"
 
 
 PRIMITIVES = "build/unit_primitives/Vtb"
@@ -397,3 +398,17 @@ TESTS += [
          build=TOP_BUILD[build], timeout=1800)
     for build in ("large", "small")
 ]
+
+# The large build's closed-loop smoke run and its longest loop cases, each of which has a twin
+# in the small build, run in make test-long instead of make test, so that CI on two cores stays
+# within its time
+LONG_TESTS = ["closed_loop_smoke_large"] + [
+    f"top_large_loop_{case}" for case in (
+        "trial_one_port", "spares", "spares_init2", "margin_four", "margin_one",
+        "compile_abort_reset", "compile_abort_reset_init2", "trial_counted_timeout",
+        "remap_timeouts", "reload_noref", "queued", "port_figures", "busy_refusals",
+        "nonfinite", "force")]
+_missing = set(LONG_TESTS) - {t.name for t in TESTS}
+if _missing:
+    raise RuntimeError(f"LONG_TESTS names no test: {', '.join(sorted(_missing))}")
+TESTS = [replace(t, suite="long") if t.name in LONG_TESTS else t for t in TESTS]
