@@ -138,20 +138,14 @@ tests as known failures without failing the run.
        elaboration and on some ``return`` lines, so its line figures are pessimistic.
    * - CI run time on two cores
      - over its aim
-     - The requirements aim CI at half an hour. A clean ``.ci/run`` on two cores
-       (``taskset -c 5,7``, a clean clone, an empty HOME, the other six cores busy with a closed
-       loop, two syntheses, a layout and a netlist simulation) took 86 minutes: about 68 minutes
-       of ``make test`` (255 tests), under a minute of ``make coverage``, about 4 minutes of
-       ``make formal`` and about 12 of ``make mutants``, within CI's limit of 120 minutes. The
-       top-level cases of both builds take most of ``make test``. A clean ``.ci/run`` of db840b7 with 308
-       tests (the kill, refusal, FORCE, error, collision, cleanup and saturation cases added
-       since) passed in 43 minutes on six cores shared with a synthesis and two layouts, with
-       ``make test`` at 30 minutes and 9,073 s of processor time. On two cores that processor
-       time alone takes 76 minutes, so the whole run is expected to take about 95 minutes,
-       close to the 100 minutes we keep as a bound. The two-core figure has not been measured
-       again. The longest tests are ``closed_loop_smoke_large`` (382 s) and
-       ``closed_loop_smoke_small`` (206 s), which would be the first to move to a target of
-       their own.
+     - The requirements aim CI at half an hour. A clean ``.ci/run`` of commit bf012d3 (308
+       tests) on two cores (``taskset -c 0,1``, a clean clone, an empty HOME, the other four
+       cores busy with layouts and test runs) passed in 6,561 s (109 minutes), with ``make
+       test`` at 5,033 s (84 minutes, 9,889 s of processor time, its builds done after 31
+       minutes). That is within CI's limit of 120 minutes but over the 100 that we keep as a
+       bound. The large build's closed-loop smoke run (409 s of processor time) and its 28
+       longest loop cases (about 1,650 s), each with a twin of the same case in the small
+       build, therefore run in ``make test-long`` outside CI, and the test plan names them.
    * - layout
      - partly run
      - ``make pnr`` lays out the units of ``PNR_UNITS`` one by one (``doc/synthesis.rst`` gives

@@ -18,7 +18,18 @@ of the same case in the small build, which ``make test`` runs.
   ``top_large_loop_compile_abort_reset``, ``top_large_loop_compile_abort_reset_init2``,
   ``top_large_loop_trial_counted_timeout``, ``top_large_loop_remap_timeouts``,
   ``top_large_loop_reload_noref``, ``top_large_loop_queued``, ``top_large_loop_port_figures``,
-  ``top_large_loop_busy_refusals``, ``top_large_loop_nonfinite`` and ``top_large_loop_force``
+  ``top_large_loop_busy_refusals``, ``top_large_loop_nonfinite``, ``top_large_loop_force``,
+  ``top_large_loop_edge_lags``, ``top_large_loop_trial_port``,
+  ``top_large_loop_timeout_lowered``, ``top_large_loop_trial_timer``,
+  ``top_large_loop_iteration_traffic``, ``top_large_loop_rejects``,
+  ``top_large_loop_low_power_pivot``, ``top_large_loop_compile_saturation``,
+  ``top_large_loop_obs_watchdog``, ``top_large_loop_stale``, ``top_large_loop_rollback``,
+  ``top_large_loop_held_compile`` and ``top_large_loop_distortion_free``
+
+The large build keeps in CI its register, datapath, capture and engine cases and the loop cases
+``loop_iteration``, ``loop_switch_commit`` and its two neighbours, ``loop_disable_compile``,
+``loop_solve_abort_reset``, ``loop_measure_abort``, ``loop_disable_pulse``,
+``loop_disable_window`` and the register scripts of the loop.
 
 Adaptation engine
 -----------------

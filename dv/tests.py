@@ -407,7 +407,9 @@ LONG_TESTS = ["closed_loop_smoke_large"] + [
         "trial_one_port", "spares", "spares_init2", "margin_four", "margin_one",
         "compile_abort_reset", "compile_abort_reset_init2", "trial_counted_timeout",
         "remap_timeouts", "reload_noref", "queued", "port_figures", "busy_refusals",
-        "nonfinite", "force")]
+        "nonfinite", "force", "edge_lags", "trial_port", "timeout_lowered", "trial_timer",
+        "iteration_traffic", "rejects", "low_power_pivot", "compile_saturation", "obs_watchdog",
+        "stale", "rollback", "held_compile", "distortion_free")]
 _missing = set(LONG_TESTS) - {t.name for t in TESTS}
 if _missing:
     raise RuntimeError(f"LONG_TESTS names no test: {', '.join(sorted(_missing))}")

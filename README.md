@@ -145,19 +145,17 @@ constraints and every figure.
 
 ```
 make lint test elab coverage formal mutants   # what CI runs (.ci/run installs SciPy and softfloatpy first)
+make test-long   # the long runs of the large build, outside CI
 make sim SIM_BUILD=small   # top-level testbench, then build/sim_small/Vlbg_tb +case=...
 python3 dv/run_tests.py -k 'top_small_*'   # a subset of the tests
 ```
 
-A clean `.ci/run` took 86 minutes on two cores (`taskset -c 5,7`, a clean clone, an empty
-HOME, the other six cores busy with a closed loop, syntheses, a layout and a netlist
-simulation), of which `make test` took about 68 and `make mutants` about 12, against CI's limit
-of 120 and the half hour that the requirements aim at. That run had 255 tests. A clean
-`.ci/run` of db840b7 (308 tests), which differs from the present tree only in documents, passed
-in 43 minutes on six cores shared with a synthesis and two layouts, with `make test` at 30
-minutes and 9,073 s of processor time. Spread over two cores, that processor time alone takes
-76 minutes, so we expect the whole run to take about 95 minutes on two cores. That figure is an
-estimate, not a measurement.
+A clean `.ci/run` of commit bf012d3 (308 tests) took 109 minutes on two cores (`taskset -c 0,1`,
+a clean clone, an empty HOME, the other four cores busy with layouts and test runs), of which
+`make test` took 84 minutes. That is within CI's limit of 120 minutes but over the 100 that we
+keep as a bound, so the large build's 28 longest loop cases and its closed-loop smoke run, each
+with a twin in the small build, now run in `make test-long`, outside CI (`doc/test_plan.rst`
+names them). The run of the present tree on two cores is given in `doc/known_issues.rst`.
 
 `make lint` runs Verilator `-Wall` and slang on both builds, `make elab` reads both builds into
 Yosys and fails on a latch, a combinational loop, an undriven or a multiply driven net, and
