@@ -448,22 +448,16 @@ def adapt_release_edge(gen):
 
 # A weight written in the take clock of a queued capture and in the clock after it
 
-def adapt_weight_take(gen):
-    name = "adapt_weight_take"
-    case = Case(name, gen.build, "weight writes placed against the take of a capture that waits "
-                "in the queue: one arriving in the take clock T is used by that capture, one "
-                "arriving in T+1, when the engine reads its weight, is used from the next")
-    rng = np.random.default_rng(1807)
+def queued_captures(gen, case, name, rng, first_weight, weights):
+    """Four captures of one beam and port, each after the first completing while the one
+    before it is measured (about 13,200 clocks at N = 1,024), and the third starting after the
+    first slot's release. Returns the windows and the measurements with the given weights."""
     c = 0
     port = 1
     beam = 3
     settle = 256
     delay = PLAY_DELAY + 3
     count = adapt.PROC_MIN
-    weights = [q14(0.9 * np.exp(0.1j)), q14(0.6 * np.exp(-0.8j)), q14(1.1 * np.exp(0.5j))]
-
-    # each capture after the first completes while the one before it is measured (about
-    # 13,200 clocks at N = 1,024), and the third starts after the first slot's release
     starts = [1001, 1001 + settle + CAPTURE_SAMPLES + 200, 1001 + 24000, 1001 + 41000]
     wins = [gen.window(c, beam, start, settle, delay) for start in starts]
     luts = {beam: stimulus.pa_inverse_lut(rng)}
@@ -474,13 +468,27 @@ def adapt_weight_take(gen):
         def plant(u, shift, lag=lag, gain=gain):
             return gen.plant_observation(u, lag, shift, gain, 0.07, -58.0, None, rng)
         plants.append(plant)
-    gen.adapt_begin(case, c, settle, delay, luts, {(beam, port): weights[0]}, None, count)
+    gen.adapt_begin(case, c, settle, delay, luts, {(beam, port): first_weight}, None, count)
     stream = gen.adapt_stream(case, c, name, wins, plants, luts, rng, port)
-    used = [weights[0], weights[1], weights[1], weights[2]]
     measured = [gen.expected_measurement(win, stream, adapt.Settings(count=count, weight=w))
-                for win, w in zip(wins, used)]
+                for win, w in zip(wins, weights)]
     for m in measured:
         assert not m.edge and not m.alignment.no_peak
+    return wins, measured
+
+
+def adapt_weight_take(gen):
+    name = "adapt_weight_take"
+    case = Case(name, gen.build, "weight writes placed against the take of a capture that waits "
+                "in the queue: one arriving in the take clock T is used by that capture, one "
+                "arriving in T+1, when the engine reads its weight, is used from the next")
+    rng = np.random.default_rng(1807)
+    c = 0
+    port = 1
+    beam = 3
+    weights = [q14(0.9 * np.exp(0.1j)), q14(0.6 * np.exp(-0.8j)), q14(1.1 * np.exp(0.5j))]
+    used = [weights[0], weights[1], weights[1], weights[2]]
+    wins, measured = queued_captures(gen, case, name, rng, weights[0], used)
     address = adapt.weight_address(c, beam, port)
     take_after_last = QUALITY_LAST_TO_DONE + 1
 
@@ -518,31 +526,8 @@ def adapt_release_take(gen):
                 "is never measured and the next one reuses the slot")
     rng = np.random.default_rng(1808)
     c = 0
-    port = 1
-    beam = 3
-    settle = 256
-    delay = PLAY_DELAY + 3
-    count = adapt.PROC_MIN
     weight = q14(0.9 * np.exp(0.1j))
-
-    # as in adapt_weight_take, each capture after the first completes while the one before it
-    # is measured, and the third starts after the first slot's release
-    starts = [1001, 1001 + settle + CAPTURE_SAMPLES + 200, 1001 + 24000, 1001 + 41000]
-    wins = [gen.window(c, beam, start, settle, delay) for start in starts]
-    luts = {beam: stimulus.pa_inverse_lut(rng)}
-    lags = (30.3, 31.7, 29.1, 33.9)
-    gains = (0.7 * np.exp(0.4j), 0.65 * np.exp(-0.6j), 0.8 * np.exp(2.0j), 0.6 * np.exp(-2.2j))
-    plants = []
-    for lag, gain in zip(lags, gains):
-        def plant(u, shift, lag=lag, gain=gain):
-            return gen.plant_observation(u, lag, shift, gain, 0.07, -58.0, None, rng)
-        plants.append(plant)
-    gen.adapt_begin(case, c, settle, delay, luts, {(beam, port): weight}, None, count)
-    stream = gen.adapt_stream(case, c, name, wins, plants, luts, rng, port)
-    measured = [gen.expected_measurement(win, stream, adapt.Settings(count=count, weight=weight))
-                for win in wins]
-    for m in measured:
-        assert not m.edge and not m.alignment.no_peak
+    wins, measured = queued_captures(gen, case, name, rng, weight, [weight] * 4)
     take_after_last = QUALITY_LAST_TO_DONE + 1
 
     # second capture queued in slot 1, its release checked in T
