@@ -1590,11 +1590,14 @@ class Generator:
         return adapt.measure(fixed.unpack_iq(x), fixed.unpack_iq(u), fixed.unpack_iq(o),
                              settings)
 
-    def check_results(self, case, slot, measurement, comment):
+    def check_results(self, case, slot, measurement, comment, held=False):
+        """The results of a measurement. held: a job of the control may still hold the slot,
+        so RES_STATUS.BUSY, which follows adapt_capture_busy, is left out of the check."""
         case.op(f"poll {adapt.result_reg(slot, adapt.RES_STATUS):05X} {adapt.RES_VALID:08X} "
                 f"{adapt.RES_VALID:08X}", f"measured: {comment}")
-        case.rd(adapt.result_reg(slot, adapt.RES_STATUS), measurement.status(), 0x1F,
-                "valid, idle, flags")
+        mask = 0x1F & ~adapt.RES_BUSY if held else 0x1F
+        case.rd(adapt.result_reg(slot, adapt.RES_STATUS), measurement.status(), mask,
+                "valid, flags" if held else "valid, idle, flags")
         for offset, value in measurement.registers():
             case.rd(adapt.result_reg(slot, offset), value, comment=RESULT_NAMES[offset])
 
@@ -3532,7 +3535,7 @@ class LoopScenario:
         self.gen.loop_counter_checks(self.case, self.control)
 
     def results(self, slot, measurement, comment):
-        self.gen.check_results(self.case, slot, measurement, comment)
+        self.gen.check_results(self.case, slot, measurement, comment, held=True)
 
     def readback(self, slot, label):
         words = self.control.stores[self.c].contents[slot]
