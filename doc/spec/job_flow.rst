@@ -443,12 +443,14 @@ Abort and chain disable
 ~~~~~~~~~~~~~~~~~~~~~~~
 
 A write of 1 to ``LOOP_CTRL.ABORT`` in clock Q, and a write that clears ``LOOP_CTRL.ENABLE``,
-abort the loop from clock Q+1. A killed job clears the accumulator whatever step it is at, during
-a measurement at once and otherwise in the clock after it ends, because a solve may read the
-sums until its flush is over (``ACCUM_STATUS`` reads 0 once the cleanup has ended). The job ends
-as follows: during a measurement the error stream is dropped and the measurement completes with
-its results, during a solve the solver is aborted, during a compile the compiler is aborted and its outstanding store request is
-answered first. No further op of the job is sent: an op that the job has decided but not yet
+abort the loop from clock Q+1. The job in flight ends as follows: during a measurement that
+accumulates the error stream is dropped, the accumulator is cleared (``ACCUM_STATUS`` reads 0
+once the cleanup has ended) and the measurement completes with its results, during a solve the
+solver is aborted, during a compile the compiler is aborted and its outstanding store request is
+answered first. A kill at another step does not clear the accumulator itself, so after a kill
+in the classification or the start clock of a capture that joins an iteration ``ACCUM_STATUS``
+keeps the highest index of the iteration's earlier captures until the next iteration opens with
+its clear. No further op of the job is sent: an op that the job has decided but not yet
 handed to the store port is dropped from clock Q+1 on, and the job ends. An op handed over
 before that executes in the store, the control follows its answer so that its records match the
 store, and the cleanup below undoes it (the Free of an iteration that its Reserve opened, the

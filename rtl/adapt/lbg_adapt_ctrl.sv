@@ -400,8 +400,6 @@ module lbg_adapt_ctrl
         job_op_q.valid <= 1'b0;
       end
 
-      // A kill during accumulation clears the accumulator at once. Any other killed job clears
-      // it at its end, because a solve may still read the sums until its flush is over.
       if (job_kill_now && !job_kill_q) begin
         job_kill_q <= 1'b1;
         if (accumulate_q) begin
@@ -622,7 +620,7 @@ module lbg_adapt_ctrl
           job_trial_q   <= 1'b0;
           release_q     <= 1'b1;
           accumulate_q  <= 1'b0;
-          accum_clear_q <= job_clear_q || job_killed;
+          accum_clear_q <= job_clear_q;
         end
 
         default: job_state_q <= JobIdle;
