@@ -145,37 +145,57 @@ tests as known failures without failing the run.
        minutes). That is within CI's limit of 120 minutes but over the 100 that we keep as a
        bound. The large build's closed-loop smoke run (409 s of processor time) and its 28
        longest loop cases (about 1,650 s), each with a twin of the same case in the small
-       build, therefore run in ``make test-long`` outside CI, and the test plan names them.
+       build, therefore run in ``make test-long`` outside CI, and the test plan names them. On
+       two cores again, a clean clone of commit a2fd1bb (289 tests) took 3,257 s from the start
+       of ``.ci/run`` to the end of ``make test`` (3,225 s, 6,391 s of processor time), where
+       ``top_small_loop_trial_port`` failed on its check of ``RES_STATUS.BUSY``. That check has
+       since been narrowed and the case passes. ``make elab``, the coverage merge, ``make
+       formal`` and ``make mutants`` then took 144, 13, 220 and 1,170 s on the same two cores,
+       about 80 minutes in all, timed in two parts rather than as one run. That mutant run left
+       row 10 surviving and row 32's proof failing after two control changes of the same tree.
+       The control's clear of the accumulator at the end of a killed job was taken back, after
+       which row 10 is killed again, and row 32's proof now keeps the adaptation register bank
+       and passes (``python3 dv/mutants.py --prove 32``). The whole of ``.ci/run`` has not been
+       timed on two cores on the present tree.
    * - layout
      - partly run
      - ``make pnr`` lays out the units of ``PNR_UNITS`` one by one (``doc/synthesis.rst`` gives
        the list and which large units go through their leaves or at a reduced size). Of them
        ``lbg_regs``, ``lbg_hb_interp``, ``lbg_magnitude``, ``lbg_recip``, ``lbg_gmp_branch``,
        ``lbg_align_mac``, ``lbg_align_select``, ``lbg_align_gain``, ``lbg_solver_conv``,
-       ``lbg_solver_decode``, ``lbg_solver_seq``, ``lbg_adapt_regs``, ``lbg_adapt_ctrl``, ``lbg_adapt_ctrl_regs``,
-       ``lbg_adapt_store_arb``, ``lbg_fp32_fma``, ``lbg_solver_issue`` and ``lbg_beam_switcher``
-       have been routed under the present constraints and pass at both corners, and ``lbg_cfr_cpg`` was routed under the
-       earlier ones and passes when timed under them. ``lbg_adapt_ctrl``, ``lbg_adapt_ctrl_regs``,
-       ``lbg_beam_switcher`` and ``lbg_solver_issue`` were laid out from commit 71edc5a, before the control counted no
-       saturation for a job killed in its solver start clock and before its background unit
-       dropped a repeated output, and those two changes have no layout. ``lbg_solver_issue``
-       (17,701 cells and ten register-file macros) needs the flow's 15 ps hold margin
-       (``HOLD_SLACK_MARGIN``) at a flop that drives a macro's write address with no cell between
-       them: without it the unit missed hold at the fast corner by 2.7 ps, and with it the worst
-       hold slack is +16.3 ps (``make pnr-lbg_solver_issue``, its detailed routing resumed from
-       the global route of a run with the margin that had been stopped, about 11 GB and five
-       router passes). ``lbg_obs_lowpass``, ``lbg_neq_mac``, ``lbg_capture``,
-       ``lbg_adapt_reader``, ``lbg_lut_compiler``, ``lbg_beam_store``, ``lbg_quality``,
-       ``lbg_farrow`` and ``lbg_cfr_detect`` have no layout on the present RTL, because a unit
-       of 12,000 to 28,000 cells takes more than an hour and up to 9 GB of detailed routing on
-       the shared machine. Two runs of ``lbg_lut_compiler`` were stopped in their first router
-       pass to leave memory to other runs. ``lbg_neq_basis`` has no layout either. Whole (63,220
-       cells) it would need about 19 GB, so ``make pnr`` takes it with 2 of its 8 branches
-       (``Branches = 2``), at which its synthesis has 25,855 cells. ``lbg_obs_model`` (120,065
-       cells) is laid out through its leaves ``lbg_obs_equalizer``, ``lbg_obs_error``,
-       ``lbg_obs_lowpass`` and ``lbg_obs_output`` (38,515, 19,981, 48,126 and 14,836 cells in
-       ``make synth BUILD=small``). Neither build has been laid out whole, because both are far
+       ``lbg_solver_decode``, ``lbg_solver_seq``, ``lbg_adapt_regs``, ``lbg_adapt_ctrl``,
+       ``lbg_adapt_ctrl_regs``, ``lbg_adapt_store_arb``, ``lbg_fp32_fma``, ``lbg_solver_issue``,
+       ``lbg_beam_switcher`` and ``lbg_lut_compiler`` have been routed under the present
+       constraints and pass at both corners, and ``lbg_cfr_cpg`` was routed under the earlier
+       ones and passes when timed under them. ``lbg_adapt_ctrl``, ``lbg_adapt_ctrl_regs``,
+       ``lbg_beam_switcher`` and ``lbg_solver_issue`` were laid out from commit 71edc5a and
+       ``lbg_lut_compiler`` and ``lbg_beam_store`` from commit bf012d3. The control and the
+       compiler have changed since (the kill gate of the saturation event, the background
+       unit's repeated output, the loop flag of a job taken in the loop-enable clock, the
+       compiler's saturation compare and its done after an abort), and those changes have no
+       layout. ``lbg_solver_issue`` (17,701 cells and ten register-file macros) needs the
+       flow's 15 ps hold margin (``HOLD_SLACK_MARGIN``) at a flop that drives a macro's write
+       address with no cell between them: without it the unit missed hold at the fast corner by
+       2.7 ps, and with it the worst hold slack is +16.3 ps. ``lbg_obs_lowpass``,
+       ``lbg_neq_mac``, ``lbg_capture``, ``lbg_adapt_reader``, ``lbg_quality``, ``lbg_farrow``,
+       ``lbg_cfr_detect``, ``lbg_neq_basis`` (to be laid out with 2 of its 8 branches, 25,855
+       cells) and the observation model's leaves ``lbg_obs_equalizer``, ``lbg_obs_error`` and
+       ``lbg_obs_output`` (38,515, 19,981 and 14,836 cells in ``make synth BUILD=small``) have
+       no layout yet, because a unit of 12,000 to 28,000 cells takes one to two hours of
+       detailed routing and up to 10 GB on the shared machine, which routes two at a time.
+       Runs of ``lbg_farrow`` and ``lbg_obs_error`` were stopped in their first router pass to
+       leave memory to other work. Neither build has been laid out whole, because both are far
        past the size the flow routes in reasonable time.
+   * - ``lbg_beam_store`` hold at the fast corner
+     - missed target
+     - ``make pnr-lbg_beam_store`` (commit bf012d3, 12,668 cells and 3 macros) routes every net
+       with no violation and meets setup at both corners (+652.1 ps and +1,175.3 ps) and hold at
+       the slow one (+63.2 ps), but misses hold at the fast corner by 4.7 ps at one endpoint: a
+       flop of the adaptation request (``adapt_req_q[123]``) into the write data of a slot RAM
+       macro through 5 cells, with the flow's 15 ps hold margin in place. This was the store's
+       second layout (the first ran out of memory in its first router pass), so it is listed
+       here with that figure. The path is of the same kind as the flop-to-macro hold path of
+       ``lbg_solver_issue``.
    * - netlist runs
      - partly run
      - ``make netlist-x`` passes on the netlist of ``make synth BUILD=small`` (2,060,714

@@ -495,6 +495,26 @@ synthesis of the large build spends about 70 minutes in ABC, about half of it on
      - 0
      - 2 h 49 min
      - passed
+   * - ``make pnr-lbg_lut_compiler``
+     - ``lbg_lut_compiler``
+     - 20,098
+     - +936.6
+     - +83.9
+     - +1,279.3
+     - +31.8
+     - 0
+     - 3 h 16 min
+     - passed
+   * - ``make pnr-lbg_beam_store``
+     - ``lbg_beam_store``
+     - 12,668 and 3 macros
+     - +652.1
+     - +63.2
+     - +1,175.3
+     - -4.7
+     - 0
+     - 3 h 24 min
+     - failed
    * - ``make pnr-lbg_fp32_fma``
      - ``lbg_fp32_fma``
      - 12,798
@@ -529,12 +549,26 @@ other layouts and simulations. Since that commit the control counts no accumulat
 for a job killed in the clock of its solver start (one more term in the saturation event), and
 its background unit no longer drives an output that repeated another. A Yosys miter of the
 control before and after the second change, solved by ABC, proved the two sequentially
-equivalent from reset in both builds. Neither change has been laid out. Most of each run is
+equivalent from reset in both builds. Later the control took a job's loop flag from its take
+clock and started a measured-only capture on the same rule as its classification. None of these
+changes has been laid out. Most of each run is
 detailed routing, and the largest process of a run peaked at 1.7 GB (``lbg_solver_conv``) to
 9.2 GB (``lbg_hb_interp``), and at about 11 GB for ``lbg_solver_issue``. The last two rows
 come from earlier runs whose step logs were not kept, so their flow time is not recorded. Each
 of them took between 1.5 and 2 hours. No unit in the table has an unrouted net or a router
 violation, and no endpoint fails at either corner.
+
+``lbg_lut_compiler`` and ``lbg_beam_store`` were laid out from commit bf012d3 with
+``NUM_CORES=2``, beside two other layouts, test runs and a CI run on two cores of their own.
+Their detailed routing took five router passes each (about 1.3 hours, up to 7.2 GB for the
+compiler and 9.6 GB for the store). Since that commit the compiler compares its saturation
+limits on the integer part and the rounding bit, and an abort suppresses its done pulse, so
+its layout is of the RTL before those two changes. ``lbg_beam_store`` misses hold at the fast
+corner by 4.7 ps at one endpoint, a flop of the adaptation request (``adapt_req_q[123]``) into
+the write data of a slot RAM macro through 5 cells, with the flow's 15 ps hold margin in place.
+It is the kind of flop-to-macro path that ``lbg_solver_issue`` needed the margin for. This was
+the store's second layout (the first ran out of memory), so it stands as a miss with this
+figure in ``doc/known_issues.rst``.
 
 The ``lbg_cfr_cpg`` layout was made under the earlier constraints, which put a false path on
 ``rst_n`` and no input delay, and its routed design was then timed again with ``syn/sta.tcl``
@@ -578,22 +612,22 @@ other runs.
 
 The following units of ``PNR_UNITS`` have no layout on the present RTL.
 
-- ``lbg_obs_lowpass``, ``lbg_neq_mac``, ``lbg_capture``,
-  ``lbg_adapt_reader``, ``lbg_lut_compiler``, ``lbg_beam_store``, ``lbg_quality``
-  (``Taps = 2``), ``lbg_farrow`` and ``lbg_cfr_detect`` have no finished layout. A unit of 12,000 to 28,000 cells takes more than an hour of detailed routing on the
-  shared machine and up to 9 GB, and the machine routed one or two of them at a time beside
-  the syntheses. ``lbg_lut_compiler`` was stopped twice in its first router pass, at 6.7 GB and
-  at 5.3 GB, to leave memory for a synthesis and, the second time, a CI run. A run of ``lbg_farrow`` stopped in synthesis, because its phase
-  table was above the flow's memory limit of the time, which has since been raised, and a run
-  of ``lbg_beam_store`` was ended by the machine running out of memory in its first router
-  pass, at 7.7 GB beside three other layouts. An earlier layout of ``lbg_adapt_reader``, on
-  older RTL, was ended by the machine running out of memory in detailed routing, at 8 GB.
+- ``lbg_obs_lowpass``, ``lbg_neq_mac``, ``lbg_capture``, ``lbg_adapt_reader``,
+  ``lbg_quality`` (``Taps = 2``), ``lbg_farrow`` and ``lbg_cfr_detect`` have no finished
+  layout. A unit of 12,000 to 28,000 cells takes one to two hours of detailed routing on the
+  shared machine and up to 10 GB, and the machine routes two of them at a time beside other
+  work. A run of ``lbg_farrow`` stopped in synthesis, because its phase table was above the
+  flow's memory limit of the time, which has since been raised, and a second run was stopped
+  in its first router pass to leave memory to a testbench build. An earlier layout of
+  ``lbg_adapt_reader``, on older RTL, was ended by the machine running out of memory in
+  detailed routing, at 8 GB.
 - ``lbg_neq_basis`` has no layout. Whole (63,220 cells) it would need about 19 GB, more than
   the shared machine leaves free, so it is set up to be laid out with ``Branches = 2``
   (``PNR_PARAMS_lbg_neq_basis``), at which it synthesizes to 25,855 cells.
 - ``lbg_obs_equalizer``, ``lbg_obs_error`` and ``lbg_obs_output``, which hold the equalizer,
   the error stage and the queues of ``lbg_obs_model``, are in ``PNR_UNITS`` but have not been
-  laid out yet. Their figures before placement are in the table below.
+  laid out yet. A run of ``lbg_obs_error`` was stopped in its first router pass to leave memory
+  to the other layouts. Their figures before placement are in the table below.
 
 .. list-table:: Adaptation units alone, slow corner setup and fast corner hold, before placement
    :header-rows: 1

@@ -111,7 +111,7 @@ list.
 | the same, reference model with the engine's formats bit for bit on the testbench plant, N = 8,064, four captures an iteration, trials judged per port over four captures, every set measured on the same eight streams of 76,800 samples, beam 0 (untapered) and beam 1 (tapered) | -35 dB, -40 dBc | -42.3 dB, -41.2 dBc; -48.0 dB, -44.6 dBc | -42.2 dB, -40.1 dBc; -47.8 dB, -43.2 dBc | `make closed-loop-model`, on commit 05af6d4 (error low-pass on the raw error) |
 | worst setup slack at 491.52 MHz, slow corner, before placement | 0 or more | +253.3 ps (4.45 M cells; 32 hold endpoints at flop-to-macro pins fail by up to 1.7 ps at the fast corner before the clock tree) | +259.3 ps (2.06 M cells, hold met) | `make synth` on commit e694e5b, before the present error low-pass and adaptation control; `make synth BUILD=small` on commit 71edc5a, before the last two changes to the adaptation control |
 | planted one-line RTL faults caught | 30, at most 2 waived | 28 of the 30 drawn rows killed, 2 waived; the 2 rows restored from the first table proved equivalent in both builds by a Yosys miter from a common all-zero state, not by eqy or mcy | the same run | `make mutants` |
-| routed units of the small build, worst setup and hold slack over both corners, route violations | 0 or more, none | not run | 19 units routed, all 19 pass: worst +350.1 ps setup (`lbg_solver_decode`) and +16.3 ps hold (`lbg_solver_issue`, laid out with the flow's 15 ps hold margin at a flop that drives a macro pin), none; `lbg_adapt_ctrl`, `lbg_adapt_ctrl_regs`, `lbg_beam_switcher` and `lbg_solver_issue` on commit 71edc5a, before two small changes to the adaptation control that have not been laid out; 13 units not yet laid out | `make pnr-<unit>` for `lbg_regs`, `lbg_hb_interp`, `lbg_adapt_regs`, `lbg_adapt_ctrl`, `lbg_magnitude`, `lbg_recip`, `lbg_gmp_branch`, `lbg_align_mac`, `lbg_align_select`, `lbg_align_gain`, `lbg_solver_conv`, `lbg_solver_decode`, `lbg_solver_seq`, `lbg_adapt_ctrl_regs`, `lbg_adapt_store_arb`, `lbg_fp32_fma`, `lbg_solver_issue`, `lbg_beam_switcher` and `lbg_cfr_cpg` (the last laid out under the earlier constraints, timed under the present ones); `make pnr-table` |
+| routed units of the small build, worst setup and hold slack over both corners, route violations | 0 or more, none | not run | 21 units routed, none with a route violation, 20 pass: worst +350.1 ps setup (`lbg_solver_decode`) and +16.3 ps hold (`lbg_solver_issue`, laid out with the flow's 15 ps hold margin at a flop that drives a macro pin); `lbg_beam_store` misses hold at the fast corner by 4.7 ps at one flop-to-macro endpoint (a listed miss); `lbg_adapt_ctrl`, `lbg_adapt_ctrl_regs`, `lbg_beam_switcher` and `lbg_solver_issue` on commit 71edc5a and `lbg_lut_compiler` and `lbg_beam_store` on commit bf012d3, before later changes to the control and the compiler that have not been laid out; 11 units not yet laid out | `make pnr-<unit>` for `lbg_regs`, `lbg_hb_interp`, `lbg_adapt_regs`, `lbg_adapt_ctrl`, `lbg_magnitude`, `lbg_recip`, `lbg_gmp_branch`, `lbg_align_mac`, `lbg_align_select`, `lbg_align_gain`, `lbg_solver_conv`, `lbg_solver_decode`, `lbg_solver_seq`, `lbg_adapt_ctrl_regs`, `lbg_adapt_store_arb`, `lbg_fp32_fma`, `lbg_solver_issue`, `lbg_beam_switcher`, `lbg_lut_compiler`, `lbg_beam_store` and `lbg_cfr_cpg` (the last laid out under the earlier constraints, timed under the present ones); `make pnr-table` |
 | synthesized netlist from X in Icarus, every tvalid, tready, pready, pslverr and irq known after reset | every control output known | not applicable | passes on the small build's `lbg_top` (2,060,666 cells, 68 clocks from reset, 3 minutes) on commit 71edc5a, before the last two changes to the adaptation control, and on the netlists of `lbg_regs` (3,918 cells, 200 random APB transfers) and `lbg_chain` (403,823 cells) | `make netlist-x`, `make netlist-x NETLIST_TOP=lbg_regs`, `make netlist-x NETLIST_TOP=lbg_chain` |
 | synthesized netlist, one top-level case with beam switches (`tx_off_edges`) | passes | not applicable | passes on the small build's `lbg_top`: 13,892 clocks, all 4,000 DAC beats and the chain counters equal to the model's (1 h 25 min in Icarus, 5.4 GB), on the netlist of commit e694e5b, before the present error low-pass and adaptation control; not run on the netlist of 71edc5a | `make netlist-test` |
 
@@ -135,7 +135,8 @@ cells) through its equalizer, error stage, error low-pass and output stage
 cells). So far `lbg_regs`, `lbg_hb_interp`, `lbg_magnitude`, `lbg_recip`, `lbg_gmp_branch`,
 `lbg_align_mac`, `lbg_align_select`, `lbg_align_gain`, `lbg_solver_conv`, `lbg_solver_decode`,
 `lbg_solver_seq`, `lbg_adapt_regs`, `lbg_adapt_ctrl`, `lbg_adapt_ctrl_regs`, `lbg_adapt_store_arb`,
-`lbg_beam_switcher` and `lbg_fp32_fma` have been routed under the present constraints and pass, `lbg_cfr_cpg` passes
+`lbg_beam_switcher`, `lbg_lut_compiler` and `lbg_fp32_fma` have been routed under the present constraints and pass,
+`lbg_beam_store` is routed and misses hold at the fast corner by 4.7 ps at one endpoint, `lbg_cfr_cpg` passes
 when its earlier layout is timed under them, `lbg_solver_issue` passes with the flow's 15 ps
 hold margin, which it needs at a flop that drives a macro pin, and the other units have no
 layout on the present RTL yet (`doc/known_issues.rst`). `doc/synthesis.rst` gives the flow, the
@@ -155,7 +156,13 @@ a clean clone, an empty HOME, the other four cores busy with layouts and test ru
 `make test` took 84 minutes. That is within CI's limit of 120 minutes but over the 100 that we
 keep as a bound, so the large build's 28 longest loop cases and its closed-loop smoke run, each
 with a twin in the small build, now run in `make test-long`, outside CI (`doc/test_plan.rst`
-names them). The run of the present tree on two cores is given in `doc/known_issues.rst`.
+names them). On two cores again, a clean clone of commit a2fd1bb (289 tests) took 54 minutes
+from the start of `.ci/run` to the end of `make test` (53.75 of them in `make test`), where one
+loop case failed on its check of `RES_STATUS.BUSY`. That check has since been narrowed, the case
+then passed, and `make elab`, the coverage merge, `make formal` and `make mutants` took 25.8
+minutes more on the same two cores (`make mutants` 19.5 of them), about 80 minutes in all.
+These two parts were timed one after the other in the same clone, not as one run, and that
+mutant run found two rows that a later control change had broken (`doc/known_issues.rst`).
 
 `make lint` runs Verilator `-Wall` and slang on both builds, `make elab` reads both builds into
 Yosys and fails on a latch, a combinational loop, an undriven or a multiply driven net, and
