@@ -445,7 +445,7 @@ module lbg_capture
   always_comb begin
     for (int s = 0; s < CaptureSlots; s++) begin
       queued_next[s] = queued_q[s];
-      if (head_pop && (head_slot == CaptureSlotWidth'(s))) begin
+      if (head_taken[s]) begin
         queued_next[s] = 1'b0;
       end
       if ((slot_state[s] == CapComplete) && slot_release[s]) begin
