@@ -538,10 +538,7 @@ def adapt_release_take(gen):
     case.op(f"evat take {take_after_last}", "the queued capture is taken in R+1")
     gen.check_results(case, 0, measured[0], "first capture")
     case.wr(regmap.CAP_RELEASE, 1, "slot 0 for the third capture")
-    case.op(f"poll {adapt.result_reg(1, adapt.RES_STATUS):05X} {adapt.RES_BUSY:08X} "
-            f"{adapt.RES_BUSY:08X}", "taken by the engine")
-    case.rd(regmap.cap_slot_status(1), CAPTURE_STATE_COMPLETE | CAP_SLOT_BUSY, SLOT_STATUS_MASK,
-            "complete and busy, the release had no effect")
+    gen.measuring_checks(case, 1, wins[1])
 
     # third capture queued in slot 0, its release checked in T-1
     gen.wait_complete(case, wins[2])
