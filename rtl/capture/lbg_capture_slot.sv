@@ -146,6 +146,7 @@ module lbg_capture_slot
   // Outcome
   logic watchdog_expired;
   logic reject;
+  logic progress_clear;
   lbg_reject_reason_e reject_reason;
   logic complete;
 
@@ -278,6 +279,9 @@ module lbg_capture_slot
   end
 
   assign reject = busy && (reject_reason != RejectNone);
+  // The windows stop in the deciding clock, so an IDLE slot never opens one
+  assign progress_clear = capture_slot_alloc || !busy || reject;
+
   assign complete = (state_q == CapFilling) && ref_done_q && obs_done_q && !dac_wait_q &&
       !dac_active_q && !reject;
 
@@ -338,7 +342,7 @@ module lbg_capture_slot
       ref_count_q  <= '0;
       tx_write_q   <= 1'b0;
       ref_done_q   <= 1'b0;
-    end else if (capture_slot_alloc || !busy) begin
+    end else if (progress_clear) begin
       ref_active_q <= 1'b0;
       ref_count_q  <= '0;
       tx_write_q   <= 1'b0;
@@ -361,7 +365,7 @@ module lbg_capture_slot
       dac_wait_q   <= 1'b0;
       dac_active_q <= 1'b0;
       dac_count_q  <= '0;
-    end else if (capture_slot_alloc || !busy) begin
+    end else if (progress_clear) begin
       dac_wait_q   <= 1'b0;
       dac_active_q <= 1'b0;
       dac_count_q  <= '0;
@@ -387,7 +391,7 @@ module lbg_capture_slot
       obs_count_q <= '0;
       obs_write_q <= 1'b0;
       obs_done_q <= 1'b0;
-    end else if (capture_slot_alloc || !busy) begin
+    end else if (progress_clear) begin
       obs_wait_q <= 1'b0;
       obs_wait_count_q <= '0;
       obs_active_q <= 1'b0;
