@@ -221,8 +221,7 @@ module lbg_adapt_ctrl_regs
       unique case (req_offset)
         CapturesOffset, TrialCapturesOffset: begin
           value_ok = req_wdata[CapturesWidth-1:0] != '0
-              && req_wdata[CapturesWidth-1:0] <= CapturesWidth'(MaxCapturesPerIter)
-              && req_wdata[DataWidth-1:CapturesWidth] == '0;
+              && req_wdata[CapturesWidth-1:0] <= CapturesWidth'(MaxCapturesPerIter);
         end
         MarginOffset, AcpTolOffset: value_ok = !req_wdata[PositiveBit];
         default: value_ok = 1'b1;
