@@ -5,7 +5,3 @@ lint_off -rule UNUSEDPARAM -file "*rtl/common/lbg_pkg.sv"
 
 // Each lbg_recip instance reads only the seed table of its own function
 lint_off -rule UNUSEDPARAM -file "*rtl/common/lbg_recip_seed_pkg.sv"
-
-// The solver, the accumulator and the LUT compiler are built and tested on their own, and the
-// top does not instantiate them until the adaptation control joins them to the engine
-lint_off -rule UNUSEDPARAM -file "*rtl/adapt/lbg_solver_seed_pkg.sv"

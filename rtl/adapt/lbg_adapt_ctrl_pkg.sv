@@ -4,6 +4,7 @@ package lbg_adapt_ctrl_pkg;
   import lbg_pkg::*;
   import lbg_adapt_pkg::*;
 
+  // The control, its register bank and the engine each use only part of the package
   /* verilator lint_off UNUSEDPARAM */
 
   localparam int unsigned TimerWidth = 32;
