@@ -121,6 +121,8 @@ PNR_BUILD ?= small
 NUM_CORES ?= 2
 
 SYN_WORK = $(abspath $(BUILD_DIR)/synth/$(BUILD)_$(SYN_TOP))
+SYN_ARGS = WORK_HOME=$(SYN_WORK) LBG_TOP=$(SYN_TOP) LBG_SOURCES=$(SYN_WORK)/sources.mk \
+	LBG_RESET_UNTIMED=1
 ORFS = env -u MAKEFLAGS -u MFLAGS TMPDIR=/tmp $(MAKE) --no-print-directory \
 	-f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk NUM_CORES=$(NUM_CORES)
 
@@ -135,9 +137,8 @@ synth: flow-check
 	@mkdir -p $(SYN_WORK)
 	$(PYTHON) syn/prepare.py $(LIST_$(BUILD)) $(SYN_WORK) --exclude $(SYN_EXCLUDE) \
 	  --params "$(SYN_PARAMS)"
-	$(ORFS) WORK_HOME=$(SYN_WORK) LBG_TOP=$(SYN_TOP) LBG_SOURCES=$(SYN_WORK)/sources.mk synth
-	$(ORFS) WORK_HOME=$(SYN_WORK) LBG_TOP=$(SYN_TOP) LBG_SOURCES=$(SYN_WORK)/sources.mk \
-	  LBG_STA_STAGE=1_synth run RUN_SCRIPT=$(CURDIR)/syn/sta.tcl RUN_LOG_NAME_STEM=lbg_sta
+	$(ORFS) $(SYN_ARGS) synth
+	$(ORFS) $(SYN_ARGS) LBG_STA_STAGE=1_synth run RUN_SCRIPT=$(CURDIR)/syn/sta.tcl RUN_LOG_NAME_STEM=lbg_sta
 	@cat $(SYN_WORK)/reports/asap7/lbg/base/lbg_sta_summary.txt
 
 # Layout unit by unit on the small build, because the whole small build is past what the
@@ -146,7 +147,7 @@ synth: flow-check
 # through their leaves, lbg_quality at a reduced filter size and lbg_neq_basis with two of its
 # eight branches (PNR_PARAMS_<unit>). Runs outside CI and takes hours.
 PNR_DATAPATH = lbg_regs lbg_hb_interp lbg_cfr_detect lbg_cfr_cpg lbg_magnitude lbg_recip \
-	lbg_gmp_branch lbg_beam_store lbg_beam_switcher
+	lbg_gmp_branch lbg_beam_store lbg_beam_switcher lbg_chain_credit
 PNR_CAPTURE = lbg_capture
 PNR_ADAPT = lbg_adapt_reader lbg_farrow lbg_align_mac lbg_align_gain \
 	lbg_align_select lbg_obs_equalizer lbg_obs_error lbg_obs_lowpass lbg_obs_output \
@@ -176,7 +177,7 @@ pnr-%: flow-check
 	@cat $(BUILD_DIR)/pnr/$(PNR_BUILD)_$*/reports/asap7/lbg/base/lbg_sta_summary.txt
 
 PNR_ARGS = WORK_HOME=$(abspath $(BUILD_DIR)/pnr/$(PNR_BUILD)_$(1)) LBG_TOP=$(1) \
-	LBG_SOURCES=$(abspath $(BUILD_DIR)/pnr/$(PNR_BUILD)_$(1))/sources.mk LBG_RESET_TIMED=1
+	LBG_SOURCES=$(abspath $(BUILD_DIR)/pnr/$(PNR_BUILD)_$(1))/sources.mk
 
 # Simulation of a synthesized netlist of the small build in Icarus, outside CI. NETLIST_TOP
 # picks the top (lbg_top, or lbg_regs or lbg_chain for the unit runs of netlist-x) and NETLIST
