@@ -193,7 +193,8 @@ alone in the small build) is at the actuator input in clock a+89. The capture en
 beat, with its actuator output, on its tap in clock a+126. In the small build the second beat,
 ``h[2k+1]``, follows one clock later. The time from the actuator to ``m_axis_dac`` depends on
 the output FIFO's occupancy, so the capture section times the observation from the DAC
-handshake, not from the tap.
+handshake, not from the tap. While ``m_axis_dac_tready`` has stayed high the FIFO holds nothing,
+and every beat is taken 4 clocks after it is on the tap.
 
 Beam commands
 -------------

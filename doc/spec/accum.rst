@@ -367,7 +367,7 @@ clock c+1. For a beat taken in clock a:
 least 27 clocks apart and the frames of consecutive samples follow each other without overlap.
 With ``valid`` held high a capture of N samples and seven history beats takes
 ``27*(N + 7)`` clocks up to its last beat, plus 71 clocks to the done pulse. A beat must stay on
-the port with ``valid`` high, unchanged, until it is taken.
+the port with ``valid`` high, unchanged, until it is taken or a clear drops it.
 
 ``accum_adapt_idle`` is high when no beat is in flight and no clear runs. It is low from the
 clock after a beat is taken up to and including its clock a+70, and high again from a+71.

@@ -363,7 +363,8 @@ that, in R. Altogether
 The search works on 1,024 samples whatever N, so a short capture costs more than half of a long
 one. A low ``capture_adapt_rd_ready`` (a firmware buffer read) adds about one clock for every
 clock it is low while a pass is being read. An error stage that holds an apply beat, as it does
-for a capture that is accumulated, makes the apply pass longer too. The checker bound to the
+for a capture that is accumulated, makes the apply pass longer too. For such a capture R is not
+fixed and lies between D and the accumulator's done clock R_a. The checker bound to the
 engine (``lbg_adapt_chk``) asserts that the last apply beat comes exactly at the clock above
 when ``capture_adapt_rd_ready`` stays high and the error stage takes every apply beat in the
 clock it is offered, from the pulse to that beat, and that it never comes sooner.

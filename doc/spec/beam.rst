@@ -133,7 +133,8 @@ Status and events
    * - ``active_beam``
      - beam of the last beam switch, 31 in TX off or before the first switch
    * - ``active_slot``
-     - slot latched for that beam's preload
+     - slot latched for the preload of the last beam switch, kept in TX off (0 until the first
+       beam switch after reset or enable)
    * - ``active_valid``
      - a beam has switched since the chain was enabled
    * - ``active_half``
@@ -271,7 +272,8 @@ to read-only registers are refused.
    * - ``0x180 + 4*beam``
      - ``TRIAL``
      - RO
-     - 4:0 predecessor slot, 8 on trial, 9 busy in the adaptation engine
+     - 4:0 predecessor slot (kept after the trial ends, 0 after reset), 8 on trial, 9 busy in
+       the adaptation engine
 
 A REMAP is accepted only for an idle beam (not on trial and ``adapt_store_beam_busy`` low) to a
 slot that is FREE and unlocked, so a TARGET slot is refused. The beam's old slot becomes FREE, the new one

@@ -63,6 +63,10 @@ decided in clock A = E+3. It is declined when any of these holds in clock A:
 * the adaptation engine declines that chain and beam (``adapt_capture_decline``),
 * no slot is free.
 
+An execution record reaches the engine when the chain's disable takes effect in its clock E or
+later, and it is then declined if the chain's bit is low in clock A. A disable that takes effect
+before E drops the record with the chain's state.
+
 A slot is free in clock A when it is IDLE and no allocation of clock A-1 took it, when it is
 COMPLETE and released in clock A, or when a next command of its chain rejects it in clock A.
 The last case lets a command that ends a capture by starting inside its window take the same
@@ -104,7 +108,8 @@ A capture has three windows of 8192/Lanes clocks each:
   beats of clocks h_t + CAP_DELAY to h_t + CAP_DELAY + 8192/Lanes - 1, and observation sample i
   is lane ``i mod Lanes`` of the beat in clock ``h_t + CAP_DELAY + floor(i / Lanes)``. Every
   clock of it must carry a valid observation beat tagged with the capture's chain. The coupler
-  port of its first beat is the capture's port.
+  port of its first beat is the capture's port (undefined when that beat is not valid, which
+  rejects the capture with code 3).
 
 CAP_DELAY is therefore the loop delay from the DAC port through the plant to the observation
 port, and the occupancy of the output FIFO does not enter it. For example, with CAP_DELAY = 100
@@ -330,9 +335,10 @@ Write-only registers read as zero.
 
 The busy bit of ``CAP_SLOT_STATUS`` is ``adapt_capture_busy[s]``. The record and trigger of a
 slot describe its latest allocation and keep their values after it is released or rejected.
-The port reads 0 until the observation window opens. Counters are 32 bits and stay at
-``0xFFFFFFFF`` once there. They count every event, so two slots completing on one clock add 2,
-while the strobes toward the register bank are one bit each.
+The port reads 0 until the slot sees the first beat of the observation window, in clock
+h_t + CAP_DELAY + 3, and reads the port of that beat from the next clock. Counters are 32 bits
+and stay at ``0xFFFFFFFF`` once there. They count every event, so two slots completing on one
+clock add 2, while the strobes toward the register bank are one bit each.
 
 Capture buffers
 ~~~~~~~~~~~~~~~

@@ -134,8 +134,10 @@ CPG already allocated keeps its amplitude when the threshold changes.
 A beat that arrives while the stage is disabled leaves it as ``x[n - D]`` unchanged (output
 beat k carries ``x[Lanes*k - D]`` onward), tests no group and so drops nothing, and frees
 every CPG of the stage. A pulse in progress therefore stops at that beat and does not resume. After the stage is enabled again it starts with every CPG free, and
-the first group it can take is the one that its first enabled beat tests. A disabled stage
-still delays by D, so the chain's timing does not change with ``CFR_CTRL``.
+the first group it can take is the one that its first enabled beat tests. An enable that falls
+and rises again with no beat in between changes nothing, because the stage samples it only with
+a beat. A disabled stage still delays by D, so the chain's timing does not change with
+``CFR_CTRL``.
 
 Chain clear
 ~~~~~~~~~~~
@@ -148,9 +150,9 @@ Pulse window
 ~~~~~~~~~~~~
 
 Tap t of chain c is at APB byte address ``0x01800 + c*0x1000 + 4*t`` for t = 0..127, with I in
-bits 15:0 and Q in bits 31:16. Address bits 8:2 select the tap. A write goes to all sixteen
-pulse copies of the chain (eight CPGs in each stage) at once, and a read returns the tap from
-the copy of CPG 0 in stage 0.
+bits 15:0 and Q in bits 31:16. Address bits 8:2 select the tap, and bits 1:0 are ignored. A
+write goes to all sixteen pulse copies of the chain (eight CPGs in each stage) at once, and a
+read returns the tap from the copy of CPG 0 in stage 0.
 
 .. list-table::
    :header-rows: 1

@@ -408,11 +408,12 @@ Timers
 ~~~~~~
 
 The iteration timer counts the clocks of the open iteration in which the beam is COLLECTING and
-no job is in flight. It restarts from zero when a job of the iteration ends, also a job that
-leaves the iteration as it was, such as that of an edge capture. The job of a capture of another
-beam, which is discarded, stops the timer for its clocks but does not restart it. When the count
-reaches ``LOOP_ITER_TIMEOUT``, or is already past it because firmware wrote a smaller value, the
-iteration is dropped: the control sends Free of the TARGET slot, the
+no job is in flight. This timer, like the trial timers below, stops for a job from clock T+1 of
+its take through its end clock E. It restarts from zero when a job of the iteration ends, also a
+job that leaves the iteration as it was, such as that of an edge capture. The job of a capture
+of another beam, which is discarded, stops the timer in clocks T+1 to E but does not restart it.
+When the count reaches ``LOOP_ITER_TIMEOUT``, or is already past it because firmware wrote a
+smaller value, the iteration is dropped: the control sends Free of the TARGET slot, the
 beam becomes IDLE, ``ITER_TIMEOUT_COUNT`` advances and ``LOOP_TIMEOUT`` is set. While a job of
 the iteration runs, and while the beam is SOLVING, the timer does not count, so it never
 expires inside the job that would decide its beam.
@@ -454,7 +455,8 @@ its clear. No further op of the job is sent: an op that the job has decided but 
 handed to the store port is dropped from clock Q+1 on, and the job ends. An op handed over
 before that executes in the store, the control follows its answer so that its records match the
 store, and the cleanup below undoes it (the Free of an iteration that its Reserve opened, the
-Rollback of a trial that its MapTrial made). From clock Q+1 the killed job counts nothing and
+Rollback of a trial that its MapTrial made). A Reserve answered after the kill clears no
+accumulator, so ``ACCUM_STATUS`` keeps its value. From clock Q+1 the killed job counts nothing and
 sets no interrupt bit. The control sends Free for the TARGET slot of the open iteration and
 Rollback for every beam on trial, chain by chain and beam by beam in increasing order, and
 returns every beam to IDLE. The Free goes first, except while the killed job still holds it
@@ -502,9 +504,10 @@ the chain, also a killed job that only completes its measurement or its solve. I
 the first clock in which the chain has none of that work and no cleanup or timer op of the
 control, of any chain, is outstanding (from the clock after its decision to the clock of its
 answer), whether the chain's bit is low or high again by then. In both cases the bit reads the
-new value from the next clock. A chain that has no work while its bit is low never sets its
-latch, so its bit of ``LOOP_STATUS`` stays 0. Bit 12 is separate and shows only the cleanup of
-an abort or a loop disable.
+new value from the next clock. For a disable written in W the take is held from W+1, the first
+clock in which the control sees it, whenever the chain has work. A chain that has no work while
+its bit is low never sets its latch, so its bit of ``LOOP_STATUS`` stays 0. Bit 12 is separate
+and shows only the cleanup of an abort or a loop disable.
 
 For example, with an iteration of beam 1 open on spare 8, no job in flight and the op port free,
 a disable written in W makes the control decide the Free in W+1, the store answers it in W+6 and

@@ -95,13 +95,13 @@ pulse while ``busy`` is high is ignored.
 The solve ends with ``done`` high for one clock E. In clock E ``busy`` is already low, every issued
 FMA operation has returned, and the coefficients show their final values, which they keep until the
 next start. ``pivot_fail`` is high in clock E when a pivot failed. A failed solve stops at the
-failing pivot, issues nothing more and leaves every coefficient at +0. ``nonfinite`` is high in
-clock E of a solve without a pivot failure when any of the 80 components of the final
-coefficients has the exponent field 255 (an infinity or a NaN), and the coefficients then show
-their final values as usual. A huge step size or column scale can overflow a coefficient that
-was finite before the last multiply. The flag costs no clock, because each component is checked
-as the last instructions of the program write it, and the clock counts below hold with it. An
-abort pulse in clock T while ``busy`` is high stops the solve in the same way: nothing issues
+failing pivot, issues nothing more and leaves every coefficient at +0. Its done clock is not fixed.
+``nonfinite`` is high in clock E of a solve without a pivot failure when any of the 80 components
+of the final coefficients has the exponent field 255 (an infinity or a NaN), and the coefficients
+then show their final values as usual. A huge step size or column scale can overflow a coefficient
+that was finite before the last multiply. The flag costs no clock, because each component is
+checked as the last instructions of the program write it, and the clock counts below hold with it.
+An abort pulse in clock T while ``busy`` is high stops the solve in the same way: nothing issues
 from clock T+2 on, ``busy`` falls once the operations already issued have returned, no ``done``
 follows, and the coefficients read +0. An abort while idle is ignored. Hard reset clears the
 coefficients and returns the solver to idle.
