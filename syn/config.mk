@@ -52,3 +52,8 @@ export MACRO_PLACE_HALO = 2 2
 # corner by 2.7 ps on a flop that drives a macro pin directly. The margin only makes repair
 # stricter.
 export HOLD_SLACK_MARGIN = 15
+
+# The hold repair after the clock tree and after global routing may add more buffers than the
+# flow's default allows, for the early edges of the input ports
+export PRE_CTS_TCL = $(abspath $(LBG_SYN_DIR)hold_repair.tcl)
+export PRE_GLOBAL_ROUTE_TCL = $(abspath $(LBG_SYN_DIR)hold_repair.tcl)
