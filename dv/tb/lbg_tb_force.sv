@@ -116,11 +116,11 @@ module lbg_tb_force (
 
   // Falling edges counted, and the events that a timed write is placed against: the last beat
   // of a capture into the quality monitor, its done pulse, the take of a queue head, a capture
-  // release, the accumulator's done pulse, solver and compiler starts, the compiler's done
-  // pulse, the first clock in which the compiler is no longer busy, any answer on a store's
-  // adaptation port, a request on the adaptation engine's register window, a change of the
-  // chain enables that the engine sees and a window request that reaches a beam store, and the
-  // clocks at which adaptation requests reach the stores
+  // release, the accumulator's done pulse and every beat it takes, solver and compiler starts,
+  // the compiler's done pulse, the first clock in which the compiler is no longer busy, any
+  // answer on a store's adaptation port, a request on the adaptation engine's register window,
+  // a change of the chain enables that the engine sees and a window request that reaches a beam
+  // store, and the clocks at which adaptation requests reach the stores
   logic [lbg_tb_force_pkg::EventCount-1:0] happened;
   logic [NumChains-1:0] store_answered;
   logic [NumChains-1:0] window_requested;
@@ -149,6 +149,9 @@ module lbg_tb_force (
     happened[lbg_tb_force_pkg::EventTake] = lbg_tb.u_dut.u_adapt.adapt_capture_head_ready;
     happened[lbg_tb_force_pkg::EventRelease] = |lbg_tb.u_dut.u_adapt.adapt_capture_release;
     happened[lbg_tb_force_pkg::EventAccum] = lbg_tb.u_dut.u_adapt.u_accum.accum_adapt_done;
+    happened[lbg_tb_force_pkg::EventAccumTake] =
+        lbg_tb.u_dut.u_adapt.u_accum.adapt_accum_xe.valid
+        && lbg_tb.u_dut.u_adapt.u_accum.accum_adapt_xe_ready;
     happened[lbg_tb_force_pkg::EventSolve] = lbg_tb.u_dut.u_adapt.u_solver.adapt_solver_start;
     happened[lbg_tb_force_pkg::EventCompile] = lbg_tb.u_dut.u_adapt.u_compiler.adapt_compiler_start;
     happened[lbg_tb_force_pkg::EventCompileDone] =

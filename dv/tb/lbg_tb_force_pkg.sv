@@ -31,6 +31,7 @@ package lbg_tb_force_pkg;
     EventTake,
     EventRelease,
     EventAccum,
+    EventAccumTake,
     EventSolve,
     EventCompile,
     EventCompileDone,
@@ -73,6 +74,7 @@ package lbg_tb_force_pkg;
       "take": kind = EventTake;
       "release": kind = EventRelease;
       "accum": kind = EventAccum;
+      "xe": kind = EventAccumTake;
       "solve": kind = EventSolve;
       "compile": kind = EventCompile;
       "compiledone": kind = EventCompileDone;
