@@ -95,12 +95,13 @@ module lbg_accum_chk
     end
   end
 
+  // A waiting beat may leave the port only in the clock of a clear, which drops it
   xe_held :
   assert property (@(posedge clk) disable iff (!rst_n)
       adapt_accum_xe.valid && !accum_adapt_xe_ready && !adapt_accum_clear |=>
-      adapt_accum_xe.valid && $stable(
+      (adapt_accum_clear && !adapt_accum_xe.valid) || (adapt_accum_xe.valid && $stable(
       adapt_accum_xe
-  ))
+  )))
   else $error("lbg_neq_accum: beat withdrawn or changed before it was taken");
 
   take_spacing :
