@@ -218,6 +218,28 @@ Adaptation loop
        cleanup's Rollback reach the store, the Rollback four clocks or more after the kill
        arrived, and the beam is IDLE on its old slot. The next iteration goes on trial
      -
+   * - ``loop_kill_accum_abort``
+     - a capture opens an iteration with N = 1,024, and an abort arrives while its processed
+       samples enter the accumulator, placed against the accumulator's first history beat
+       (``wrat xe``) so that the kill starts 14 clocks after the take of sample 512, which is
+       checked 14,013 clocks after that beat, while ready is low and the next beat waits on the
+       port. The accumulator is cleared (``ACCUM_STATUS`` reads 0 after the cleanup, where the
+       samples taken before the kill reach index 36), the measurement completes with the
+       model's results, exactly one Free reaches the store, in Y+4, the spare is FREE, the beam
+       IDLE on its set and nothing is counted. The next iteration goes on trial on the same
+       spare
+     -
+   * - ``loop_kill_accum_loop_off``
+     - the same kill by a loop disable (``LOOP_CTRL`` = 0), with the same checks (here the
+       samples before the kill reach index 31), then the loop is enabled again and the next
+       iteration goes on trial
+     -
+   * - ``loop_kill_accum_disable``
+     - the same kill by a chain disable, and an enable that the engine sees 30 clocks after the
+       disable, while the killed job still measures. ``LOOP_STATUS`` bit 16 reads 1 then, the
+       Free reaches the store in W+5, and the checks are those of the abort (index 32 before
+       the kill). After the enable the next iteration goes on trial
+     -
    * - ``loop_kill_solve_start_saturated`` (small build only, from
        ``dv/model/gen_saturation_kill_cases.py``, like ``loop_kill_solve_saturated``)
      - a capture that completes its iteration with a column shift of 2 on order 1, so the

@@ -214,14 +214,15 @@ for _build in ("large", "small"):
              build=TOP_BUILD[_build]))
 
 # A MapTrial and compile writes that the testbench makes the beam store refuse, kills that meet
-# a control op at the store port, a trial decision or a saturated solver start, the order and
-# clocks of a cleanup's ops, and FORCEs that meet a timer's or a cleanup's Rollback, from their
-# own case generators
+# a control op at the store port, a trial decision, a beat waiting at the accumulator or a
+# saturated solver start, the order and clocks of a cleanup's ops, and FORCEs that meet a
+# timer's or a cleanup's Rollback, from their own case generators
 REFUSAL_CASES = ["loop_maptrial_refused", "loop_compile_refused",
                  "loop_compile_refused_saturation"]
 KILL_CASES = ["loop_kill_open_abort", "loop_kill_reopen_disable", "loop_kill_maptrial_loop_off",
               "loop_kill_drop_abort", "loop_kill_open_held", "loop_kill_maptrial_held",
-              "loop_kill_timeout_held", "loop_kill_accept_decision", "loop_kill_rollback_decision"]
+              "loop_kill_timeout_held", "loop_kill_accept_decision", "loop_kill_rollback_decision",
+              "loop_kill_accum_abort", "loop_kill_accum_loop_off", "loop_kill_accum_disable"]
 SATURATION_KILL_CASES = ["loop_kill_solve_start_saturated", "loop_kill_solve_saturated"]
 CLEANUP_CASES = ["loop_cleanup_trial_first_measure", "loop_cleanup_trial_first_compile",
                  "loop_cleanup_free_first_idle", "loop_cleanup_first_op",

@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 """Generates the top-level cases of an abort, a loop disable or a chain disable that meets a
-control op before or after its hand-over to the store port, or the clock of a trial decision."""
+control op before or after its hand-over to the store port, the clock of a trial decision, or a
+beat that waits at the accumulator."""
 
 import sys
 from pathlib import Path
@@ -9,7 +10,7 @@ sys.path.insert(0, str(Path(__file__).resolve().parent))
 
 import gen_cases  # noqa: E402
 from gen_cases import enable_and_commit  # noqa: E402
-from lbg_model import adapt, adapt_ctrl, regmap  # noqa: E402
+from lbg_model import accum, adapt, adapt_ctrl, capture, fixed, job_timing, regmap  # noqa: E402
 from lbg_model.params import CAPTURE_STATE_IDLE  # noqa: E402
 
 # Clocks the store port holds an op, many more than a kill's write and a read after it, and
@@ -52,6 +53,19 @@ OP_ARRIVAL = 3
 # S+2 and completes in S+4 (register section)
 FORCE_ARRIVAL = 1
 FORCE_COMPLETION = 2
+
+# The accumulator takes the first history beat of a capture in D+27 and processed sample i in
+# D + 216 + 27i (adaptation control section), so sample i is taken 189 + 27i clocks after the
+# first beat. The kill starts 14 clocks after the take of the middle sample, where ready is
+# low and the next beat waits on the port.
+HISTORY_TO_SAMPLE = job_timing.HISTORY_BEATS * job_timing.ACCUM_SAMPLE_CLOCKS
+KILL_SAMPLE = adapt.PROC_MIN // 2
+KILL_AFTER_TAKE = 14
+# Clocks the chain stays disabled, as the engine sees its enable
+DISABLE_CLOCKS = 30
+# A cleanup op decided in x reaches the store in x+3, and the Free of the iteration that a
+# killed measurement belongs to is decided in Y+1
+FREE_AFTER_KILL = 1 + OP_ARRIVAL
 
 BEAM = 1
 OTHER = 2
@@ -485,6 +499,124 @@ def loop_kill_rollback_decision(gen):
                   "on trial", 1467, gen.loop_config(margin=0x2000), 0, False)
 
 
+# Kills while the error stream enters the accumulator
+
+def accumulated_k_max(gen, sc, win, samples):
+    """The highest LUT index of the first processed samples of the window, which the
+    accumulator holds before a kill."""
+    stream, _ = gen.loop_run(*sc.x, sc.commands, sc.phases)
+    x_i, x_q = fixed.unpack_iq(capture.buffer_words(*stream.x, win.t))
+    first = adapt.PROC_REF_START
+    return max(accum.lut_index(int(x_i[n]), int(x_q[n])) for n in range(first, first + samples))
+
+
+def accumulation_kill(gen, name, description, seed, write):
+    """A capture that opens an iteration and a kill while its processed samples enter the
+    accumulator: write is the LOOP_CTRL value of an abort or a loop disable, or None for a
+    chain disable of DISABLE_CLOCKS clocks. The accumulator is cleared, the measurement
+    completes unused, the cleanup frees the spare and the next iteration goes on trial."""
+    cfg = gen.loop_config()
+    assert cfg.count > KILL_SAMPLE + 1, (name, cfg.count)
+    spare = gen.loop_spare(0)
+    sc = gen.loop_scenario(name, description, seed, cfg, [BEAM], 34000)
+    sc.begin()
+    case, c, control = sc.case, sc.c, sc.control
+    latch = 1 << (adapt_ctrl.LOOP_STATUS_LATCH_SHIFT + c)
+    take = HISTORY_TO_SAMPLE + job_timing.ACCUM_SAMPLE_CLOCKS * KILL_SAMPLE
+    taken = (f"evat xe {take}  # processed sample {KILL_SAMPLE} taken {take} clocks after the "
+             "first history beat")
+
+    # the kill, placed against the first history beat of the capture
+    case.op(f"opsmark {c}")
+    if write is None:
+        offset = take + KILL_AFTER_TAKE - 2
+        enabled = offset + 2 + DISABLE_CLOCKS
+        kill = [timed("xe", offset, regmap.CHAIN_ENABLE, 0, "disable while the next beat waits "
+                      f"on the port, {KILL_AFTER_TAKE} clocks after a take"),
+                taken,
+                f"wrfrom {enabled - 2} {regmap.CHAIN_ENABLE:05X} {1 << c:08X}  # enable again, "
+                f"seen {DISABLE_CLOCKS} clocks after the disable",
+                "wait 2",
+                f"evat enable {enabled}  # the engine saw the enable {DISABLE_CLOCKS} clocks "
+                "after the disable",
+                f"rd {adapt_ctrl.LOOP_STATUS:05X} {1 | latch:08X} {1 | latch:08X}  # the killed "
+                "job measures, the latch holds after the enable"]
+        arrival = offset + 2 + FREE_AFTER_KILL
+    else:
+        offset = take + KILL_AFTER_TAKE - 1
+        kill = [timed("xe", offset, adapt_ctrl.LOOP_CTRL, write, "kill while the next beat "
+                      f"waits on the port, {KILL_AFTER_TAKE} clocks after a take"),
+                taken,
+                f"rd {adapt_ctrl.LOOP_STATUS:05X} 00001001 00001001  # the killed job measures, "
+                "the cleanup runs"]
+        arrival = offset + 1 + FREE_AFTER_KILL
+    (win, measurement, outcome), = sc.part([dict(beam=BEAM, kill=adapt_ctrl.KILL_MEASUREMENT,
+                                                 during=kill)])
+    found = (outcome.kind, outcome.target, outcome.opened)
+    assert found == (adapt_ctrl.INTERRUPTED, spare, True), (name, found)
+    k_max = accumulated_k_max(gen, sc, win, KILL_SAMPLE + 1)
+    assert k_max > 0, (name, "nothing for the clear to remove", k_max)
+    sc.meta["k_max_before_kill"] = k_max
+
+    # cleanup
+    if write is None:
+        control.disable(c)
+        sc.finish(feed_rest=False, save=False)
+    else:
+        control.abort()
+    gen.loop_assert_dropped(name, control, c, BEAM, spare)
+    assert_cleaned(sc, (BEAM,))
+    gen.loop_wait_cleanup(case, latches=True)
+    ops_seen(case, c, {"reserve": 1, "free": 1, "rollback": 0})
+    case.op(f"opsat {c} free {arrival}", "the cleanup's Free, decided the clock after the kill")
+    case.rd(adapt.ACCUM_STATUS, 0, 0x3F, f"k_max {k_max} of the samples taken before the kill "
+            "cleared")
+    released(gen, sc, 0, measurement, "the measurement completes with its results")
+    sc.check([BEAM], "the iteration dropped, the spare FREE, the beam IDLE on its set, nothing "
+             "counted")
+    status(case, control, "no job, iteration, cleanup or latch")
+
+    # the next iteration
+    if write is None:
+        after = after_disable(gen, sc, seed + 100, cfg)
+        outcome = next_iteration(after, "after_kill")
+        assert outcome.target == spare, (name, outcome.target)
+        after.finish()
+        return
+    if not write & adapt_ctrl.LOOP_CTRL_ENABLE:
+        case.wr(adapt_ctrl.LOOP_CTRL, adapt_ctrl.LOOP_CTRL_ENABLE, "loop on again")
+    else:
+        case.rd(adapt_ctrl.LOOP_CTRL, adapt_ctrl.LOOP_CTRL_ENABLE, comment="abort reads 0")
+    outcome = next_iteration(sc, "after_kill")
+    assert outcome.target == spare, (name, outcome.target)
+    sc.finish()
+
+
+def loop_kill_accum_abort(gen):
+    accumulation_kill(gen, "loop_kill_accum_abort", "abort while the processed samples of a "
+                      "capture that opened an iteration enter the accumulator, with a beat "
+                      "waiting on the port, so the accumulator is cleared, the measurement "
+                      "completes unused and the cleanup frees the spare, then the next "
+                      "iteration goes on trial", 1471, ABORT)
+
+
+def loop_kill_accum_loop_off(gen):
+    accumulation_kill(gen, "loop_kill_accum_loop_off", "loop disable while the processed "
+                      "samples of a capture that opened an iteration enter the accumulator, "
+                      "with a beat waiting on the port, so the accumulator is cleared, the "
+                      "measurement completes unused and the cleanup frees the spare, then the "
+                      "next iteration goes on trial", 1472, 0)
+
+
+def loop_kill_accum_disable(gen):
+    accumulation_kill(gen, "loop_kill_accum_disable", "chain disable of 30 clocks while the "
+                      "processed samples of a capture that opened an iteration enter the "
+                      "accumulator, with a beat waiting on the port, so the accumulator is "
+                      "cleared, the measurement completes unused and the latched cleanup frees "
+                      "the spare, then after the enable the next iteration goes on trial",
+                      1473, None)
+
+
 CASES = {"loop_kill_open_abort": loop_kill_open_abort,
          "loop_kill_reopen_disable": loop_kill_reopen_disable,
          "loop_kill_maptrial_loop_off": loop_kill_maptrial_loop_off,
@@ -493,7 +625,10 @@ CASES = {"loop_kill_open_abort": loop_kill_open_abort,
          "loop_kill_maptrial_held": loop_kill_maptrial_held,
          "loop_kill_timeout_held": loop_kill_timeout_held,
          "loop_kill_accept_decision": loop_kill_accept_decision,
-         "loop_kill_rollback_decision": loop_kill_rollback_decision}
+         "loop_kill_rollback_decision": loop_kill_rollback_decision,
+         "loop_kill_accum_abort": loop_kill_accum_abort,
+         "loop_kill_accum_loop_off": loop_kill_accum_loop_off,
+         "loop_kill_accum_disable": loop_kill_accum_disable}
 
 
 def main():
