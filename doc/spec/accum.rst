@@ -468,6 +468,6 @@ Ports
      - one clock, the products of a sample with ``last`` are all in
 
 Every output is a flop. The bound checker ``lbg_accum_chk`` asserts the input handshake (a beat
-is held until taken, and beats are taken at least 27 clocks apart), the read rule, the frame
-sequence and, for every MAC and slot, that the operands in the MAC's input registers are the
-pair and the order that the formulas above give.
+is held until taken or cleared, and beats are taken at least 27 clocks apart), the read rule,
+the frame sequence and, for every MAC and slot, that the operands in the MAC's input registers
+are the pair and the order that the formulas above give.
