@@ -42,23 +42,42 @@ Constraints
    * - ``clk``
      - 2,034 ps (491.52 MHz)
      - the block's only clock
+   * - clock uncertainty
+     - 30 ps for setup, 10 ps for hold
+     - jitter, and the skew between this clock tree and the one the block is placed on
    * - input delay, every input
-     - 407 ps (20 % of the period)
-     - budget for the driving logic outside the block, ``rst_n`` included
+     - 407 ps late (20 % of the period), 0 ps early
+     - the late edge is the budget of the driving logic outside the block, ``rst_n``
+       included. The early edge is the clock edge, because a neighbour's flop can drive an
+       input through a wire alone.
    * - output delay, every output
-     - 407 ps (20 % of the period)
-     - budget for the receiving logic outside the block
+     - 407 ps late (20 % of the period), 0 ps early
+     - the late edge is the budget of the receiving logic outside the block. The early edge
+       lets an output go straight into a neighbour's flop.
+   * - driving cell of every input
+     - ``BUFx2_ASAP7_75t_R``
+     - a small buffer of the neighbour
+   * - load of every output
+     - 2.0 fF
+     - a neighbour's input pin and a short wire
    * - false path from ``rst_n``
      - ``lbg_top`` only
      - the port only clears the flops of ``lbg_reset_sync`` asynchronously
    * - false path to ``RESETN`` and ``SETN`` pins
-     - synthesis runs only
+     - only where ``LBG_RESET_UNTIMED`` is set, which ``make synth`` does
      - the synchronized reset net is not buffered before placement
 
-The layout run sets ``LBG_RESET_TIMED``, which drops the last exception, so recovery and
-removal are checked on the buffered reset tree. In a unit run ``rst_n`` stands for the
-synchronized reset that the unit receives from its parent, which is a flop output, so it
-carries the port budget like any other input and its tree is timed from the port.
+Every reset pin is timed unless a run sets ``LBG_RESET_UNTIMED``, so the layout runs and any
+other use of the file check recovery and removal on the buffered reset tree. Only ``make
+synth`` sets it. In a unit run ``rst_n`` stands for the synchronized reset that the unit
+receives from its parent, which is a flop output, so it carries the port delays like any other
+input and its tree is timed from the port. The file names its design from ``DESIGN_NAME``,
+which the flow sets, and takes ``lbg_top`` where that is not set.
+
+Because the early edges are at the clock edge while the clock inside the block arrives later
+through its tree, a flop that an input reaches through a few cells needs hold delay, and the
+flow's hold repair adds buffers on such paths. An output meets its early edge by the clock
+tree and the flop's clock-to-output delay alone.
 
 Synthesis uses the slow corner (``WC``, SS at 0.63 V and 100 C). The layout flow times the
 slow and the fast corner (``BC``, FF at 0.77 V and 25 C) together, and ``syn/sta.tcl`` checks
