@@ -119,11 +119,12 @@ module lbg_tb_force (
   // release, the accumulator's done pulse, solver and compiler starts, the compiler's done
   // pulse, the first clock in which the compiler is no longer busy, any answer on a store's
   // adaptation port, a request on the adaptation engine's register window, a change of the
-  // chain enables that the engine sees and a window request that reaches a beam store, and the
-  // clocks at which adaptation requests reach the stores
+  // chain enables that the engine sees, a window request that reaches a beam store and the
+  // start of a preload at a store, and the clocks at which adaptation requests reach the stores
   logic [lbg_tb_force_pkg::EventCount-1:0] happened;
   logic [NumChains-1:0] store_answered;
   logic [NumChains-1:0] window_requested;
+  logic [NumChains-1:0] preload_started;
   logic [NumChains-1:0] enable_q = '0;
   logic compiler_busy_q = 1'b0;
   logic apb_completed;
@@ -136,6 +137,8 @@ module lbg_tb_force (
         lbg_tb.u_dut.g_chain[chain].u_chain.u_store.store_adapt_rsp.valid;
     assign store_request[chain] = lbg_tb.u_dut.g_chain[chain].u_chain.u_store.adapt_store_req;
     assign window_requested[chain] = lbg_tb.u_dut.chain_win_req[chain].valid;
+    assign preload_started[chain] =
+        lbg_tb.u_dut.g_chain[chain].u_chain.u_store.switcher_store_preload_start;
   end
 
   assign apb_completed = lbg_tb.u_pins.psel && lbg_tb.u_pins.penable && lbg_tb.u_pins.pready;
@@ -160,6 +163,7 @@ module lbg_tb_force (
     happened[lbg_tb_force_pkg::EventEnable] =
         lbg_tb.u_dut.u_adapt.regs_adapt_chain_enable != enable_q;
     happened[lbg_tb_force_pkg::EventWindow] = |window_requested;
+    happened[lbg_tb_force_pkg::EventPreload] = |preload_started;
   end
 
   always @(negedge clk) begin

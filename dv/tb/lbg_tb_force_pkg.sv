@@ -23,8 +23,8 @@ package lbg_tb_force_pkg;
   int unsigned held[NumChains];
   bit holding[NumChains];
 
-  // Events at unit ports of the adaptation engine that a timed write or a check is placed
-  // against, with the falling edges counted as clocks and the clock and count of each event
+  // Events at unit ports of the adaptation engine and the beam stores that a timed write or a
+  // check is placed against, with the falling edges counted as clocks and the clock and count of each event
   typedef enum int unsigned {
     EventQualityLast,
     EventQuality,
@@ -39,6 +39,7 @@ package lbg_tb_force_pkg;
     EventRequest,
     EventEnable,
     EventWindow,
+    EventPreload,
     EventCount
   } event_e;
 
@@ -81,6 +82,7 @@ package lbg_tb_force_pkg;
       "request": kind = EventRequest;
       "enable": kind = EventEnable;
       "window": kind = EventWindow;
+      "preload": kind = EventPreload;
       default: return 1'b0;
     endcase
     return 1'b1;
