@@ -424,10 +424,11 @@ outcome the case names.
 Refusals and collisions
 -----------------------
 
-The cases below come from ``dv/model/gen_error_cases.py`` and run in the small build only
-(tests ``top_small_<case>``). Each one places a refused access, or two requests that meet on one
-slot, register or job, where the specification gives the outcome, and checks it at the ports
-and registers. The loop cases hold a control op at the store port with the testbench's ``hold``
+The cases below come from ``dv/model/gen_error_cases.py`` and run in the small build only (tests
+``top_small_<case>``), except ``slot_write_preloads``, which comes from ``dv/model/gen_cases.py``
+and runs in both builds. Each one places a refused access, or two requests that meet on one slot,
+register or job, where the specification gives the outcome, and checks it at the ports and
+registers. The loop cases hold a control op at the store port with the testbench's ``hold``
 operation, and the ``adapt_`` cases place their writes against the engine's unit pulses with
 ``wrat`` and check the pulse spacing they rely on with ``evat``. Expected figures, compiled sets
 and DAC beats come from the reference model, and the refusals from the register map.
@@ -466,6 +467,13 @@ and DAC beats come from the reference model, and the refusals from the register 
        taken, the switch uses the latched slot 0 and the next dwell of beam 0 the spare (DAC
        beats from the model); then a chain disable in the middle of a preload releases the lock
        at once and leaves the chain in TX off with ``s_axis_beam_tready`` low
+   * - ``slot_write_preloads``
+     - late beam commands, so a preload is taken every 67 clocks, and a slot write to a FREE
+       spare whose request arrives in the clock of a take (placed against the ``preload``
+       event); the write waits for that preload and the next (checked with ``evat``), is
+       answered 134 clocks after its request and completes with 135 wait states (``winat``),
+       within the register section's 257, then the written branch and its neighbour in the
+       same word read back and every command has switched late
    * - ``adapt_release_edge``
      - a firmware release that arrives in R-1 of a measurement is checked in R, while the slot
        is busy, and has no effect, and one that arrives in R is checked in R+1 and releases the

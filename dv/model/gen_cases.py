@@ -24,8 +24,9 @@ from lbg_model.params import (ACTUATOR_INPUT_LATENCY, BEAM_AFTER_BEAM,  # noqa: 
                               LATE_SWITCH_BEATS, OBS_DECIDE_DELAY, REJECT_CODES,
                               REJECT_DAC_MISS, REJECT_NEXT_COMMAND, REJECT_OBSERVATION_MISSING,
                               REJECT_PORT_CHANGE, REJECT_REFERENCE_MISSING, REJECT_SATURATION,
-                              REJECT_WATCHDOG, REPO_ROOT, TAP_AFTER_ACTUATOR_INPUT, TAP_LATENCY,
-                              TX_OFF_AFTER_BEAM, WATCHDOG_AFTER_DECIDE)
+                              REJECT_WATCHDOG, REPO_ROOT, SLOT_STATE_FREE,
+                              TAP_AFTER_ACTUATOR_INPUT, TAP_LATENCY, TX_OFF_AFTER_BEAM,
+                              WATCHDOG_AFTER_DECIDE)
 
 DEFAULT_ROOT = REPO_ROOT / "build" / "cases"
 
@@ -36,6 +37,35 @@ CFR_OCCUPIED_EDGE = 0.1934
 
 # Clocks to let the first preload finish before samples arrive
 PRELOAD_WAIT = 300
+
+# Slot RAM against preloads (beam store section). A preload taken in D starts at the store in
+# D+1 and reads the slot in D+2 to D+65, and late commands are taken 67 clocks apart. A slot
+# window write that arrives in A reads in the first clock R from A+2 on and writes in the first
+# clock W from R+3 on in which no preload reads, and is answered in W+1. A window access whose
+# request comes in S+1 and is answered k clocks later completes in S+k+2 (register section).
+PRELOAD_START = 1
+PRELOAD_READS = (2, 65)
+LATE_TAKE_SPACING = 67
+SLOT_WRITE_READ_AFTER = 2
+SLOT_WRITE_WRITE_AFTER = 3
+WINDOW_COMPLETION = 2
+WIN_MAX_LATENCY = 256
+
+
+def slot_write_answer(arrival, takes):
+    """Clock of the answer to a slot window write that arrives in a clock, with preloads taken
+    in the given clocks."""
+    def reading(clock):
+        return any(d + PRELOAD_READS[0] <= clock <= d + PRELOAD_READS[1] for d in takes)
+
+    read = arrival + SLOT_WRITE_READ_AFTER
+    while reading(read):
+        read += 1
+    write = read + SLOT_WRITE_WRITE_AFTER
+    while reading(write):
+        write += 1
+    return write + 1
+
 
 # Capture cases: every capture interrupt enabled, the observation played this
 # many clocks after the DAC handshake, and the status fields the cases check
@@ -577,6 +607,67 @@ class Generator:
         case.wait(4)
         case.op("irq 1")
         self.save(case, {"late_start": late_start, "bound": bound})
+
+    # a slot write whose request arrives in the take clock of a preload while late commands are
+    # taken back to back, so it waits for that preload to read and then for the next one
+    def slot_write_preloads(self):
+        case = Case("slot_write_preloads", self.build,
+                    "slot window write arriving on a preload take between late commands, "
+                    "answered behind two preloads")
+        rng = np.random.default_rng(1707)
+        c = 0
+        spare = self.build.beams
+        entry = 37
+        neighbour, branch = 2, 5
+        first = int(rng.integers(0, 1 << 32))
+        patch = int(rng.integers(0, 1 << 32))
+        count = self.input_length(1500, 3000)
+        commands = [Command(0, k % 2) for k in range(10)]
+        x_i, x_q = stimulus.random_samples(rng, count, 20000)
+
+        # Clocks from the take D0 whose preload start (D0+1) is the timed pulse. The write
+        # arrives in the take D1 = D0+67, so it reads after preload D1 and writes after preload
+        # D2 = D0+134.
+        pulse = PRELOAD_START
+        takes = [k * LATE_TAKE_SPACING for k in range(4)]
+        arrival = takes[1]
+        answer = slot_write_answer(arrival, takes)
+        latency = answer - arrival
+        done = arrival + latency + WINDOW_COMPLETION - 1
+        wait_states = latency + 1
+        assert latency == 2 * LATE_TAKE_SPACING and WIN_MAX_LATENCY >= latency
+
+        enable_and_commit(case, [c])
+        case.op(f"dacfree {c} 1", "the DAC beats are not checked")
+        target = regmap.slot_address(c, spare, entry, branch)
+        beside = regmap.slot_address(c, spare, entry, neighbour)
+        case.wr(beside, first, "another branch of the same word")
+        case.tx(c, "late", x_i, x_q)
+        case.op(f"waitin {c} 200", "samples well past every start")
+        case.beams(c, "late", commands)
+        case.wait(100)
+        case.op("pulse preload", "D0+1, a take after a late switch")
+        case.op(f"wrfrom {arrival - pulse} {target:05X} {patch:08X}",
+                f"request in D1, {wait_states} wait states")
+        case.op(f"winat {c} {target:05X} {arrival - pulse} {done - pulse}",
+                f"answered {latency} clocks after the request")
+        case.op(f"evat preload {takes[1]}", "D1 is a take")
+        case.op(f"evat preload {takes[2]}", "the next take D2")
+        case.rd(target, patch, comment="the write reached the slot")
+        case.rd(beside, first, comment="the rest of the word kept")
+        case.rd(regmap.beam_reg(c, regmap.SLOT_STATE + 4 * spare), SLOT_STATE_FREE, 0x7,
+                "the spare still FREE and unlocked")
+        case.op(f"waittx {c}")
+        case.wait(200)
+        n = len(commands)
+        case.rd(regmap.chain_reg(c, regmap.SWITCH_COUNT), n, comment="every command switched")
+        case.rd(regmap.chain_reg(c, regmap.LATE_COUNT), n, comment="every one late")
+        case.rd(regmap.chain_reg(c, regmap.INVALID_COUNT), 0)
+        last = commands[-1].beam
+        half = n % 2
+        case.rd(regmap.chain_reg(c, regmap.STATUS), last | (1 << 5) | (half << 6) | (last << 16),
+                0x001F1F7F, "last beam active from its own slot, queue empty, no preload")
+        self.save(case, {"arrival": arrival, "latency": latency, "wait_states": wait_states})
 
 
     # Capture engine at the top level. The observation is played against the
@@ -3567,7 +3658,8 @@ class LoopScenario:
 
 CASES = ["regs_reset", "hb_passthrough", "hb_tones", "cfr_ofdm", "cfr_stress", "dpd_bypass",
          "gmp_random", "gmp_random_heavy", "reset_traffic", "reenable", "commit_idle", "tx_off_edges",
-         "late_switch", "capture_dwell", "capture_reject_next", "capture_reject_tx_off",
+         "late_switch", "slot_write_preloads", "capture_dwell", "capture_reject_next",
+         "capture_reject_tx_off",
          "capture_reject_gap", "capture_dac_stall", "capture_obs_stall", "capture_reject_watchdog",
          "capture_reject_miss", "capture_reject_tid", "capture_reject_port", "capture_reject_ovr",
          "capture_reject_fs", "capture_decline", "capture_watchdog_edge", "capture_chains",
