@@ -2,7 +2,7 @@
 module lbg_top_chk
   import lbg_pkg::*;
 #(
-    parameter int unsigned ApbMaxWait = 129
+    parameter int unsigned WinMaxLatency = 256
 ) (
     input logic                                       clk,
     // The assertions read rst_n in disable iff, which lint counts as a
@@ -51,6 +51,8 @@ module lbg_top_chk
   localparam int unsigned DisableGrace = 4;
   localparam int unsigned GraceWidth = $clog2(DisableGrace + 1);
   localparam int unsigned CountWidth = 16;
+  // A window access answered WinMaxLatency clocks after its request waits one clock more
+  localparam int unsigned ApbMaxWait = WinMaxLatency + 1;
   localparam int signed CreditLimit = OutFifoDepth;
 
   logic apb_write_done;
