@@ -277,6 +277,8 @@ package lbg_tb_pkg;
     bit fired;
     longint unsigned sent;
     longint unsigned sent_base;
+    longint unsigned gap_beat[$];
+    int unsigned gap_clocks[$];
 
     function new(tb_vif_t vif_handle, int unsigned chain_index, bit beam_stream);
       vif = vif_handle;
@@ -320,8 +322,30 @@ package lbg_tb_pkg;
       items.push_back(item);
     endfunction
 
+    // Offers beat BEAT (counted from the last mark) CLOCKS clocks later than it would
+    function void add_gap(longint unsigned beat, int unsigned clocks);
+      gap_beat.push_back(beat);
+      gap_clocks.push_back(clocks);
+    endfunction
+
+    function bit gap_due();
+      foreach (gap_beat[k]) begin
+        if (gap_beat[k] == accepted() && gap_clocks[k] > 0) begin
+          gap_clocks[k]--;
+          if (gap_clocks[k] == 0) begin
+            gap_beat.delete(k);
+            gap_clocks.delete(k);
+          end
+          return 1'b1;
+        end
+      end
+      return 1'b0;
+    endfunction
+
     function void flush();
       items.delete();
+      gap_beat.delete();
+      gap_clocks.delete();
       holding = 1'b0;
       fired   = 1'b0;
       current = '0;
@@ -343,7 +367,7 @@ package lbg_tb_pkg;
         end
 
         // A gap is only taken between beats, never under a held beat
-        if (!holding && items.size() > 0 && vif.rst_n === 1'b1) begin
+        if (!holding && items.size() > 0 && vif.rst_n === 1'b1 && !gap_due()) begin
           if (is_beam || !chance(gap_percent)) begin
             current = items.pop_front();
             holding = 1'b1;
@@ -1212,6 +1236,36 @@ package lbg_tb_pkg;
       found = 1'b1;
     endtask
 
+    // Waits for the handshake of DAC beat BEAT of a chain (counted from the last expect), just
+    // past the falling edge of its clock, and makes that clock the pulse that timed writes and
+    // checks count from
+    task wait_dac_pulse(string where, int chain, longint unsigned beat);
+      int unsigned waited;
+      #(2 * SettleDelay);
+      if (dac[chain].taken() > beat) begin
+        lbg_tb_log::error(
+            $sformatf("%s: DAC beat %0d of chain %0d was taken before the wait", where, beat, chain
+            ));
+        return;
+      end
+      waited = 0;
+      forever begin
+        @(negedge vif.clk);
+        #(2 * SettleDelay);
+        if (dac[chain].taken() > beat) break;
+        waited++;
+        if (waited > op_timeout)
+          timed_out($sformatf(
+                    "%s, chain %0d took %0d DAC beats, waiting for beat %0d",
+                    where,
+                    chain,
+                    dac[chain].taken(),
+                    beat
+                    ));
+      end
+      lbg_tb_force_pkg::timed_pulse = lbg_tb_force_pkg::clock;
+    endtask
+
     // A write whose setup cycle is offset - 1 clocks after the pulse that the last timed write
     // or pulse op waited for, with no clock spent after it, so two of them can follow each other
     // with a single idle clock between the transfers. The setup clock must still be ahead.
@@ -1992,6 +2046,10 @@ package lbg_tb_pkg;
             bit found;
             wait_pulse(where, args[0], found);
           end
+          "pulsedac": if (valid_chain(chain, where)) wait_dac_pulse(where, chain, args[1].atoi());
+          "txgap":
+          if (valid_chain(chain, where))
+            tx[chain].add_gap(longint'(args[1].atoi()), args[2].atoi());
           "wrfrom":
           write_from(where, args[0].atoi(), value[1][ApbAddrWidth-1:0], value[2][31:0], 1'b0);
           "wrfromerr":
