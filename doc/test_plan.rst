@@ -31,6 +31,44 @@ The large build keeps in CI its register, datapath, capture and engine cases and
 ``loop_solve_abort_reset``, ``loop_measure_abort``, ``loop_disable_pulse``,
 ``loop_disable_window`` and the register scripts of the loop.
 
+Capture engine
+--------------
+
+The reference model's README lists every capture case. The two below place a rejection on a
+given clock of a capture, counted from h_t, the clock in which the trigger beat is accepted on
+``m_axis_dac``. The slot sees that handshake in h_t + 3 and the first observation beat in
+h_t + CAP_DELAY + 3, and a slot rejected in clock d is IDLE from d + 1, so it must not open its
+DAC window or record the port after d. The DAC takes a beat on every clock and the observation
+carries a beat of the chain on port 2 in every clock. The watchdogs are set with ``wrlat`` from
+the measured latency. The TX-off command and the late input beat are placed for an empty output
+FIFO, in which a beat reaches the DAC at the capture section's lower bound of 4 clocks after the
+tap (h_t = c_t + 4); the cases do not check that latency. Codes, counters and record words come
+from the capture section.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Case
+     - Stimulus and expected outcome
+   * - ``capture_reject_before_window``
+     - CAP_DELAY = 20, so the slot sees its first observation beat in h_t + 23. Watchdogs that
+       expire in h_t + 22 and h_t + 21 reject with code 6 and leave the port of
+       ``CAP_SLOT_RECORD`` at 0, one that expires in h_t + 30 records port 2, and a missing
+       handshake in h_t + 19 rejects with code 7 in h_t + 22 and leaves the port at 0. Chain,
+       beam, slot and trigger are those of each allocation, and the counters show three
+       rejections with code 6 and one with code 7
+   * - ``capture_reject_before_handshake``
+     - rejections decided in h_t + 2, the clock before the slot sees its trigger handshake: the
+       watchdog with CAP_DELAY = 20 (code 6), and with CAP_DELAY = 0, where the first
+       observation beat comes with the handshake, a TX-off command 36 beats after the trigger
+       beat (code 1), an input beat one input period late so that the tap has no beat in h_t
+       (code 2), and a ``CHAIN_ENABLE`` write with its setup cycle in h_t - 2 (``pulsedac``,
+       code 2). Each slot reads IDLE with its code and a record with port 0, and the slot's
+       bound checker (``dac_trigger_filling``) allows the DAC window to open only while the
+       slot fills. The counters show one rejection each with codes 1 and 6 and two with code
+       2, and a reset ends the case, because the disabled chain holds its feed
+
 Adaptation engine
 -----------------
 

@@ -20,12 +20,14 @@ from lbg_model.params import (ACTUATOR_INPUT_LATENCY, BEAM_AFTER_BEAM,  # noqa: 
                               CAPTURE_COMPLETE_AFTER_WINDOW, CAPTURE_SAMPLES,
                               CAPTURE_STATE_ARMED, CAPTURE_STATE_COMPLETE,
                               CAPTURE_STATE_FILLING, CAPTURE_STATE_IDLE, DAC_AFTER_TAP_MAX,
-                              DAC_AFTER_TAP_MIN, DECIDE_AFTER_EXEC, EXEC_AFTER_SWITCH_BEAT,
-                              LATE_SWITCH_BEATS, OBS_DECIDE_DELAY, REJECT_CODES,
+                              DAC_AFTER_TAP_MIN, DAC_DECIDE_DELAY, DECIDE_AFTER_EXEC,
+                              EXEC_AFTER_SWITCH_BEAT, LATE_SWITCH_BEATS, OBS_DECIDE_DELAY,
+                              REJECT_CODES,
                               REJECT_DAC_MISS, REJECT_NEXT_COMMAND, REJECT_OBSERVATION_MISSING,
                               REJECT_PORT_CHANGE, REJECT_REFERENCE_MISSING, REJECT_SATURATION,
-                              REJECT_WATCHDOG, REPO_ROOT, TAP_AFTER_ACTUATOR_INPUT, TAP_LATENCY,
-                              TX_OFF_AFTER_BEAM, WATCHDOG_AFTER_DECIDE)
+                              REJECT_WATCHDOG, REPO_ROOT, TAP_AFTER_ACTUATOR_INPUT,
+                              TAP_DECIDE_DELAY, TAP_LATENCY, TX_OFF_AFTER_BEAM,
+                              WATCHDOG_AFTER_DECIDE)
 
 DEFAULT_ROOT = REPO_ROOT / "build" / "cases"
 
@@ -48,6 +50,9 @@ CAPTURE_BUFFER_NAMES = {regmap.CAP_BUFFER_X: "x", regmap.CAP_BUFFER_U: "u",
                         regmap.CAP_BUFFER_OBS: "obs"}
 RECORD_MASK_NO_PORT = 0xFF01F1F3
 CAP_SLOT_BUSY = 1 << 9
+
+# Rejections that capture_reject_before_handshake places ahead of its chain disable
+HANDSHAKE_VARIANTS = ("watchdog", "tx_off", "input")
 
 # Firmware capture mode: the result registers a case reads back
 RESULT_NAMES = {adapt.RES_ALIGN: "lag and frac", adapt.RES_GAIN_I: "gain, real mantissa",
@@ -1455,6 +1460,141 @@ class Generator:
         self.capture_counts(case, 1, rejected={REJECT_DAC_MISS: 2})
         self.irq_status(case, [regmap.IRQ_CAP_DONE])
         self.save(case, {"triggers": [a.t, b.t, d.t]})
+
+    def watchdog_base(self, win, after):
+        """wrlat base that makes the watchdog of win expire in h_t + after.
+
+        The request is decided in A = c_s + 4 + 3, c_s the clock of the start beat at
+        the actuator input, and the watchdog in A + 1 + W. With a continuous stream
+        h_t = c_s + (t - s0)/Lanes + D, D the latency from the actuator input to the
+        DAC handshake that wrlat adds.
+        """
+        lanes = self.build.lanes
+        s0 = lanes * (win.start // lanes)
+        base = ((win.t - s0) // lanes + after - EXEC_AFTER_SWITCH_BEAT - DECIDE_AFTER_EXEC
+                - WATCHDOG_AFTER_DECIDE)
+        assert base >= 0
+        return base
+
+    # watchdog expiries and a DAC miss decided up to the clock before the slot
+    # sees the first beat of its observation window, and one expiry after it
+    def capture_reject_before_window(self):
+        case = Case("capture_reject_before_window", self.build,
+                    "rejections decided before the slot sees its first observation beat leave "
+                    "the port at 0")
+        rng = np.random.default_rng(1121)
+        c = self.capture_chain(0)
+        lanes = self.build.lanes
+        settle, delay, port = 16, 20, 2
+        spacing = 400 * lanes
+        wins = [self.window(c, 1 + k, 600 + k * spacing, settle, delay) for k in range(4)]
+        commands = [Command(w.start, w.beam, True) for w in wins]
+        count = (wins[-1].t + spacing) // 2
+
+        # The slot sees the observation beat of clock h_t + CAP_DELAY in the clock
+        # after seen - 1. Expiries on seen - 1 and seen - 2 leave the port at 0, and
+        # one well after seen records it.
+        seen = delay + OBS_DECIDE_DELAY
+        expiries = [(wins[0], seen - 1, 0), (wins[1], seen - 2, 0), (wins[2], seen + 7, port)]
+        miss = wins[3]
+        miss_after = seen - 1 - DAC_DECIDE_DELAY
+
+        self.capture_begin(case, c, settle, delay)
+        self.capture_stream(case, c, "window", commands, count, rng, port=port)
+        case.op(f"waitdac {c} 4")
+        for win, after, recorded in expiries:
+            case.op(f"wrlat {regmap.CAP_WATCHDOG:05X} {self.watchdog_base(win, after):08X} {c}",
+                    f"expires in h_t + {after}")
+            case.op(f"waitdac {c} {win.trigger_beat + seen + 40}")
+            self.slot_status(case, 0, CAPTURE_STATE_IDLE, REJECT_WATCHDOG, False, "watchdog")
+            self.slot_record(case, 0, win, recorded)
+
+        case.wr(regmap.CAP_WATCHDOG, CAP_WATCHDOG_RESET)
+        case.op(f"bpat {c} {miss.trigger_beat + miss_after} 1",
+                f"no handshake in h_t + {miss_after}, decided in h_t + {seen - 1}")
+        case.op(f"waitdac {c} {miss.trigger_beat + seen + 40}")
+        self.slot_status(case, 0, CAPTURE_STATE_IDLE, REJECT_DAC_MISS, False, "DAC miss")
+        self.slot_record(case, 0, miss, 0)
+        case.op(f"drain {c}")
+        self.capture_counts(case, 0, rejected={REJECT_WATCHDOG: 3, REJECT_DAC_MISS: 1})
+        self.irq_status(case, [regmap.IRQ_CAP_REJECT])
+        self.save(case, {"triggers": [w.t for w in wins], "expiries": [e[1] for e in expiries],
+                         "dac_miss": miss_after})
+
+    # rejections decided in h_t + 2, the clock before the slot sees the handshake
+    # of its own trigger beat, one capture each and a chain disable last
+    def capture_reject_before_handshake(self):
+        case = Case("capture_reject_before_handshake", self.build,
+                    "rejections decided the clock before the slot sees its trigger handshake")
+        rng = np.random.default_rng(1122)
+        c = self.capture_chain(0)
+        lanes = self.build.lanes
+        per_input = 2 // lanes
+        settle, port = 16, 2
+        spacing = 400 * lanes
+        decided = DAC_DECIDE_DELAY - 1
+        codes = {"watchdog": REJECT_WATCHDOG, "tx_off": REJECT_NEXT_COMMAND,
+                 "input": REJECT_REFERENCE_MISSING, "disable": REJECT_REFERENCE_MISSING}
+        delays = {"watchdog": 20, "tx_off": 0, "input": 0, "disable": 0}
+        variants = HANDSHAKE_VARIANTS + ("disable",)
+        wins = [self.window(c, 1 + k, 600 + k * spacing, settle, delays[v])
+                for k, v in enumerate(variants)]
+        commands = []
+        for variant, win in zip(variants, wins):
+            commands.append(Command(win.start, win.beam, True))
+            if variant == "tx_off":
+                # With the output FIFO empty the DAC takes each beat at the lower
+                # bound after the tap, h_t = c_t + 4, so the command's switch beat
+                # goes 36 beats after the trigger beat
+                off_beats = (TAP_AFTER_ACTUATOR_INPUT + DAC_AFTER_TAP_MIN + decided
+                             - EXEC_AFTER_SWITCH_BEAT - DECIDE_AFTER_EXEC)
+                commands.append(Command(win.t + lanes * off_beats, BEAM_TX_OFF))
+        count = (wins[-1].t + spacing) // 2
+
+        self.capture_begin(case, c, settle, delays[variants[0]])
+        self.capture_stream(case, c, "handshake", commands, count, rng, port=port)
+        for variant, win in zip(variants, wins):
+            if variant == "input":
+                # The input beat of the tap beat of clock c_t + 4 comes one input
+                # period late, so the tap has no beat in that clock
+                beat = win.trigger_beat + DAC_AFTER_TAP_MIN + decided - TAP_DECIDE_DELAY
+                assert beat % per_input == 0
+                case.op(f"txgap {c} {beat // per_input} {self.build.input_interval}",
+                        "one input period late, so the tap has no beat in h_t")
+        case.op(f"waitdac {c} 4")
+
+        current = delays[variants[0]]
+        for variant, win in zip(variants, wins):
+            if win.cap_delay != current:
+                self.capture_config(case, c, settle, win.cap_delay)
+                current = win.cap_delay
+            if variant == "watchdog":
+                case.op(f"wrlat {regmap.CAP_WATCHDOG:05X} "
+                        f"{self.watchdog_base(win, decided):08X} {c}",
+                        f"expires in h_t + {decided}")
+            else:
+                case.wr(regmap.CAP_WATCHDOG, CAP_WATCHDOG_RESET)
+            if variant == "disable":
+                # The enable falls at the end of the write's completing cycle S+2, so
+                # the engine sees it low from S+3 and rejects in S+4 = h_t + 2
+                case.op(f"pulsedac {c} {win.trigger_beat - 3}", "handshake of h_t - 3")
+                case.op(f"wrfrom 2 {regmap.CHAIN_ENABLE:05X} 00000000",
+                        "setup in h_t - 2, the capture engine sees the disable from h_t + 1")
+                case.wait(8)
+                case.op("evat enable 4", "the adaptation engine sees it in h_t + 1 too")
+            else:
+                case.op(f"waitdac {c} {win.trigger_beat + 40}")
+            self.slot_status(case, 0, CAPTURE_STATE_IDLE, codes[variant], False,
+                             f"{variant} decided in h_t + {decided}")
+            self.slot_record(case, 0, win, 0)
+
+        rejected = {}
+        for variant in variants:
+            rejected[codes[variant]] = rejected.get(codes[variant], 0) + 1
+        self.capture_counts(case, 0, rejected=rejected)
+        self.irq_status(case, [regmap.IRQ_CAP_REJECT])
+        case.op("reset 5", "the disabled chain holds its feed and DAC beats")
+        self.save(case, {"triggers": [w.t for w in wins], "variants": list(variants)})
 
     # chain disabled with a preload done and commands queued, then enabled: the
     # queue, the pending switch and both halves are gone, and a new command for
@@ -3572,7 +3712,8 @@ CASES = ["regs_reset", "hb_passthrough", "hb_tones", "cfr_ofdm", "cfr_stress", "
          "capture_reject_miss", "capture_reject_tid", "capture_reject_port", "capture_reject_ovr",
          "capture_reject_fs", "capture_decline", "capture_watchdog_edge", "capture_chains",
          "capture_disable_reset", "capture_same_clock", "capture_dac_outside",
-         "capture_dac_miss", "disable_queued", "adapt_lag62", "adapt_half_sample",
+         "capture_dac_miss", "capture_reject_before_window",
+         "capture_reject_before_handshake", "disable_queued", "adapt_lag62", "adapt_half_sample",
          "adapt_eq_weight", "adapt_low_power", "adapt_reset", "loop_iteration", "loop_rollback",
          "loop_spares", "loop_remap_timeouts", "loop_queued", "loop_trial_timer",
          "loop_disable_compile", "loop_low_power_pivot", "loop_solve_abort_reset", "loop_rejects",
