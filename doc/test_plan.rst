@@ -395,6 +395,14 @@ Adaptation loop
        ``LOOP_MARGIN`` and ``LOOP_ACP_TOL`` with bit 15 set, ``SOLVE_STEP`` NaN, infinite or
        negative (-0 taken)
      -
+   * - ``regs_adapt_reserved``
+     - ``ADAPT_COUNT``, ``LOOP_CAPTURES``, ``LOOP_TRIAL_CAPTURES``, ``LOOP_MARGIN`` and
+       ``LOOP_ACP_TOL`` take a valid field with reserved bits set (``0x00000103`` reads 3 in
+       ``LOOP_CAPTURES``, ``0x10000400`` reads 1,024 in ``ADAPT_COUNT``) and read it back with
+       them zero, and refuse an invalid field whatever the reserved bits hold (counts 0, 5 and
+       7, a sample count outside 1,024 to 8,064 with bit 13 part of it, bit 15 of the margin
+       and tolerance), keeping the value; ``SOLVE_STEP`` has no reserved bit
+     -
    * - ``regs_reset_apb``
      - reset inside register and window transfers
      -
