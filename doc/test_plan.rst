@@ -403,6 +403,11 @@ Adaptation loop
        7, a sample count outside 1,024 to 8,064 with bit 13 part of it, bit 15 of the margin
        and tolerance), keeping the value; ``SOLVE_STEP`` has no reserved bit
      -
+   * - ``regs_enable_unaligned``
+     - ``CHAIN_ENABLE`` written at ``0x00011`` enables every chain, which carries its
+       transmit feed to the DAC under backpressure, and a write of zero at ``0x00013`` disables
+       them again; ``lbg_top_chk`` must follow both writes
+     -
    * - ``regs_reset_apb``
      - reset inside register and window transfers
      -

@@ -33,6 +33,8 @@ module lbg_top_chk
 );
 
   localparam logic [ApbAddrWidth-1:0] ChainEnableAddr = 20'h00010;
+  // Registers ignore the byte address bits
+  localparam int unsigned ByteAddrWidth = $clog2(ApbDataWidth / 8);
   localparam logic [ApbAddrWidth-1:0] CaptureRegBase = 20'h00400;
   localparam logic [ApbAddrWidth-1:0] CaptureRegEnd = 20'h00800;
   localparam logic [ApbAddrWidth-1:0] CaptureBufBase = 20'h80000;
@@ -54,6 +56,7 @@ module lbg_top_chk
   localparam int signed CreditLimit = OutFifoDepth;
 
   logic apb_write_done;
+  logic enable_addr;
   logic enable_write;
   logic apb_window;
   logic [NumChains-1:0] chain_enable_q;
@@ -64,12 +67,14 @@ module lbg_top_chk
   // Enable seen on the APB. The design may act on the write anywhere in its
   // access phase, so the idle check pauses for the whole transfer.
   assign apb_write_done = psel && penable && pready && pwrite && !pslverr;
-  assign enable_write   = psel && pwrite && paddr == ChainEnableAddr;
+  assign enable_addr = paddr[ApbAddrWidth-1:ByteAddrWidth]
+      == ChainEnableAddr[ApbAddrWidth-1:ByteAddrWidth];
+  assign enable_write = psel && pwrite && enable_addr;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       chain_enable_q <= '0;
-    end else if (apb_write_done && paddr == ChainEnableAddr && pstrb[0]) begin
+    end else if (apb_write_done && enable_addr && pstrb[0]) begin
       chain_enable_q <= pwdata[NumChains-1:0];
     end
   end

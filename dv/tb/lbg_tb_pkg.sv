@@ -26,6 +26,8 @@ package lbg_tb_pkg;
   localparam logic [19:0] AdaptRangeFirst = 20'h08000;
   localparam logic [19:0] AdaptRangeLast = 20'h0BFFF;
   localparam logic [19:0] ChainEnableAddr = 20'h00010;
+  // Registers ignore the byte address bits
+  localparam int unsigned ByteAddrWidth = $clog2(ApbDataWidth / 8);
 
   typedef virtual lbg_tb_if tb_vif_t;
   typedef logic [ItemWidth-1:0] item_t;
@@ -1175,7 +1177,8 @@ package lbg_tb_pkg;
                             name,
                             offset
                             ));
-      end else if (addr == ChainEnableAddr) begin
+      end else if (addr[ApbAddrWidth-1:ByteAddrWidth]
+                   == ChainEnableAddr[ApbAddrWidth-1:ByteAddrWidth]) begin
         arrival = lbg_tb_force_pkg::event_clock[lbg_tb_force_pkg::EventEnable];
         if (arrival != pulse + offset + 2)
           lbg_tb_log::error($sformatf(
