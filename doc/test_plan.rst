@@ -54,9 +54,9 @@ from the capture section.
    * - ``capture_reject_before_window``
      - CAP_DELAY = 20, so the slot sees its first observation beat in h_t + 23. Watchdogs that
        expire in h_t + 22 and h_t + 21 reject with code 6 and leave the port of
-       ``CAP_SLOT_RECORD`` at 0, one that expires in h_t + 30 records port 2, and a missing
-       handshake in h_t + 19 rejects with code 7 in h_t + 22 and leaves the port at 0. Chain,
-       beam, slot and trigger are those of each allocation, and the counters show three
+       ``CAP_SLOT_RECORD`` at 0, ones that expire in h_t + 23 and h_t + 30 record port 2, and a
+       missing handshake in h_t + 19 rejects with code 7 in h_t + 22 and leaves the port at 0.
+       Chain, beam, slot and trigger are those of each allocation, and the counters show four
        rejections with code 6 and one with code 7
    * - ``capture_reject_before_handshake``
      - rejections decided in h_t + 2, the clock before the slot sees its trigger handshake: the

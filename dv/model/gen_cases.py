@@ -1577,16 +1577,17 @@ class Generator:
         lanes = self.build.lanes
         settle, delay, port = 16, 20, 2
         spacing = 400 * lanes
-        wins = [self.window(c, 1 + k, 600 + k * spacing, settle, delay) for k in range(4)]
+        wins = [self.window(c, 1 + k, 600 + k * spacing, settle, delay) for k in range(5)]
         commands = [Command(w.start, w.beam, True) for w in wins]
         count = (wins[-1].t + spacing) // 2
 
-        # The slot sees the observation beat of clock h_t + CAP_DELAY in the clock
-        # after seen - 1. Expiries on seen - 1 and seen - 2 leave the port at 0, and
-        # one well after seen records it.
+        # The slot sees the observation beat of clock h_t + CAP_DELAY in clock seen.
+        # Expiries on seen - 1 and seen - 2 leave the port at 0, and one on seen or
+        # well after it records the port.
         seen = delay + OBS_DECIDE_DELAY
-        expiries = [(wins[0], seen - 1, 0), (wins[1], seen - 2, 0), (wins[2], seen + 7, port)]
-        miss = wins[3]
+        expiries = [(wins[0], seen - 1, 0), (wins[1], seen - 2, 0), (wins[2], seen, port),
+                    (wins[3], seen + 7, port)]
+        miss = wins[4]
         miss_after = seen - 1 - DAC_DECIDE_DELAY
 
         self.capture_begin(case, c, settle, delay)
@@ -1606,7 +1607,7 @@ class Generator:
         self.slot_status(case, 0, CAPTURE_STATE_IDLE, REJECT_DAC_MISS, False, "DAC miss")
         self.slot_record(case, 0, miss, 0)
         case.op(f"drain {c}")
-        self.capture_counts(case, 0, rejected={REJECT_WATCHDOG: 3, REJECT_DAC_MISS: 1})
+        self.capture_counts(case, 0, rejected={REJECT_WATCHDOG: 4, REJECT_DAC_MISS: 1})
         self.irq_status(case, [regmap.IRQ_CAP_REJECT])
         self.save(case, {"triggers": [w.t for w in wins], "expiries": [e[1] for e in expiries],
                          "dac_miss": miss_after})
