@@ -157,6 +157,9 @@ PNR_ADAPT = lbg_adapt_reader lbg_farrow lbg_align_mac lbg_align_gain \
 PNR_UNITS ?= $(PNR_DATAPATH) $(PNR_CAPTURE) $(PNR_ADAPT)
 PNR_PARAMS_lbg_quality = Taps 2
 PNR_PARAMS_lbg_neq_basis = Branches 2
+# Flow settings of single units. The 24 buffer macros of lbg_capture leave channels too narrow
+# for the wire buffers between them at the default halo and utilization.
+PNR_FLOW_lbg_capture = CORE_UTILIZATION=25 MACRO_PLACE_HALO="7 7"
 
 pnr: $(addprefix pnr-,$(PNR_UNITS))
 	$(PYTHON) syn/pnr_table.py $(addprefix $(BUILD_DIR)/pnr/$(PNR_BUILD)_,$(PNR_UNITS))
@@ -177,7 +180,7 @@ pnr-%: flow-check
 	@cat $(BUILD_DIR)/pnr/$(PNR_BUILD)_$*/reports/asap7/lbg/base/lbg_sta_summary.txt
 
 PNR_ARGS = WORK_HOME=$(abspath $(BUILD_DIR)/pnr/$(PNR_BUILD)_$(1)) LBG_TOP=$(1) \
-	LBG_SOURCES=$(abspath $(BUILD_DIR)/pnr/$(PNR_BUILD)_$(1))/sources.mk
+	LBG_SOURCES=$(abspath $(BUILD_DIR)/pnr/$(PNR_BUILD)_$(1))/sources.mk $(PNR_FLOW_$(1))
 
 # Simulation of a synthesized netlist of the small build in Icarus, outside CI. NETLIST_TOP
 # picks the top (lbg_top, or lbg_regs or lbg_chain for the unit runs of netlist-x) and NETLIST
