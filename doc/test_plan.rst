@@ -40,10 +40,10 @@ given clock of a capture, counted from h_t, the clock in which the trigger beat 
 h_t + CAP_DELAY + 3, and a slot rejected in clock d is IDLE from d + 1, so it must not open its
 DAC window or record the port after d. The DAC takes a beat on every clock and the observation
 carries a beat of the chain on port 2 in every clock. The watchdogs are set with ``wrlat`` from
-the measured latency. The TX-off command and the late input beat are placed for an empty output
-FIFO, in which a beat reaches the DAC at the capture section's lower bound of 4 clocks after the
-tap (h_t = c_t + 4); the cases do not check that latency. Codes, counters and record words come
-from the capture section.
+the measured latency. The TX-off command and the late input beat are placed for a DAC that is
+always ready, so that every beat is taken 4 clocks after it is on the tap (h_t = c_t + 4), as
+the chain timing of the interface specification gives. The cases do not check that latency
+themselves. Codes, counters and record words come from the capture section.
 
 .. list-table::
    :header-rows: 1
