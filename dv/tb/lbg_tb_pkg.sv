@@ -267,6 +267,38 @@ package lbg_tb_pkg;
     endtask
   endclass
 
+  // Holds a stream for a number of clocks at given beats, each counted from the stream's last
+  // mark: the source offers the beat that late, the sink refuses it for that long
+  class lbg_beat_hold;
+    longint unsigned beat_q[$];
+    int unsigned clocks_q[$];
+
+    function void add(longint unsigned beat, int unsigned clocks);
+      beat_q.push_back(beat);
+      clocks_q.push_back(clocks);
+    endfunction
+
+    // Counts one held clock when beat COUNT is due for a hold
+    function bit due(longint unsigned count);
+      foreach (beat_q[k]) begin
+        if (beat_q[k] == count && clocks_q[k] > 0) begin
+          clocks_q[k]--;
+          if (clocks_q[k] == 0) begin
+            beat_q.delete(k);
+            clocks_q.delete(k);
+          end
+          return 1'b1;
+        end
+      end
+      return 1'b0;
+    endfunction
+
+    function void clear();
+      beat_q.delete();
+      clocks_q.delete();
+    endfunction
+  endclass
+
   // Stream source for s_axis_tx (32-bit items, random gaps) or s_axis_beam
   class lbg_axis_source;
     tb_vif_t vif;
@@ -279,8 +311,7 @@ package lbg_tb_pkg;
     bit fired;
     longint unsigned sent;
     longint unsigned sent_base;
-    longint unsigned gap_beat[$];
-    int unsigned gap_clocks[$];
+    lbg_beat_hold gaps = new();
 
     function new(tb_vif_t vif_handle, int unsigned chain_index, bit beam_stream);
       vif = vif_handle;
@@ -326,28 +357,12 @@ package lbg_tb_pkg;
 
     // Offers beat BEAT (counted from the last mark) CLOCKS clocks later than it would
     function void add_gap(longint unsigned beat, int unsigned clocks);
-      gap_beat.push_back(beat);
-      gap_clocks.push_back(clocks);
-    endfunction
-
-    function bit gap_due();
-      foreach (gap_beat[k]) begin
-        if (gap_beat[k] == accepted() && gap_clocks[k] > 0) begin
-          gap_clocks[k]--;
-          if (gap_clocks[k] == 0) begin
-            gap_beat.delete(k);
-            gap_clocks.delete(k);
-          end
-          return 1'b1;
-        end
-      end
-      return 1'b0;
+      gaps.add(beat, clocks);
     endfunction
 
     function void flush();
       items.delete();
-      gap_beat.delete();
-      gap_clocks.delete();
+      gaps.clear();
       holding = 1'b0;
       fired   = 1'b0;
       current = '0;
@@ -369,7 +384,7 @@ package lbg_tb_pkg;
         end
 
         // A gap is only taken between beats, never under a held beat
-        if (!holding && items.size() > 0 && vif.rst_n === 1'b1 && !gap_due()) begin
+        if (!holding && items.size() > 0 && vif.rst_n === 1'b1 && !gaps.due(accepted())) begin
           if (is_beam || !chance(gap_percent)) begin
             current = items.pop_front();
             holding = 1'b1;
@@ -759,8 +774,7 @@ package lbg_tb_pkg;
     int dump_fd;
     longint unsigned received;
     longint unsigned received_base;
-    longint unsigned stall_beat[$];
-    int unsigned stall_clocks[$];
+    lbg_beat_hold stalls = new();
     bit free_running;
 
     function new(tb_vif_t vif_handle, int unsigned chain_index);
@@ -789,22 +803,7 @@ package lbg_tb_pkg;
     // Holds tready low for CLOCKS clocks from the clock in which beat BEAT
     // (counted from the last expect) would be taken
     function void add_stall(longint unsigned beat, int unsigned clocks);
-      stall_beat.push_back(beat);
-      stall_clocks.push_back(clocks);
-    endfunction
-
-    function bit stalled();
-      foreach (stall_beat[k]) begin
-        if (stall_beat[k] == taken() && stall_clocks[k] > 0) begin
-          stall_clocks[k]--;
-          if (stall_clocks[k] == 0) begin
-            stall_beat.delete(k);
-            stall_clocks.delete(k);
-          end
-          return 1'b1;
-        end
-      end
-      return 1'b0;
+      stalls.add(beat, clocks);
     endfunction
 
     function void report(string message);
@@ -846,8 +845,7 @@ package lbg_tb_pkg;
     endfunction
 
     function void discard();
-      stall_beat.delete();
-      stall_clocks.delete();
+      stalls.clear();
       expected.delete();
       expected_after.delete();
       expecting = 1'b0;
@@ -926,7 +924,7 @@ package lbg_tb_pkg;
       forever begin
         @(negedge vif.clk);
         ready = !chance(bp_percent);
-        if (vif.rst_n === 1'b1 && stalled()) ready = 1'b0;
+        if (vif.rst_n === 1'b1 && stalls.due(taken())) ready = 1'b0;
         vif.m_axis_dac_tready[chain] = ready;
         #(SettleDelay);
         if (vif.rst_n === 1'b1 && ready && vif.m_axis_dac_tvalid[chain] === 1'b1)
