@@ -86,9 +86,11 @@ setup and hold at each of them.
 The flow's hold repair works to a margin of 15 ps (``HOLD_SLACK_MARGIN`` in ``syn/config.mk``)
 rather than to zero, because a flop that drives a macro pin directly has no cell between them
 and ``lbg_solver_issue`` missed hold at the fast corner by 2.7 ps on such a pin without it. The
-margin only makes repair stricter, and every unit's check is still against zero slack. Most
-routed units in the results below were laid out before the margin was set. They meet hold at
-both corners and need no new run for it. The table says which were laid out with it.
+margin only makes repair stricter, and every unit's check is still against zero slack. The
+hold repair after the clock tree and after global routing may also add up to 100 % new cells
+(``syn/hold_repair.tcl``, against the flow's default of 20 %), because the early input edges
+need delay buffers on most inputs of a unit, and in a small unit with wide ports, such as the
+store arbiter, these come near its own cell count.
 
 Memories
 --------
@@ -195,11 +197,13 @@ gives the choice for every unit of the unit list.
      - Laid out as
      - Cells before placement
    * - ``lbg_regs``, ``lbg_hb_interp``, ``lbg_cfr_detect``, ``lbg_cfr_cpg``, ``lbg_magnitude``,
-       ``lbg_recip``, ``lbg_gmp_branch``, ``lbg_beam_store``, ``lbg_beam_switcher``
+       ``lbg_recip``, ``lbg_gmp_branch``, ``lbg_beam_store``, ``lbg_beam_switcher``,
+       ``lbg_chain_credit``
      - whole
-     - 3,704 to 31,058
+     - 3,704 to 31,058 (``lbg_chain_credit`` 1,002 with its 2 FIFO macros)
    * - ``lbg_capture``
-     - whole, with its 24 buffer macros
+     - whole, with its 24 buffer macros, at 25 % utilization and with 7 um macro halos
+       (``PNR_FLOW_lbg_capture``), which leave room for the wire buffers between the macros
      - 28,969
    * - ``lbg_adapt_reader``, ``lbg_farrow``, ``lbg_fp32_fma``, ``lbg_lut_compiler``
      - whole
@@ -904,6 +908,8 @@ Caveats
   were measured before that change and have not been repeated on it. The resizer buffers both nets after placement.
 - Instance caching in the slang frontend is still marked experimental by its authors. The
   check that it changes nothing is ``make netlist-test`` on the synthesized netlist.
-- A routed unit is timed with its ports at 20 % of the period. The true budget at a unit
-  boundary is set by its neighbours, so a unit result says nothing about paths that cross
-  units.
+- A routed unit is timed with its ports late at 20 % of the period and early at the clock
+  edge. The true budget at a unit boundary is set by its neighbours, so a unit result says
+  nothing about paths that cross units. The early edge ignores that a neighbour's flop sits on
+  the same clock tree as the unit's own, so the hold buffers on the inputs of a unit are more
+  than the block would need.
