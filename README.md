@@ -162,7 +162,10 @@ loop case failed on its check of `RES_STATUS.BUSY`. That check has since been na
 then passed, and `make elab`, the coverage merge, `make formal` and `make mutants` took 25.8
 minutes more on the same two cores (`make mutants` 19.5 of them), about 80 minutes in all.
 These two parts were timed one after the other in the same clone, not as one run, and that
-mutant run found two rows that a later control change had broken (`doc/known_issues.rst`).
+mutant run found two rows that a later control change had broken (`doc/known_issues.rst`). A
+clean `.ci/run` of commit bda1ea8 (302 tests, the cases added since a2fd1bb about 2 minutes of
+processor time) passed in 35 minutes on the eight cores of the shared machine beside five
+layouts. It has not been timed on two cores.
 
 `make lint` runs Verilator `-Wall` and slang on both builds, `make elab` reads both builds into
 Yosys and fails on a latch, a combinational loop, an undriven or a multiply driven net, and
