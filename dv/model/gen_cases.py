@@ -1634,9 +1634,9 @@ class Generator:
         for variant, win in zip(variants, wins):
             commands.append(Command(win.start, win.beam, True))
             if variant == "tx_off":
-                # With the output FIFO empty the DAC takes each beat at the lower
-                # bound after the tap, h_t = c_t + 4, so the command's switch beat
-                # goes 36 beats after the trigger beat
+                # With the DAC always ready it takes each beat 4 clocks after the
+                # tap, h_t = c_t + 4, so the command's switch beat goes 36 beats
+                # after the trigger beat
                 off_beats = (TAP_AFTER_ACTUATOR_INPUT + DAC_AFTER_TAP_MIN + decided
                              - EXEC_AFTER_SWITCH_BEAT - DECIDE_AFTER_EXEC)
                 commands.append(Command(win.t + lanes * off_beats, BEAM_TX_OFF))
