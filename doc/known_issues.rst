@@ -156,39 +156,68 @@ tests as known failures without failing the run.
        The control's clear of the accumulator at the end of a killed job was taken back, after
        which row 10 is killed again, and row 32's proof now keeps the adaptation register bank
        and passes (``python3 dv/mutants.py --prove 32``). The whole of ``.ci/run`` has not been
-       timed on two cores on the present tree.
+       timed on two cores on the present tree. A clean ``.ci/run`` of commit bda1ea8 (302
+       tests) passed in 35 minutes on the eight cores of the shared machine beside five
+       layouts, with 160 minutes of processor time. The cases added since a2fd1bb take about 2
+       minutes of processor time in all.
    * - layout
      - partly run
-     - ``make pnr`` lays out the units of ``PNR_UNITS`` one by one (``doc/synthesis.rst`` gives
-       the list and which large units go through their leaves or at a reduced size). Of them
-       ``lbg_regs``, ``lbg_hb_interp``, ``lbg_magnitude``, ``lbg_recip``, ``lbg_gmp_branch``,
-       ``lbg_align_mac``, ``lbg_align_select``, ``lbg_align_gain``, ``lbg_solver_conv``,
-       ``lbg_solver_decode``, ``lbg_solver_seq``, ``lbg_adapt_regs``, ``lbg_adapt_ctrl``,
-       ``lbg_adapt_ctrl_regs``, ``lbg_adapt_store_arb``, ``lbg_fp32_fma``, ``lbg_solver_issue``,
-       ``lbg_beam_switcher`` and ``lbg_lut_compiler`` have been routed under the present
-       constraints and pass at both corners, and ``lbg_cfr_cpg`` was routed under the earlier
-       ones and passes when timed under them. ``lbg_adapt_ctrl``, ``lbg_adapt_ctrl_regs``,
-       ``lbg_beam_switcher`` and ``lbg_solver_issue`` were laid out from commit 71edc5a and
-       ``lbg_lut_compiler`` and ``lbg_beam_store`` from commit bf012d3. The control and the
-       compiler have changed since (the kill gate of the saturation event, the background
-       unit's repeated output, the loop flag of a job taken in the loop-enable clock, the
-       compiler's saturation compare and its done after an abort), and those changes have no
-       layout. ``lbg_solver_issue`` (17,701 cells and ten register-file macros) needs the
-       flow's 15 ps hold margin (``HOLD_SLACK_MARGIN``) at a flop that drives a macro's write
-       address with no cell between them: without it the unit missed hold at the fast corner by
-       2.7 ps, and with it the worst hold slack is +16.3 ps. ``lbg_obs_lowpass``,
-       ``lbg_neq_mac``, ``lbg_capture``, ``lbg_adapt_reader``, ``lbg_quality``, ``lbg_farrow``,
-       ``lbg_cfr_detect``, ``lbg_neq_basis`` (to be laid out with 2 of its 8 branches, 25,855
-       cells) and the observation model's leaves ``lbg_obs_equalizer``, ``lbg_obs_error`` and
-       ``lbg_obs_output`` (38,515, 19,981 and 14,836 cells in ``make synth BUILD=small``) have
-       no layout yet, because a unit of 12,000 to 28,000 cells takes one to two hours of
-       detailed routing and up to 10 GB on the shared machine, which routes two at a time.
-       Runs of ``lbg_farrow`` and ``lbg_obs_error`` were stopped in their first router pass to
-       leave memory to other work. Neither build has been laid out whole, because both are far
+     - ``make pnr`` lays out the units of ``PNR_UNITS`` one by one (``doc/synthesis.rst``
+       gives the list and which large units go through their leaves or at a reduced size).
+       Under the present constraints, whose input and output delays have an early edge at
+       the clock edge beside the late budget of 20 % of the period, a clock uncertainty, a
+       driving cell and an output load, ``lbg_regs``, ``lbg_magnitude``, ``lbg_recip``,
+       ``lbg_gmp_branch``, ``lbg_chain_credit``, ``lbg_align_mac``, ``lbg_fp32_fma``,
+       ``lbg_solver_conv``, ``lbg_solver_decode``, ``lbg_solver_seq``, ``lbg_adapt_ctrl``,
+       ``lbg_adapt_ctrl_regs`` and ``lbg_adapt_store_arb`` have been routed and pass at both
+       corners. Every other unit has no layout under the present constraints.
+       ``lbg_hb_interp``, ``lbg_align_select``, ``lbg_align_gain``, ``lbg_adapt_regs``,
+       ``lbg_solver_issue``, ``lbg_beam_switcher``, ``lbg_lut_compiler`` and
+       ``lbg_beam_store`` were routed under the earlier constraints, which used one port
+       delay for both edges and so checked no hold path from or to a port, and
+       ``lbg_cfr_cpg`` was routed under still earlier ones and timed under those. Their
+       figures stand as they were measured, and they are not signed off under the present
+       constraints. Layouts of ``lbg_beam_switcher`` and ``lbg_cfr_cpg`` under the present
+       constraints were stopped in detailed routing, unfinished. ``lbg_lut_compiler`` was
+       laid out from commit bf012d3, before its saturation compare and its done after an
+       abort changed. ``lbg_obs_lowpass``, ``lbg_neq_mac``, ``lbg_adapt_reader``,
+       ``lbg_quality``, ``lbg_farrow``, ``lbg_cfr_detect``, ``lbg_neq_basis`` (to be laid
+       out with 2 of its 8 branches, 25,855 cells) and the observation model's leaves
+       ``lbg_obs_equalizer``, ``lbg_obs_error`` and ``lbg_obs_output`` (38,515, 19,981 and
+       14,836 cells in ``make synth BUILD=small``) have never been laid out, because a unit
+       of 12,000 to 28,000 cells takes one to two hours of detailed routing and up to 10 GB
+       on the shared machine. Neither build has been laid out whole, because both are far
        past the size the flow routes in reasonable time.
+   * - ``lbg_capture`` layout
+     - missed target
+     - ``make pnr-lbg_capture`` (28,969 cells and 24 buffer macros) has no finished layout.
+       Its first layout under the present constraints, at the flow's 30 % utilization and 2 um
+       macro halos, stopped in detailed placement, which could not place 517 wire buffers
+       between the buffer macros. The second, at 25 % utilization and 7 um halos on a 535 um
+       die (``PNR_FLOW_lbg_capture``), placed and built the clock tree, whose paths to the
+       flops are 7 to 8 buffers deep with 369 ps of skew. After the clock tree 2,725 endpoints
+       failed hold, by up to 962.8 ps at the removal checks of the slots' reset pins, and the
+       flow's repair ended at -780.1 ps worst and -209 ns in total with placement parasitics
+       (509 endpoints, the worst at ``dac_valid_q[1]``, an input register). The input paths
+       fail by about the clock tree's insertion delay, because the early input edge is the
+       clock edge. The run was stopped in its global route, which was still removing overflow
+       after 30 minutes, to leave the machine to the other layouts. After these two attempts
+       the unit stands as a miss with the -780.1 ps figure, and the capture slot, whose window
+       progress stops in the deciding clock, has no layout either.
+   * - hold buffers on the inputs of a unit
+     - weakness
+     - A unit's layout times its inputs against an early edge at the clock edge, while its
+       flops see the clock later through the unit's own tree, and a neighbour's flop that
+       drives the input in the block would sit on the same tree. The hold repair therefore
+       delays nearly every input by about the tree's insertion delay: it added 2,775 buffers to
+       the 2,359 cells of ``lbg_adapt_store_arb`` and 1,321 to the 3,918 of ``lbg_regs``, and
+       in ``lbg_capture``, whose tree is several hundred picoseconds deep, it could not close
+       (see its row). The buffers cost area and some setup slack on input paths, which a
+       layout of the block with its whole clock tree would not need.
    * - ``lbg_beam_store`` hold at the fast corner
      - missed target
-     - ``make pnr-lbg_beam_store`` (commit bf012d3, 12,668 cells and 3 macros) routes every net
+     - ``make pnr-lbg_beam_store`` (commit bf012d3, under the earlier constraints, 12,668 cells
+       and 3 macros) routes every net
        with no violation and meets setup at both corners (+652.1 ps and +1,175.3 ps) and hold at
        the slow one (+63.2 ps), but misses hold at the fast corner by 4.7 ps at one endpoint: a
        flop of the adaptation request (``adapt_req_q[123]``) into the write data of a slot RAM

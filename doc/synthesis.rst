@@ -251,7 +251,9 @@ Results
 The figures below were measured with the targets named in the first column. Before placement
 the clock is ideal and nets carry no wire load, so the synthesis slacks are optimistic. After
 routing the clock is propagated and the parasitics are extracted. The run times were taken on
-a shared 8-core machine under load.
+a shared 8-core machine under load. Every synthesis below was timed under the earlier
+constraints, with one delay of 407 ps on both edges of every port and no clock uncertainty
+(see the earlier layouts below), and none has been repeated under the present ones.
 
 .. list-table:: Synthesis, slow corner setup and fast corner hold
    :header-rows: 1
@@ -335,7 +337,10 @@ cells that the capture and adaptation RTL added, its accumulator alone about 837
 synthesis of the large build spends about 70 minutes in ABC, about half of it on the accumulator's
 32 MACs, which are mapped one by one.
 
-.. list-table:: Layout, routed and extracted
+Layouts under the present constraints
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table:: Layout under the present constraints, routed and extracted
    :header-rows: 1
 
    * - Target
@@ -350,74 +355,227 @@ synthesis of the large build spends about 70 minutes in ABC, about half of it on
      - Status
    * - ``make pnr-lbg_regs``
      - ``lbg_regs``
-     - 4,161
-     - +1,135.3
-     - +68.8
-     - +1,435.9
-     - +30.2
-     - 0
-     - 56 min
-     - passed
-   * - ``make pnr-lbg_magnitude``
-     - ``lbg_magnitude``
-     - 7,029
-     - +575.9
-     - +102.3
-     - +1,288.2
-     - +50.2
-     - 0
-     - 1 h 3 min
-     - passed
-   * - ``make pnr-lbg_recip``
-     - ``lbg_recip``
-     - 8,095
-     - +374.4
-     - +100.1
-     - +1,245.9
-     - +49.5
-     - 0
-     - 1 h 14 min
-     - passed
-   * - ``make pnr-lbg_gmp_branch``
-     - ``lbg_gmp_branch``
-     - 10,526 and 2 macros
-     - +382.1
-     - +50.8
-     - +1,262.2
-     - +20.5
-     - 0
-     - 1 h 13 min
-     - passed
-   * - ``make pnr-lbg_align_mac``
-     - ``lbg_align_mac``
-     - 10,055
-     - +394.8
-     - +104.0
-     - +1,256.9
-     - +49.1
+     - 5,479
+     - +802.8
+     - +59.7
+     - +1,255.3
+     - +21.3
      - 0
      - 53 min
      - passed
+   * - ``make pnr-lbg_magnitude``
+     - ``lbg_magnitude``
+     - 7,296
+     - +531.2
+     - +90.4
+     - +1,277.8
+     - +31.7
+     - 0
+     - 29 min
+     - passed
+   * - ``make pnr-lbg_recip``
+     - ``lbg_recip``
+     - 8,370
+     - +322.8
+     - +90.8
+     - +1,198.5
+     - +36.4
+     - 0
+     - 1 h 7 min
+     - passed
+   * - ``make pnr-lbg_gmp_branch``
+     - ``lbg_gmp_branch``
+     - 12,445 and 2 macros
+     - +374.1
+     - +55.6
+     - +1,235.1
+     - +21.2
+     - 0
+     - 45 min
+     - passed
+   * - ``make pnr-lbg_chain_credit``
+     - ``lbg_chain_credit``
+     - 1,422 and 2 macros
+     - +965.8
+     - +80.0
+     - +1,084.8
+     - +10.2
+     - 0
+     - 11 min
+     - passed
+   * - ``make pnr-lbg_align_mac``
+     - ``lbg_align_mac``
+     - 10,686
+     - +349.3
+     - +93.7
+     - +1,230.9
+     - +34.4
+     - 0
+     - 43 min
+     - passed
+   * - ``make pnr-lbg_fp32_fma``
+     - ``lbg_fp32_fma``
+     - 14,082
+     - +676.6
+     - +64.8
+     - +1,359.7
+     - +25.6
+     - 0
+     - 1 h 31 min
+     - passed
    * - ``make pnr-lbg_solver_conv``
      - ``lbg_solver_conv``
-     - 1,786
-     - +1,349.6
-     - +58.8
-     - +1,492.1
-     - +29.4
+     - 2,248
+     - +1,313.4
+     - +48.4
+     - +1,459.8
+     - +18.7
      - 0
-     - 22 min
+     - 15 min
+     - passed
+   * - ``make pnr-lbg_solver_decode``
+     - ``lbg_solver_decode``
+     - 1,152
+     - +322.2
+     - +104.9
+     - +799.7
+     - +43.7
+     - 0
+     - 7 min
+     - passed
+   * - ``make pnr-lbg_solver_seq``
+     - ``lbg_solver_seq``
+     - 2,307
+     - +707.4
+     - +63.7
+     - +1,288.8
+     - +22.2
+     - 0
+     - 30 min
+     - passed
+   * - ``make pnr-lbg_adapt_ctrl``
+     - ``lbg_adapt_ctrl``
+     - 14,042
+     - +363.1
+     - +65.0
+     - +810.3
+     - +22.2
+     - 0
+     - 1 h 40 min
+     - passed
+   * - ``make pnr-lbg_adapt_ctrl_regs``
+     - ``lbg_adapt_ctrl_regs``
+     - 4,468
+     - +667.0
+     - +58.9
+     - +992.2
+     - +20.3
+     - 0
+     - 41 min
      - passed
    * - ``make pnr-lbg_adapt_store_arb``
      - ``lbg_adapt_store_arb``
-     - 2,362
-     - +1,020.4
-     - +71.4
-     - +1,131.0
-     - +31.7
+     - 5,138
+     - +849.2
+     - +25.1
+     - +1,034.9
+     - +9.5
      - 0
-     - 36 min
+     - 52 min
      - passed
+
+``syn/pnr_table.py`` writes the layout tables from the run folders (``make pnr-table``). Its
+flow time adds up the wall time of the flow's steps from their logs, without the final timing
+by ``syn/sta.tcl``. The rows above are runs of ``make pnr-<unit> NUM_CORES=2`` on the present
+RTL and the constraints of this document, five to seven at a time on the shared 8-core machine
+beside test runs, so their flow times were taken under load. No unit in the table has an
+unrouted net or a router violation, and no endpoint fails at either corner.
+
+The early edges of the ports set the hold repair of these units. An input that reaches a flop
+through fewer cells than the clock tree's insertion delay needs delay buffers, and the table
+below gives the buffers that the repair added after the clock tree and after global routing.
+In ``lbg_adapt_store_arb``, whose wide request and answer ports pass through a few cells, they
+outnumber the unit's own cells, and its worst hold path at the fast corner (+9.5 ps) runs from
+the input ``store_arb_rsp[75]`` through one cell to the output ``arb_compiler_rsp[75]``.
+``lbg_solver_decode`` has no flop, so it needs none. In ``lbg_chain_credit`` the worst hold
+path at the fast corner (+10.2 ps) runs from a FIFO address flop straight into the write
+address of its register-file macro, and in ``lbg_regs`` and ``lbg_adapt_ctrl`` (+21.3 and
++22.2 ps) between two flops through one cell. The worst setup paths at the slow corner keep
+the shapes of the earlier layouts below, except that several now start at an input port:
+``paddr`` into the window address of ``lbg_regs`` (21 cells deep), the window request into a
+counter of ``lbg_adapt_ctrl_regs`` (16 cells deep) and the settings port of ``lbg_adapt_ctrl``
+into the engine's take gate, an output (23 cells deep, +363.1 ps). The worst setup slack of the
+table, +322.2 ps in ``lbg_solver_decode``, runs from its column input to its stream output
+through 15 cells under both port budgets.
+
+.. list-table:: Hold buffers of the layouts under the present constraints
+   :header-rows: 1
+
+   * - Unit
+     - Cells after synthesis
+     - Hold buffers added
+   * - ``lbg_regs``
+     - 3,918
+     - 1,321
+   * - ``lbg_magnitude``
+     - 7,216
+     - 264
+   * - ``lbg_recip``
+     - 8,486
+     - 282
+   * - ``lbg_gmp_branch``
+     - 10,535
+     - 1,923
+   * - ``lbg_chain_credit``
+     - 1,002
+     - 354
+   * - ``lbg_align_mac``
+     - 10,377
+     - 641
+   * - ``lbg_fp32_fma``
+     - 13,330
+     - 1,288
+   * - ``lbg_solver_conv``
+     - 1,708
+     - 461
+   * - ``lbg_solver_decode``
+     - 1,135
+     - 0
+   * - ``lbg_solver_seq``
+     - 2,312
+     - 37
+   * - ``lbg_adapt_ctrl``
+     - 11,949
+     - 2,326
+   * - ``lbg_adapt_ctrl_regs``
+     - 2,912
+     - 1,120
+   * - ``lbg_adapt_store_arb``
+     - 2,359
+     - 2,775
+
+Layouts under the earlier constraints
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The earlier constraints put one delay of 407 ps on both edges of every port and had no clock
+uncertainty, driving cell or output load. A hold check from or to a port therefore passed by
+about 407 ps whatever the logic, and the removal of a unit's ``rst_n`` could not fail. The units
+of the table below were laid out under them and have not been laid out again, so they are not
+signed off under the present constraints.
+
+.. list-table:: Layout under the earlier constraints, routed and extracted
+   :header-rows: 1
+
+   * - Target
+     - Unit
+     - Cells
+     - WC setup (ps)
+     - WC hold (ps)
+     - BC setup (ps)
+     - BC hold (ps)
+     - Route violations
+     - Flow time
+     - Status
    * - ``make pnr-lbg_align_select``
      - ``lbg_align_select``
      - 12,366
@@ -438,36 +596,6 @@ synthesis of the large build spends about 70 minutes in ABC, about half of it on
      - 0
      - 1 h 59 min
      - passed
-   * - ``make pnr-lbg_solver_seq``
-     - ``lbg_solver_seq``
-     - 2,271
-     - +738.8
-     - +99.7
-     - +1,346.1
-     - +43.3
-     - 0
-     - 12 min
-     - passed
-   * - ``make pnr-lbg_adapt_ctrl_regs``
-     - ``lbg_adapt_ctrl_regs``
-     - 3,281
-     - +920.9
-     - +82.3
-     - +1,084.2
-     - +36.8
-     - 0
-     - 54 min
-     - passed
-   * - ``make pnr-lbg_solver_decode``
-     - ``lbg_solver_decode``
-     - 1,151
-     - +350.1
-     - +912.7
-     - +831.7
-     - +860.7
-     - 0
-     - 7 min
-     - passed
    * - ``make pnr-lbg_hb_interp``
      - ``lbg_hb_interp``
      - 26,389
@@ -487,16 +615,6 @@ synthesis of the large build spends about 70 minutes in ABC, about half of it on
      - +40.5
      - 0
      - 1 h 19 min
-     - passed
-   * - ``make pnr-lbg_adapt_ctrl``
-     - ``lbg_adapt_ctrl``
-     - 11,590
-     - +575.0
-     - +83.0
-     - +958.1
-     - +37.5
-     - 0
-     - 2 h 7 min
      - passed
    * - ``make pnr-lbg_beam_switcher``
      - ``lbg_beam_switcher``
@@ -538,16 +656,6 @@ synthesis of the large build spends about 70 minutes in ABC, about half of it on
      - 0
      - 3 h 24 min
      - failed
-   * - ``make pnr-lbg_fp32_fma``
-     - ``lbg_fp32_fma``
-     - 12,798
-     - +702.9
-     - +78.3
-     - +1,434.8
-     - +36.1
-     - 0
-     - not recorded
-     - passed
    * - ``make pnr-lbg_cfr_cpg``
      - ``lbg_cfr_cpg``
      - 8,838 and 1 macro
@@ -559,27 +667,17 @@ synthesis of the large build spends about 70 minutes in ABC, about half of it on
      - not recorded
      - passed
 
-``syn/pnr_table.py`` writes this table from the run folders (``make pnr-table``). Its flow
-time adds up the wall time of the flow's steps from their logs, without the final timing by
-``syn/sta.tcl``. The rows above the last two are runs of ``make pnr-<unit> NUM_CORES=2`` (3
-for ``lbg_solver_seq`` and the resumed route of ``lbg_solver_issue``, 1 for ``lbg_adapt_ctrl``
-and ``lbg_adapt_ctrl_regs``) on the present constraints, up to four at a time on the shared
-machine, so most of their times were taken under load. ``lbg_hb_interp`` and
-``lbg_adapt_regs`` ran on two cores of their own beside two syntheses, a closed-loop simulation
-and CI on the other six. ``lbg_adapt_ctrl``, ``lbg_adapt_ctrl_regs``, ``lbg_beam_switcher`` and
-``lbg_solver_issue`` were laid out with the hold margin from commit 71edc5a, on six cores shared with a synthesis,
-other layouts and simulations. Since that commit the control counts no accumulator saturation
-for a job killed in the clock of its solver start (one more term in the saturation event), and
-its background unit no longer drives an output that repeated another. A Yosys miter of the
-control before and after the second change, solved by ABC, proved the two sequentially
-equivalent from reset in both builds. Later the control took a job's loop flag from its take
-clock and started a measured-only capture on the same rule as its classification. None of these
-changes has been laid out. Most of each run is
-detailed routing, and the largest process of a run peaked at 1.7 GB (``lbg_solver_conv``) to
-9.2 GB (``lbg_hb_interp``), and at about 11 GB for ``lbg_solver_issue``. The last two rows
-come from earlier runs whose step logs were not kept, so their flow time is not recorded. Each
-of them took between 1.5 and 2 hours. No unit in the table has an unrouted net or a router
-violation, and no endpoint fails at either corner.
+The rows of this table are runs of ``make pnr-<unit> NUM_CORES=2`` (3 for the resumed route of
+``lbg_solver_issue``), up to four at a time on the shared machine, so most of their times were
+taken under load. ``lbg_hb_interp`` and ``lbg_adapt_regs`` ran on two cores of their own beside
+two syntheses, a closed-loop simulation and CI on the other six. ``lbg_beam_switcher`` and
+``lbg_solver_issue`` were laid out with the hold margin from commit 71edc5a. The rows of
+``lbg_cfr_cpg`` come from earlier runs whose step logs were not kept, so their flow time is not
+recorded. Each took between 1.5 and 2 hours. Most of each run is detailed routing, and the
+largest process of a run peaked at up to 9.2 GB (``lbg_hb_interp``), and at about 11 GB for
+``lbg_solver_issue``. No unit in the table has an unrouted net or a router violation, and every
+endpoint meets its check at both corners but one hold endpoint of ``lbg_beam_store`` at the fast
+corner.
 
 ``lbg_lut_compiler`` and ``lbg_beam_store`` were laid out from commit bf012d3 with
 ``NUM_CORES=2``, beside two other layouts, test runs and a CI run on two cores of their own.
@@ -593,12 +691,13 @@ It is the kind of flop-to-macro path that ``lbg_solver_issue`` needed the margin
 the store's second layout (the first ran out of memory), so it stands as a miss with this
 figure in ``doc/known_issues.rst``.
 
-The ``lbg_cfr_cpg`` layout was made under the earlier constraints, which put a false path on
-``rst_n`` and no input delay, and its routed design was then timed again with ``syn/sta.tcl``
-under the present ones (the port budget on ``rst_n`` in place of the false path). Its figures
-above are from that second timing, and its layout has not been repeated.
+The ``lbg_cfr_cpg`` layout was made under still earlier constraints, which put a false path
+on ``rst_n`` and no input delay, and its routed design was then timed again with
+``syn/sta.tcl`` under the constraints of this table. Its figures above are from that second
+timing.
 
-In the units with a multiplier the worst setup path at the slow corner is a multiplier stage:
+Under the earlier constraints, in the units with a multiplier the worst setup path at the
+slow corner is a multiplier stage:
 the gain products of ``lbg_gmp_branch`` (``gain_s28`` to ``product_s29``, 30 cells deep), the
 correlation products of ``lbg_align_mac`` (``b_i_s1`` to ``product_ii_s2``, 30 cells deep),
 the gain products of ``lbg_align_gain`` (``factor_a0_q`` to ``product_0_q``, 27 cells deep),
@@ -633,15 +732,23 @@ adds the steps before the route from that run. Two earlier runs without the marg
 by the machine running out of memory in the router's first pass, at 8.1 GB and 10.3 GB beside
 other runs.
 
-The following units of ``PNR_UNITS`` have no layout on the present RTL.
+The following units of ``PNR_UNITS`` have no layout at all.
 
-- ``lbg_obs_lowpass``, ``lbg_neq_mac``, ``lbg_capture``, ``lbg_adapt_reader``,
-  ``lbg_quality`` (``Taps = 2``), ``lbg_farrow`` and ``lbg_cfr_detect`` have no finished
-  layout. A unit of 12,000 to 28,000 cells takes one to two hours of detailed routing on the
-  shared machine and up to 10 GB, and the machine routes two of them at a time beside other
-  work. A run of ``lbg_farrow`` stopped in synthesis, because its phase table was above the
-  flow's memory limit of the time, which has since been raised, and a second run was stopped
-  in its first router pass to leave memory to a testbench build. An earlier layout of
+- ``lbg_capture`` has no finished layout. Its first layout under the present constraints
+  stopped in detailed placement, which could not place 517 wire buffers between the buffer
+  macros at the flow's 30 % utilization and 2 um halos. The second, at 25 % and 7 um
+  (``PNR_FLOW_lbg_capture``) on a 535 um die, built a clock tree whose paths to the flops are
+  7 to 8 buffers deep with 369 ps of skew, and after it the hold repair ended at -780.1 ps worst
+  and -209 ns in total (509 endpoints) with placement parasitics, because the inputs fail by
+  about the tree's insertion delay against their early edge. That run was stopped in its
+  global route, so the unit stands as a miss with that figure in ``doc/known_issues.rst``.
+- ``lbg_obs_lowpass``, ``lbg_neq_mac``, ``lbg_adapt_reader``, ``lbg_quality``
+  (``Taps = 2``), ``lbg_farrow`` and ``lbg_cfr_detect`` have no finished layout. A unit of
+  12,000 to 28,000 cells takes one to two hours of detailed routing on the shared machine and
+  up to 10 GB, and the machine routes two of them at a time beside other work. A run of
+  ``lbg_farrow`` stopped in synthesis, because its phase table was above the flow's memory
+  limit of the time, which has since been raised, and a second run was stopped in its first
+  router pass to leave memory to a testbench build. An earlier layout of
   ``lbg_adapt_reader``, on older RTL, was ended by the machine running out of memory in
   detailed routing, at 8 GB.
 - ``lbg_neq_basis`` has no layout. Whole (63,220 cells) it would need about 19 GB, more than

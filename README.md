@@ -109,9 +109,9 @@ list.
 | error low-pass, gain up to 0.40 of the DPD rate and from 0.46 to 0.50 | within ±0.05 dB, 30 dB down or more (error stage section) | -0.040 to +0.040 dB, -32.8 dB | the same filter | `make test` (`error_lowpass_coeffs`; `unit_obs_model` on tones: +0.040 dB at 0.30, -33.3 dB at 0.47) |
 | closed-loop main-lobe NMSE and ACLR within 6 iterations, design's own loop on the testbench plant, N = 8,064, trials of four captures, beams 0 (untapered) and 1 (tapered) of every chain on back-to-back schedules, set on air after the sixth iteration, over one feed period | -35 dB, -40 dBc | all four chains in one simulation, one adapted beam a chain: beam 0 -41.9 dB, -41.0 dBc (chain 0) and -41.5 dB, -40.3 dBc (chain 2); beam 1 -47.9 dB, -44.2 dBc (chain 1) and -48.7 dB, -44.5 dBc (chain 3) | beam 0 -42.2 dB, -40.2 dBc; beam 1 -47.0 dB, -43.1 dBc | `make closed-loop`, both on commit 7c08063 (error low-pass on the raw error, before the last adaptation-control change, which the loop does not use) |
 | the same, reference model with the engine's formats bit for bit on the testbench plant, N = 8,064, four captures an iteration, trials judged per port over four captures, every set measured on the same eight streams of 76,800 samples, beam 0 (untapered) and beam 1 (tapered) | -35 dB, -40 dBc | -42.3 dB, -41.2 dBc; -48.0 dB, -44.6 dBc | -42.2 dB, -40.1 dBc; -47.8 dB, -43.2 dBc | `make closed-loop-model`, on commit 05af6d4 (error low-pass on the raw error) |
-| worst setup slack at 491.52 MHz, slow corner, before placement | 0 or more | +253.3 ps (4.45 M cells; 32 hold endpoints at flop-to-macro pins fail by up to 1.7 ps at the fast corner before the clock tree) | +259.3 ps (2.06 M cells, hold met) | `make synth` on commit e694e5b, before the present error low-pass and adaptation control; `make synth BUILD=small` on commit 71edc5a, before the last two changes to the adaptation control |
+| worst setup slack at 491.52 MHz, slow corner, before placement, under the earlier constraints (one port delay for both edges, no clock uncertainty) | 0 or more | +253.3 ps (4.45 M cells; 32 hold endpoints at flop-to-macro pins fail by up to 1.7 ps at the fast corner before the clock tree) | +259.3 ps (2.06 M cells, hold met) | `make synth` on commit e694e5b, before the present error low-pass and adaptation control; `make synth BUILD=small` on commit 71edc5a, before the last two changes to the adaptation control |
 | planted one-line RTL faults caught | 30, at most 2 waived | 28 of the 30 drawn rows killed, 2 waived; the 2 rows restored from the first table proved equivalent in both builds by a Yosys miter from a common all-zero state, not by eqy or mcy | the same run | `make mutants` |
-| routed units of the small build, worst setup and hold slack over both corners, route violations | 0 or more, none | not run | 21 units routed, none with a route violation, 20 pass: worst +350.1 ps setup (`lbg_solver_decode`) and +16.3 ps hold (`lbg_solver_issue`, laid out with the flow's 15 ps hold margin at a flop that drives a macro pin); `lbg_beam_store` misses hold at the fast corner by 4.7 ps at one flop-to-macro endpoint (a listed miss); `lbg_adapt_ctrl`, `lbg_adapt_ctrl_regs`, `lbg_beam_switcher` and `lbg_solver_issue` on commit 71edc5a and `lbg_lut_compiler` and `lbg_beam_store` on commit bf012d3, before later changes to the control and the compiler that have not been laid out; 11 units not yet laid out | `make pnr-<unit>` for `lbg_regs`, `lbg_hb_interp`, `lbg_adapt_regs`, `lbg_adapt_ctrl`, `lbg_magnitude`, `lbg_recip`, `lbg_gmp_branch`, `lbg_align_mac`, `lbg_align_select`, `lbg_align_gain`, `lbg_solver_conv`, `lbg_solver_decode`, `lbg_solver_seq`, `lbg_adapt_ctrl_regs`, `lbg_adapt_store_arb`, `lbg_fp32_fma`, `lbg_solver_issue`, `lbg_beam_switcher`, `lbg_lut_compiler`, `lbg_beam_store` and `lbg_cfr_cpg` (the last laid out under the earlier constraints, timed under the present ones); `make pnr-table` |
+| routed units of the small build under the present constraints (port delays with early and late edges, clock uncertainty, driving cell, load), worst setup and hold slack over both corners, route violations | 0 or more, none | not run | 13 units routed and passing, none with a route violation: worst +322.2 ps setup (`lbg_solver_decode`) and +9.5 ps hold (`lbg_adapt_store_arb`); `lbg_capture` misses hold by 780.1 ps after its clock tree in its second layout (a listed miss); 9 units routed only under the earlier constraints, which checked no port hold, `lbg_beam_store` among them with a 4.7 ps hold miss at the fast corner; 10 units never laid out | `make pnr-<unit>` for `lbg_regs`, `lbg_magnitude`, `lbg_recip`, `lbg_gmp_branch`, `lbg_chain_credit`, `lbg_align_mac`, `lbg_fp32_fma`, `lbg_solver_conv`, `lbg_solver_decode`, `lbg_solver_seq`, `lbg_adapt_ctrl`, `lbg_adapt_ctrl_regs` and `lbg_adapt_store_arb`; `make pnr-table` |
 | synthesized netlist from X in Icarus, every tvalid, tready, pready, pslverr and irq known after reset | every control output known | not applicable | passes on the small build's `lbg_top` (2,060,666 cells, 68 clocks from reset, 3 minutes) on commit 71edc5a, before the last two changes to the adaptation control, and on the netlists of `lbg_regs` (3,918 cells, 200 random APB transfers) and `lbg_chain` (403,823 cells) | `make netlist-x`, `make netlist-x NETLIST_TOP=lbg_regs`, `make netlist-x NETLIST_TOP=lbg_chain` |
 | synthesized netlist, one top-level case with beam switches (`tx_off_edges`) | passes | not applicable | passes on the small build's `lbg_top`: 13,892 clocks, all 4,000 DAC beats and the chain counters equal to the model's (1 h 25 min in Icarus, 5.4 GB), on the netlist of commit e694e5b, before the present error low-pass and adaptation control; not run on the netlist of 71edc5a | `make netlist-test` |
 
@@ -132,15 +132,17 @@ registers in ten register-file macros) and `lbg_fp32_fma`. `lbg_quality`, which 
 is laid out with 2 of its 32 filter coefficients (`Taps = 2`), and `lbg_obs_model` (120,065
 cells) through its equalizer, error stage, error low-pass and output stage
 (`lbg_obs_equalizer`, `lbg_obs_error`, `lbg_obs_lowpass` and `lbg_obs_output`, 14,836 to 48,126
-cells). So far `lbg_regs`, `lbg_hb_interp`, `lbg_magnitude`, `lbg_recip`, `lbg_gmp_branch`,
-`lbg_align_mac`, `lbg_align_select`, `lbg_align_gain`, `lbg_solver_conv`, `lbg_solver_decode`,
-`lbg_solver_seq`, `lbg_adapt_regs`, `lbg_adapt_ctrl`, `lbg_adapt_ctrl_regs`, `lbg_adapt_store_arb`,
-`lbg_beam_switcher`, `lbg_lut_compiler` and `lbg_fp32_fma` have been routed under the present constraints and pass,
-`lbg_beam_store` is routed and misses hold at the fast corner by 4.7 ps at one endpoint, `lbg_cfr_cpg` passes
-when its earlier layout is timed under them, `lbg_solver_issue` passes with the flow's 15 ps
-hold margin, which it needs at a flop that drives a macro pin, and the other units have no
-layout on the present RTL yet (`doc/known_issues.rst`). `doc/synthesis.rst` gives the flow, the
-constraints and every figure.
+cells). Under the present constraints, whose port delays have an early edge at the clock edge beside
+the late budget, `lbg_regs`, `lbg_magnitude`, `lbg_recip`, `lbg_gmp_branch`, `lbg_chain_credit`,
+`lbg_align_mac`, `lbg_fp32_fma`, `lbg_solver_conv`, `lbg_solver_decode`, `lbg_solver_seq`,
+`lbg_adapt_ctrl`, `lbg_adapt_ctrl_regs` and `lbg_adapt_store_arb` have been routed and pass at both
+corners. `lbg_hb_interp`, `lbg_align_select`, `lbg_align_gain`, `lbg_adapt_regs`,
+`lbg_solver_issue`, `lbg_beam_switcher`, `lbg_lut_compiler`, `lbg_beam_store` and `lbg_cfr_cpg` were
+routed under the earlier constraints, which checked no hold path from or to a port, and have not
+been laid out again (`lbg_beam_store` misses hold at the fast corner by 4.7 ps at one endpoint
+there). `lbg_capture` has no finished layout after two attempts, and the other units have never been
+laid out (`doc/known_issues.rst`). `doc/synthesis.rst` gives the flow, the constraints and every
+figure.
 
 ## Running
 
