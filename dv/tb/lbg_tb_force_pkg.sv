@@ -24,7 +24,8 @@ package lbg_tb_force_pkg;
   bit holding[NumChains];
 
   // Events at unit ports of the adaptation engine and the beam stores that a timed write or a
-  // check is placed against, with the falling edges counted as clocks and the clock and count of each event
+  // check is placed against, with the falling edges counted as clocks and the clock and count
+  // of each event
   typedef enum int unsigned {
     EventQualityLast,
     EventQuality,
