@@ -138,56 +138,41 @@ tests as known failures without failing the run.
        elaboration and on some ``return`` lines, so its line figures are pessimistic.
    * - CI run time on two cores
      - over its aim
-     - The requirements aim CI at half an hour. A clean ``.ci/run`` of commit bf012d3 (308
-       tests) on two cores (``taskset -c 0,1``, a clean clone, an empty HOME, the other four
-       cores busy with layouts and test runs) passed in 6,561 s (109 minutes), with ``make
-       test`` at 5,033 s (84 minutes, 9,889 s of processor time, its builds done after 31
-       minutes). That is within CI's limit of 120 minutes but over the 100 that we keep as a
-       bound. The large build's closed-loop smoke run (409 s of processor time) and its 28
-       longest loop cases (about 1,650 s), each with a twin of the same case in the small
-       build, therefore run in ``make test-long`` outside CI, and the test plan names them. On
-       two cores again, a clean clone of commit a2fd1bb (289 tests) took 3,257 s from the start
-       of ``.ci/run`` to the end of ``make test`` (3,225 s, 6,391 s of processor time), where
-       ``top_small_loop_trial_port`` failed on its check of ``RES_STATUS.BUSY``. That check has
-       since been narrowed and the case passes. ``make elab``, the coverage merge, ``make
-       formal`` and ``make mutants`` then took 144, 13, 220 and 1,170 s on the same two cores,
-       about 80 minutes in all, timed in two parts rather than as one run. That mutant run left
-       row 10 surviving and row 32's proof failing after two control changes of the same tree.
-       The control's clear of the accumulator at the end of a killed job was taken back, after
-       which row 10 is killed again, and row 32's proof now keeps the adaptation register bank
-       and passes (``python3 dv/mutants.py --prove 32``). The whole of ``.ci/run`` has not been
-       timed on two cores on the present tree. A clean ``.ci/run`` of commit bda1ea8 (302
-       tests) passed in 35 minutes on the eight cores of the shared machine beside five
-       layouts, with 160 minutes of processor time. The cases added since a2fd1bb take about 2
-       minutes of processor time in all.
+     - The requirements aim CI at half an hour. A clean ``.ci/run`` of commit 64855d6 (302
+       tests) on two cores (``taskset -c 6,7``, a clean clone, an empty HOME, layouts on the
+       other six cores of the shared machine) passed in 4,565 s (76 minutes), of which ``make
+       lint`` and ``make test`` took 51 minutes. That is within CI's limit of 120 minutes and
+       under the 100 that we keep as a bound, but over the aim. To keep it there, the large
+       build's closed-loop smoke run and its 28 longest loop cases, each with a twin of the same
+       case in the small build, run in ``make test-long`` outside CI, and the test plan names
+       them.
    * - layout
      - partly run
-     - ``make pnr`` lays out the units of ``PNR_UNITS`` one by one (``doc/synthesis.rst``
-       gives the list and which large units go through their leaves or at a reduced size).
-       Under the present constraints, whose input and output delays have an early edge at
-       the clock edge beside the late budget of 20 % of the period, a clock uncertainty, a
-       driving cell and an output load, ``lbg_regs``, ``lbg_magnitude``, ``lbg_recip``,
-       ``lbg_gmp_branch``, ``lbg_chain_credit``, ``lbg_align_mac``, ``lbg_fp32_fma``,
-       ``lbg_solver_conv``, ``lbg_solver_decode``, ``lbg_solver_seq``, ``lbg_adapt_ctrl``,
-       ``lbg_adapt_ctrl_regs`` and ``lbg_adapt_store_arb`` have been routed and pass at both
-       corners. Every other unit has no layout under the present constraints.
-       ``lbg_hb_interp``, ``lbg_align_select``, ``lbg_align_gain``, ``lbg_adapt_regs``,
-       ``lbg_solver_issue``, ``lbg_beam_switcher``, ``lbg_lut_compiler`` and
-       ``lbg_beam_store`` were routed under the earlier constraints, which used one port
-       delay for both edges and so checked no hold path from or to a port, and
-       ``lbg_cfr_cpg`` was routed under still earlier ones and timed under those. Their
-       figures stand as they were measured, and they are not signed off under the present
-       constraints. Layouts of ``lbg_beam_switcher`` and ``lbg_cfr_cpg`` under the present
-       constraints were stopped in detailed routing, unfinished. ``lbg_lut_compiler`` was
-       laid out from commit bf012d3, before its saturation compare and its done after an
-       abort changed. ``lbg_obs_lowpass``, ``lbg_neq_mac``, ``lbg_adapt_reader``,
-       ``lbg_quality``, ``lbg_farrow``, ``lbg_cfr_detect``, ``lbg_neq_basis`` (to be laid
-       out with 2 of its 8 branches, 25,855 cells) and the observation model's leaves
-       ``lbg_obs_equalizer``, ``lbg_obs_error`` and ``lbg_obs_output`` (38,515, 19,981 and
-       14,836 cells in ``make synth BUILD=small``) have never been laid out, because a unit
-       of 12,000 to 28,000 cells takes one to two hours of detailed routing and up to 10 GB
-       on the shared machine. Neither build has been laid out whole, because both are far
-       past the size the flow routes in reasonable time.
+     - ``make pnr`` lays out the units of ``PNR_UNITS`` one by one (``doc/synthesis.rst`` gives
+       the list and which large units go through their leaves or at a reduced size). Under the
+       present constraints, whose input and output delays have an early edge at the clock edge
+       beside the late budget of 20 % of the period, a clock uncertainty, a driving cell and an
+       output load, 19 units have been routed and pass at both corners: ``lbg_regs``,
+       ``lbg_hb_interp``, ``lbg_cfr_cpg``, ``lbg_magnitude``, ``lbg_recip``, ``lbg_gmp_branch``,
+       ``lbg_beam_switcher``, ``lbg_chain_credit``, ``lbg_align_mac``, ``lbg_align_gain``,
+       ``lbg_align_select``, ``lbg_fp32_fma``, ``lbg_solver_conv``, ``lbg_solver_decode``,
+       ``lbg_solver_seq``, ``lbg_adapt_ctrl``, ``lbg_adapt_ctrl_regs``, ``lbg_adapt_regs`` and
+       ``lbg_adapt_store_arb``. ``lbg_lut_compiler``, ``lbg_beam_store`` and
+       ``lbg_solver_issue`` have been taken to their global route under them but not routed in
+       detail, because a detailed route of each needed about 7 to 11 GB and 1.3 to 1.8 hours in
+       its earlier layout, and the machine's 23 GB holds two or three such routes at a time
+       beside the other layouts. Their only routed layouts are under the earlier constraints,
+       which used one port delay for both edges and so checked no hold path from or to a port.
+       Those figures stand as they were measured, and these three units are not signed off under
+       the present constraints. The compiler's routed layout is of commit bf012d3, before its
+       saturation compare and its done after an abort changed. ``lbg_obs_lowpass``,
+       ``lbg_neq_mac``, ``lbg_adapt_reader``, ``lbg_quality``, ``lbg_farrow``,
+       ``lbg_cfr_detect``, ``lbg_neq_basis`` (to be laid out with 2 of its 8 branches, 25,855
+       cells) and the observation model's leaves ``lbg_obs_equalizer``, ``lbg_obs_error`` and
+       ``lbg_obs_output`` (38,515, 19,981 and 14,836 cells in ``make synth BUILD=small``) have
+       never been laid out, because a unit of 12,000 to 28,000 cells takes one to two hours of
+       detailed routing and up to 10 GB on the shared machine. Neither build has been laid out
+       whole, because both are far past the size the flow routes in reasonable time.
    * - ``lbg_capture`` layout
      - missed target
      - ``make pnr-lbg_capture`` (28,969 cells and 24 buffer macros) has no finished layout.
@@ -210,10 +195,13 @@ tests as known failures without failing the run.
        flops see the clock later through the unit's own tree, and a neighbour's flop that
        drives the input in the block would sit on the same tree. The hold repair therefore
        delays nearly every input by about the tree's insertion delay: it added 2,775 buffers to
-       the 2,359 cells of ``lbg_adapt_store_arb`` and 1,321 to the 3,918 of ``lbg_regs``, and
-       in ``lbg_capture``, whose tree is several hundred picoseconds deep, it could not close
-       (see its row). The buffers cost area and some setup slack on input paths, which a
-       layout of the block with its whole clock tree would not need.
+       the 2,359 cells of ``lbg_adapt_store_arb``, 4,713 to the 12,344 of
+       ``lbg_beam_switcher``, 1,321 to the 3,918 of ``lbg_regs`` and, up to its global route,
+       9,927 to the 9,955 of ``lbg_beam_store``, and in ``lbg_capture``, whose tree is several
+       hundred picoseconds deep, it could not close (see its row). The buffers cost area and
+       setup slack on input paths: the worst setup path of ``lbg_adapt_regs`` (+321.2 ps at
+       the slow corner) runs from its window request port through 30 hold buffers and 9 other
+       cells. A layout of the block with its whole clock tree would not need them.
    * - ``lbg_beam_store`` hold at the fast corner
      - missed target
      - ``make pnr-lbg_beam_store`` (commit bf012d3, under the earlier constraints, 12,668 cells

@@ -363,6 +363,26 @@ Layouts under the present constraints
      - 0
      - 53 min
      - passed
+   * - ``make pnr-lbg_hb_interp``
+     - ``lbg_hb_interp``
+     - 26,996
+     - +589.7
+     - +78.7
+     - +1,146.9
+     - +30.8
+     - 0
+     - 1 h 26 min
+     - passed
+   * - ``make pnr-lbg_cfr_cpg``
+     - ``lbg_cfr_cpg``
+     - 10,775 and 1 macro
+     - +377.3
+     - +64.4
+     - +1,237.5
+     - +22.7
+     - 0
+     - 46 min
+     - passed
    * - ``make pnr-lbg_magnitude``
      - ``lbg_magnitude``
      - 7,296
@@ -393,6 +413,16 @@ Layouts under the present constraints
      - 0
      - 45 min
      - passed
+   * - ``make pnr-lbg_beam_switcher``
+     - ``lbg_beam_switcher``
+     - 17,779
+     - +455.7
+     - +58.2
+     - +911.9
+     - +20.7
+     - 0
+     - 48 min
+     - passed
    * - ``make pnr-lbg_chain_credit``
      - ``lbg_chain_credit``
      - 1,422 and 2 macros
@@ -412,6 +442,26 @@ Layouts under the present constraints
      - +34.4
      - 0
      - 43 min
+     - passed
+   * - ``make pnr-lbg_align_gain``
+     - ``lbg_align_gain``
+     - 17,760
+     - +491.1
+     - +50.2
+     - +1,273.0
+     - +20.1
+     - 0
+     - 1 h 1 min
+     - passed
+   * - ``make pnr-lbg_align_select``
+     - ``lbg_align_select``
+     - 13,704
+     - +338.0
+     - +54.2
+     - +1,238.2
+     - +17.9
+     - 0
+     - 48 min
      - passed
    * - ``make pnr-lbg_fp32_fma``
      - ``lbg_fp32_fma``
@@ -473,6 +523,16 @@ Layouts under the present constraints
      - 0
      - 41 min
      - passed
+   * - ``make pnr-lbg_adapt_regs``
+     - ``lbg_adapt_regs``
+     - 20,769
+     - +321.2
+     - +83.5
+     - +1,040.6
+     - +31.9
+     - 0
+     - 1 h 30 min
+     - passed
    * - ``make pnr-lbg_adapt_store_arb``
      - ``lbg_adapt_store_arb``
      - 5,138
@@ -485,28 +545,54 @@ Layouts under the present constraints
      - passed
 
 ``syn/pnr_table.py`` writes the layout tables from the run folders (``make pnr-table``). Its
-flow time adds up the wall time of the flow's steps from their logs, without the final timing
-by ``syn/sta.tcl``. The rows above are runs of ``make pnr-<unit> NUM_CORES=2`` on the present
-RTL and the constraints of this document, five to seven at a time on the shared 8-core machine
-beside test runs, so their flow times were taken under load. No unit in the table has an
-unrouted net or a router violation, and no endpoint fails at either corner.
+flow time adds up the wall time of the flow's steps from their logs, without the final timing by
+``syn/sta.tcl``. The rows above were made with the flow calls of ``make pnr-<unit> NUM_CORES=2``
+on the present RTL and the constraints of this document, two to seven layouts at a time on the
+shared 8-core machine beside test runs, so their flow times were taken under load. Most ran as
+``make pnr-<unit>``. ``lbg_align_select`` and ``lbg_align_gain`` ran the same flow calls in two
+parts, to the global route and then on. ``lbg_beam_switcher``, ``lbg_adapt_regs`` and
+``lbg_cfr_cpg`` went on from the global route of a run of ``make pnr-<unit>`` that had been
+stopped in detailed routing. Their flow time adds the steps of the first run up to its global
+route and those of the second, and not the time of the stopped route. The largest process of a
+run peaked at 1.2 GB (``lbg_solver_decode``) to 9.1 GB (``lbg_hb_interp``). No unit in the table
+has an unrouted net or a router violation, and no endpoint fails at either corner.
+
+In the units with a multiplier the worst setup path at the slow corner is a multiplier stage:
+the gain products of ``lbg_gmp_branch`` (``x_s28`` to ``product_s29``, 30 cells deep) and of
+``lbg_align_gain`` (``factor_a0_q`` to ``product_0_q``, 27 cells deep), the correlation products
+of ``lbg_align_mac`` (``b_i_s1`` to ``product_ii_s2``, 30 cells deep), the squares of
+``lbg_align_select`` (``im_s2`` to ``square_im_s3``, 28 cells deep), of ``lbg_magnitude``
+(``in_data_q1`` to ``square_q_q2``, 25 cells deep) and of the seed in ``lbg_recip`` (``seed_q5``
+to ``square_q6``, 28 cells deep), the 12x12 partial products of the FMA's sum
+(``mant_a_high_q3`` to ``part_hl_q4``, 22 cells deep) and the pulse products of ``lbg_cfr_cpg``
+(``pulse_q32`` to ``product_ii_q33``, 29 cells deep). In ``lbg_hb_interp`` it is the first adder
+level of the filter (``pre_q`` to ``high_tree``, 22 cells deep), in ``lbg_solver_seq`` the phase
+decode into the column counter (16 cells deep) and in ``lbg_solver_conv`` a flop that drives an
+output port. In the other units it starts at an input port: ``paddr`` into the window address of
+``lbg_regs`` (21 cells deep), ``cfr_act_valid`` into the upper half of the sample counter of
+``lbg_beam_switcher`` (25 cells deep), the window request into a counter of
+``lbg_adapt_ctrl_regs`` (16 cells deep) and into the step register of ``lbg_adapt_regs`` (39
+cells deep, 30 of them hold buffers, at +321.2 ps the least setup slack of the table), and the
+settings port of ``lbg_adapt_ctrl`` into the engine's take gate, an output (23 cells deep). In
+``lbg_chain_credit`` (the chain enable into ``s_axis_tx_tready``, 7 cells deep) and
+``lbg_adapt_store_arb`` (``ctrl_arb_op`` into ``arb_ctrl_taken``, 8 cells deep) it runs from an
+input to an output under both port budgets, and so it does in ``lbg_solver_decode``, which has
+no flop of its own: from its column input to its stream output through 15 cells (+322.2 ps).
 
 The early edges of the ports set the hold repair of these units. An input that reaches a flop
 through fewer cells than the clock tree's insertion delay needs delay buffers, and the table
-below gives the buffers that the repair added after the clock tree and after global routing.
-In ``lbg_adapt_store_arb``, whose wide request and answer ports pass through a few cells, they
-outnumber the unit's own cells, and its worst hold path at the fast corner (+9.5 ps) runs from
-the input ``store_arb_rsp[75]`` through one cell to the output ``arb_compiler_rsp[75]``.
-``lbg_solver_decode`` has no flop, so it needs none. In ``lbg_chain_credit`` the worst hold
-path at the fast corner (+10.2 ps) runs from a FIFO address flop straight into the write
-address of its register-file macro, and in ``lbg_regs`` and ``lbg_adapt_ctrl`` (+21.3 and
-+22.2 ps) between two flops through one cell. The worst setup paths at the slow corner keep
-the shapes of the earlier layouts below, except that several now start at an input port:
-``paddr`` into the window address of ``lbg_regs`` (21 cells deep), the window request into a
-counter of ``lbg_adapt_ctrl_regs`` (16 cells deep) and the settings port of ``lbg_adapt_ctrl``
-into the engine's take gate, an output (23 cells deep, +363.1 ps). The worst setup slack of the
-table, +322.2 ps in ``lbg_solver_decode``, runs from its column input to its stream output
-through 15 cells under both port budgets.
+below gives the buffers that the repair added after the clock tree and after global routing. In
+``lbg_adapt_store_arb``, whose wide request and answer ports pass through a few cells, they
+outnumber the unit's own cells, and in ``lbg_beam_switcher`` they add 4,713 to its 12,344.
+``lbg_solver_decode`` has no flop, so it needs none. The worst hold path at the fast corner,
++9.5 ps in ``lbg_adapt_store_arb``, runs from the input ``store_arb_rsp[75]`` through one cell
+to the output ``arb_compiler_rsp[75]``. In ``lbg_chain_credit`` (+10.2 ps) it runs from a FIFO
+address flop straight into the write address of its register-file macro, in
+``lbg_adapt_ctrl_regs``, ``lbg_align_mac``, ``lbg_magnitude`` and ``lbg_recip`` from an input
+through 8 to 11 cells, most of them the repair's buffers, in ``lbg_solver_seq`` from an input
+through an input buffer and five gates, in ``lbg_solver_decode`` from an input to an output
+through 4 cells, and in the other units between two flops through at most two cells. The reset
+tree, timed from the port, is part of these checks.
 
 .. list-table:: Hold buffers of the layouts under the present constraints
    :header-rows: 1
@@ -517,6 +603,12 @@ through 15 cells under both port budgets.
    * - ``lbg_regs``
      - 3,918
      - 1,321
+   * - ``lbg_hb_interp``
+     - 28,190
+     - 598
+   * - ``lbg_cfr_cpg``
+     - 8,890
+     - 1,934
    * - ``lbg_magnitude``
      - 7,216
      - 264
@@ -526,12 +618,21 @@ through 15 cells under both port budgets.
    * - ``lbg_gmp_branch``
      - 10,535
      - 1,923
+   * - ``lbg_beam_switcher``
+     - 12,344
+     - 4,713
    * - ``lbg_chain_credit``
      - 1,002
      - 354
    * - ``lbg_align_mac``
      - 10,377
      - 641
+   * - ``lbg_align_gain``
+     - 16,599
+     - 1,760
+   * - ``lbg_align_select``
+     - 11,469
+     - 1,342
    * - ``lbg_fp32_fma``
      - 13,330
      - 1,288
@@ -550,6 +651,9 @@ through 15 cells under both port budgets.
    * - ``lbg_adapt_ctrl_regs``
      - 2,912
      - 1,120
+   * - ``lbg_adapt_regs``
+     - 17,696
+     - 2,702
    * - ``lbg_adapt_store_arb``
      - 2,359
      - 2,775
@@ -560,7 +664,7 @@ Layouts under the earlier constraints
 The earlier constraints put one delay of 407 ps on both edges of every port and had no clock
 uncertainty, driving cell or output load. A hold check from or to a port therefore passed by
 about 407 ps whatever the logic, and the removal of a unit's ``rst_n`` could not fail. The units
-of the table below were laid out under them and have not been laid out again, so they are not
+of the table below were routed under them and have not been routed again, so they are not
 signed off under the present constraints.
 
 .. list-table:: Layout under the earlier constraints, routed and extracted
@@ -576,56 +680,6 @@ signed off under the present constraints.
      - Route violations
      - Flow time
      - Status
-   * - ``make pnr-lbg_align_select``
-     - ``lbg_align_select``
-     - 12,366
-     - +366.1
-     - +64.1
-     - +1,264.1
-     - +27.8
-     - 0
-     - 1 h 38 min
-     - passed
-   * - ``make pnr-lbg_align_gain``
-     - ``lbg_align_gain``
-     - 15,998
-     - +524.1
-     - +62.7
-     - +1,337.7
-     - +31.1
-     - 0
-     - 1 h 59 min
-     - passed
-   * - ``make pnr-lbg_hb_interp``
-     - ``lbg_hb_interp``
-     - 26,389
-     - +609.8
-     - +84.0
-     - +1,283.8
-     - +35.5
-     - 0
-     - 1 h 25 min
-     - passed
-   * - ``make pnr-lbg_adapt_regs``
-     - ``lbg_adapt_regs``
-     - 18,075
-     - +788.9
-     - +93.3
-     - +1,232.2
-     - +40.5
-     - 0
-     - 1 h 19 min
-     - passed
-   * - ``make pnr-lbg_beam_switcher``
-     - ``lbg_beam_switcher``
-     - 13,056
-     - +745.7
-     - +67.6
-     - +1,085.1
-     - +31.0
-     - 0
-     - 1 h 11 min
-     - passed
    * - ``make pnr-lbg_solver_issue``
      - ``lbg_solver_issue``
      - 20,385 and 10 macros
@@ -656,28 +710,25 @@ signed off under the present constraints.
      - 0
      - 3 h 24 min
      - failed
-   * - ``make pnr-lbg_cfr_cpg``
-     - ``lbg_cfr_cpg``
-     - 8,838 and 1 macro
-     - +423.5
-     - +69.6
-     - +1,272.0
-     - +23.0
-     - 0
-     - not recorded
-     - passed
 
 The rows of this table are runs of ``make pnr-<unit> NUM_CORES=2`` (3 for the resumed route of
-``lbg_solver_issue``), up to four at a time on the shared machine, so most of their times were
-taken under load. ``lbg_hb_interp`` and ``lbg_adapt_regs`` ran on two cores of their own beside
-two syntheses, a closed-loop simulation and CI on the other six. ``lbg_beam_switcher`` and
-``lbg_solver_issue`` were laid out with the hold margin from commit 71edc5a. The rows of
-``lbg_cfr_cpg`` come from earlier runs whose step logs were not kept, so their flow time is not
-recorded. Each took between 1.5 and 2 hours. Most of each run is detailed routing, and the
-largest process of a run peaked at up to 9.2 GB (``lbg_hb_interp``), and at about 11 GB for
+``lbg_solver_issue``) beside other layouts and test runs, so their times were taken under
+load. ``lbg_solver_issue`` was laid out with the hold margin from commit 71edc5a. Most of each
+run is detailed routing, and the largest process of a run peaked at about 11 GB for
 ``lbg_solver_issue``. No unit in the table has an unrouted net or a router violation, and every
 endpoint meets its check at both corners but one hold endpoint of ``lbg_beam_store`` at the fast
 corner.
+
+Under the present constraints ``lbg_solver_issue``, ``lbg_lut_compiler`` and ``lbg_beam_store``
+have been taken to their global route but not routed in detail, because a detailed route of each
+needed about 7 to 11 GB and 1.3 to 1.8 hours in the layouts of the table, and the shared
+machine, with 23 GB, holds two or three such routes at a time beside the other layouts. After
+its clock tree the hold repair added 5,687 buffers to the 17,974 cells after synthesis of
+``lbg_lut_compiler`` and 9,893 to the 9,955 of ``lbg_beam_store`` (and 34 more after its global
+route). In ``lbg_solver_issue`` (17,706 cells after synthesis, its ten macros included) the
+repair after the clock tree stopped with -332.7 ps left at a read address of a register-file
+macro, reporting no buffer count, and the repair after the global route added 588 buffers and
+met its 15 ps margin.
 
 ``lbg_lut_compiler`` and ``lbg_beam_store`` were laid out from commit bf012d3 with
 ``NUM_CORES=2``, beside two other layouts, test runs and a CI run on two cores of their own.
@@ -690,34 +741,6 @@ the write data of a slot RAM macro through 5 cells, with the flow's 15 ps hold m
 It is the kind of flop-to-macro path that ``lbg_solver_issue`` needed the margin for. This was
 the store's second layout (the first ran out of memory), so it stands as a miss with this
 figure in ``doc/known_issues.rst``.
-
-The ``lbg_cfr_cpg`` layout was made under still earlier constraints, which put a false path
-on ``rst_n`` and no input delay, and its routed design was then timed again with
-``syn/sta.tcl`` under the constraints of this table. Its figures above are from that second
-timing.
-
-Under the earlier constraints, in the units with a multiplier the worst setup path at the
-slow corner is a multiplier stage:
-the gain products of ``lbg_gmp_branch`` (``gain_s28`` to ``product_s29``, 30 cells deep), the
-correlation products of ``lbg_align_mac`` (``b_i_s1`` to ``product_ii_s2``, 30 cells deep),
-the gain products of ``lbg_align_gain`` (``factor_a0_q`` to ``product_0_q``, 27 cells deep),
-the squares of ``lbg_magnitude`` (``in_data_q1`` to ``square_q_q2``, 25 cells deep) and of
-the seed in ``lbg_recip`` (``seed_q5`` to ``square_q6``, 28 cells deep), the
-12x12 partial products of ``lbg_fp32_fma_sum`` (22 cells deep) and the pulse products of the
-CPG (30 cells deep). In ``lbg_regs`` it is the read multiplexer into ``prdata`` (10 cells
-deep), in ``lbg_hb_interp`` the first adder level of the filter (``pre_q`` to ``high_tree``, 22
-cells deep) in ``lbg_adapt_regs`` the window request port into the weight table's flops
-(14 cells deep) and in ``lbg_adapt_ctrl`` the beam of the job into the engine's
-take gate, an output port (15 cells deep). In ``lbg_solver_conv`` it is a flop driving an output port, and in
-``lbg_adapt_store_arb`` the path from the input ``ctrl_arb_op`` through 4 cells to the output
-``arb_ctrl_taken``, which carries both port budgets. In ``lbg_solver_seq`` it is the phase decode into
-the column counter (16 cells deep), in ``lbg_adapt_ctrl_regs`` the window request port to
-the reference read request, an output port (7 cells deep), and in ``lbg_beam_switcher`` the
-input ``cfr_act_valid`` into the upper half of the sample counter (15 cells deep). ``lbg_solver_decode`` has no flop of its own, so its
-worst setup path runs from the column input port to the stream output port through 16 cells,
-under both port budgets. The worst hold paths run between two
-flops with at most two cells between them, except in the CPG, where it runs from a flop into
-the pulse macro's read enable. The reset tree, timed from the port, is part of these checks.
 
 ``lbg_solver_issue`` (17,701 cells and ten ``fakeregfile_128x64`` macros before placement)
 was laid out with the hold margin, and passes. Its worst hold path at the fast corner, +16.3
@@ -745,7 +768,7 @@ The following units of ``PNR_UNITS`` have no layout at all.
 - ``lbg_obs_lowpass``, ``lbg_neq_mac``, ``lbg_adapt_reader``, ``lbg_quality``
   (``Taps = 2``), ``lbg_farrow`` and ``lbg_cfr_detect`` have no finished layout. A unit of
   12,000 to 28,000 cells takes one to two hours of detailed routing on the shared machine and
-  up to 10 GB, and the machine routes two of them at a time beside other work. A run of
+  up to 10 GB, and the machine routes two or three of them at a time beside other work. A run of
   ``lbg_farrow`` stopped in synthesis, because its phase table was above the flow's memory
   limit of the time, which has since been raised, and a second run was stopped in its first
   router pass to leave memory to a testbench build. An earlier layout of

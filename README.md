@@ -111,38 +111,39 @@ list.
 | the same, reference model with the engine's formats bit for bit on the testbench plant, N = 8,064, four captures an iteration, trials judged per port over four captures, every set measured on the same eight streams of 76,800 samples, beam 0 (untapered) and beam 1 (tapered) | -35 dB, -40 dBc | -42.3 dB, -41.2 dBc; -48.0 dB, -44.6 dBc | -42.2 dB, -40.1 dBc; -47.8 dB, -43.2 dBc | `make closed-loop-model`, on commit 05af6d4 (error low-pass on the raw error) |
 | worst setup slack at 491.52 MHz, slow corner, before placement, under the earlier constraints (one port delay for both edges, no clock uncertainty) | 0 or more | +253.3 ps (4.45 M cells; 32 hold endpoints at flop-to-macro pins fail by up to 1.7 ps at the fast corner before the clock tree) | +259.3 ps (2.06 M cells, hold met) | `make synth` on commit e694e5b, before the present error low-pass and adaptation control; `make synth BUILD=small` on commit 71edc5a, before the last two changes to the adaptation control |
 | planted one-line RTL faults caught | 30, at most 2 waived | 28 of the 30 drawn rows killed, 2 waived; the 2 rows restored from the first table proved equivalent in both builds by a Yosys miter from a common all-zero state, not by eqy or mcy | the same run | `make mutants` |
-| routed units of the small build under the present constraints (port delays with early and late edges, clock uncertainty, driving cell, load), worst setup and hold slack over both corners, route violations | 0 or more, none | not run | 13 units routed and passing, none with a route violation: worst +322.2 ps setup (`lbg_solver_decode`) and +9.5 ps hold (`lbg_adapt_store_arb`); `lbg_capture` misses hold by 780.1 ps after its clock tree in its second layout (a listed miss); 9 units routed only under the earlier constraints, which checked no port hold, `lbg_beam_store` among them with a 4.7 ps hold miss at the fast corner; 10 units never laid out | `make pnr-<unit>` for `lbg_regs`, `lbg_magnitude`, `lbg_recip`, `lbg_gmp_branch`, `lbg_chain_credit`, `lbg_align_mac`, `lbg_fp32_fma`, `lbg_solver_conv`, `lbg_solver_decode`, `lbg_solver_seq`, `lbg_adapt_ctrl`, `lbg_adapt_ctrl_regs` and `lbg_adapt_store_arb`; `make pnr-table` |
+| routed units of the small build under the present constraints (port delays with early and late edges, clock uncertainty, driving cell, load), worst setup and hold slack over both corners, route violations | 0 or more, none | not run | 19 units routed and passing, none with a route violation: worst +321.2 ps setup (`lbg_adapt_regs`) and +9.5 ps hold (`lbg_adapt_store_arb`); `lbg_capture` misses hold by 780.1 ps after its clock tree in its second layout (a listed miss); `lbg_lut_compiler`, `lbg_beam_store` and `lbg_solver_issue` taken to their global route only, and routed only under the earlier constraints, which checked no port hold (`lbg_beam_store` with a 4.7 ps hold miss at the fast corner there); 10 units never laid out | `make pnr-<unit>` for `lbg_regs`, `lbg_hb_interp`, `lbg_cfr_cpg`, `lbg_magnitude`, `lbg_recip`, `lbg_gmp_branch`, `lbg_beam_switcher`, `lbg_chain_credit`, `lbg_align_mac`, `lbg_align_gain`, `lbg_align_select`, `lbg_fp32_fma`, `lbg_solver_conv`, `lbg_solver_decode`, `lbg_solver_seq`, `lbg_adapt_ctrl`, `lbg_adapt_ctrl_regs`, `lbg_adapt_regs` and `lbg_adapt_store_arb`; `make pnr-table` |
 | synthesized netlist from X in Icarus, every tvalid, tready, pready, pslverr and irq known after reset | every control output known | not applicable | passes on the small build's `lbg_top` (2,060,666 cells, 68 clocks from reset, 3 minutes) on commit 71edc5a, before the last two changes to the adaptation control, and on the netlists of `lbg_regs` (3,918 cells, 200 random APB transfers) and `lbg_chain` (403,823 cells) | `make netlist-x`, `make netlist-x NETLIST_TOP=lbg_regs`, `make netlist-x NETLIST_TOP=lbg_chain` |
 | synthesized netlist, one top-level case with beam switches (`tx_off_edges`) | passes | not applicable | passes on the small build's `lbg_top`: 13,892 clocks, all 4,000 DAC beats and the chain counters equal to the model's (1 h 25 min in Icarus, 5.4 GB), on the netlist of commit e694e5b, before the present error low-pass and adaptation control; not run on the netlist of 71edc5a | `make netlist-test` |
 
-The CFR figures come from the design's DAC output in simulation, on 15 OFDM symbols (large) and
-31 (small) of the team's own generated signals. The solver figure comes from the solver's unit
-testbench, whose coefficients match the softfloatpy model bit for bit, on random Hermitian
-matrices of regularized conditions 1 to 1e6. The closed-loop figures are measured on the
-testbench plant's far-field main lobe, not on the engine's own estimate. Both builds' syntheses
-contain every unit (see `doc/synthesis.rst`). Neither build has been laid out as a whole,
-because at 4.45 million cells (large) both are far past what the flow routes in reasonable time.
-`make pnr` therefore lays out the units of its `PNR_UNITS` variable one by one on the small
-build, from one config and one SDC. Units past about 60,000 cells go through their leaf modules:
-`lbg_align` through `lbg_align_mac` (one MAC of its correlator), `lbg_align_gain`,
-`lbg_align_select` and `lbg_farrow`, `lbg_neq_accum` through `lbg_neq_basis` (63,220 cells,
-laid out with 2 of its 8 branches, 25,855 cells) and one `lbg_neq_mac`, and `lbg_solver`
-(61,940 cells) through its leaves, among them `lbg_solver_issue` (17,701 cells, its vector
-registers in ten register-file macros) and `lbg_fp32_fma`. `lbg_quality`, which has no leaves,
-is laid out with 2 of its 32 filter coefficients (`Taps = 2`), and `lbg_obs_model` (120,065
-cells) through its equalizer, error stage, error low-pass and output stage
+The CFR figures come from the design's DAC output in simulation, on 15 OFDM symbols (large) and 31
+(small) of the team's own generated signals. The solver figure comes from the solver's unit
+testbench, whose coefficients match the softfloatpy model bit for bit, on random Hermitian matrices
+of regularized conditions 1 to 1e6. The closed-loop figures are measured on the testbench plant's
+far-field main lobe, not on the engine's own estimate. Both builds' syntheses contain every unit
+(see `doc/synthesis.rst`). Neither build has been laid out as a whole, because at 4.45 million cells
+(large) both are far past what the flow routes in reasonable time. `make pnr` therefore lays out the
+units of its `PNR_UNITS` variable one by one on the small build, from one config and one SDC. Units
+past about 60,000 cells go through their leaf modules: `lbg_align` through `lbg_align_mac` (one MAC
+of its correlator), `lbg_align_gain`, `lbg_align_select` and `lbg_farrow`, `lbg_neq_accum` through
+`lbg_neq_basis` (63,220 cells, laid out with 2 of its 8 branches, 25,855 cells) and one
+`lbg_neq_mac`, and `lbg_solver` (61,940 cells) through its leaves, among them `lbg_solver_issue`
+(17,701 cells, its vector registers in ten register-file macros) and `lbg_fp32_fma`. `lbg_quality`,
+which has no leaves, is laid out with 2 of its 32 filter coefficients (`Taps = 2`), and
+`lbg_obs_model` (120,065 cells) through its equalizer, error stage, error low-pass and output stage
 (`lbg_obs_equalizer`, `lbg_obs_error`, `lbg_obs_lowpass` and `lbg_obs_output`, 14,836 to 48,126
 cells). Under the present constraints, whose port delays have an early edge at the clock edge beside
-the late budget, `lbg_regs`, `lbg_magnitude`, `lbg_recip`, `lbg_gmp_branch`, `lbg_chain_credit`,
-`lbg_align_mac`, `lbg_fp32_fma`, `lbg_solver_conv`, `lbg_solver_decode`, `lbg_solver_seq`,
-`lbg_adapt_ctrl`, `lbg_adapt_ctrl_regs` and `lbg_adapt_store_arb` have been routed and pass at both
-corners. `lbg_hb_interp`, `lbg_align_select`, `lbg_align_gain`, `lbg_adapt_regs`,
-`lbg_solver_issue`, `lbg_beam_switcher`, `lbg_lut_compiler`, `lbg_beam_store` and `lbg_cfr_cpg` were
-routed under the earlier constraints, which checked no hold path from or to a port, and have not
-been laid out again (`lbg_beam_store` misses hold at the fast corner by 4.7 ps at one endpoint
-there). `lbg_capture` has no finished layout after two attempts, and the other units have never been
-laid out (`doc/known_issues.rst`). `doc/synthesis.rst` gives the flow, the constraints and every
-figure.
+the late budget, 19 units have been routed and pass at both corners: `lbg_regs`, `lbg_hb_interp`,
+`lbg_cfr_cpg`, `lbg_magnitude`, `lbg_recip`, `lbg_gmp_branch`, `lbg_beam_switcher`,
+`lbg_chain_credit`, `lbg_align_mac`, `lbg_align_gain`, `lbg_align_select`, `lbg_fp32_fma`,
+`lbg_solver_conv`, `lbg_solver_decode`, `lbg_solver_seq`, `lbg_adapt_ctrl`, `lbg_adapt_ctrl_regs`,
+`lbg_adapt_regs` and `lbg_adapt_store_arb`. `lbg_lut_compiler`, `lbg_beam_store` and
+`lbg_solver_issue` have been taken to their global route under them but not routed in detail (each
+needed 7 to 11 GB and 1.3 to 1.8 hours of detailed routing in its earlier layout, more than the
+machine left free beside the other layouts); they were routed only under the earlier constraints,
+which checked no hold path from or to a port (`lbg_beam_store` misses hold at the fast corner by 4.7
+ps at one endpoint there). `lbg_capture` has no finished layout after two attempts, and the other
+units have never been laid out (`doc/known_issues.rst`). `doc/synthesis.rst` gives the flow, the
+constraints and every figure.
 
 ## Running
 
@@ -153,21 +154,12 @@ make sim SIM_BUILD=small   # top-level testbench, then build/sim_small/Vlbg_tb +
 python3 dv/run_tests.py -k 'top_small_*'   # a subset of the tests
 ```
 
-A clean `.ci/run` of commit bf012d3 (308 tests) took 109 minutes on two cores (`taskset -c 0,1`,
-a clean clone, an empty HOME, the other four cores busy with layouts and test runs), of which
-`make test` took 84 minutes. That is within CI's limit of 120 minutes but over the 100 that we
-keep as a bound, so the large build's 28 longest loop cases and its closed-loop smoke run, each
-with a twin in the small build, now run in `make test-long`, outside CI (`doc/test_plan.rst`
-names them). On two cores again, a clean clone of commit a2fd1bb (289 tests) took 54 minutes
-from the start of `.ci/run` to the end of `make test` (53.75 of them in `make test`), where one
-loop case failed on its check of `RES_STATUS.BUSY`. That check has since been narrowed, the case
-then passed, and `make elab`, the coverage merge, `make formal` and `make mutants` took 25.8
-minutes more on the same two cores (`make mutants` 19.5 of them), about 80 minutes in all.
-These two parts were timed one after the other in the same clone, not as one run, and that
-mutant run found two rows that a later control change had broken (`doc/known_issues.rst`). A
-clean `.ci/run` of commit bda1ea8 (302 tests, the cases added since a2fd1bb about 2 minutes of
-processor time) passed in 35 minutes on the eight cores of the shared machine beside five
-layouts. It has not been timed on two cores.
+A clean `.ci/run` of commit 64855d6 (302 tests) passed in 76 minutes on two cores (`taskset -c
+6,7`, a clean clone, an empty HOME, layouts on the other six cores of the shared machine), of
+which `make lint` and `make test` took 51 minutes. That is within CI's limit of 120 minutes and
+under the 100 that we keep as a bound. The large build's 28 longest loop cases and its
+closed-loop smoke run, each with a twin in the small build, run in `make test-long`, outside CI
+(`doc/test_plan.rst` names them).
 
 `make lint` runs Verilator `-Wall` and slang on both builds, `make elab` reads both builds into
 Yosys and fails on a latch, a combinational loop, an undriven or a multiply driven net, and
