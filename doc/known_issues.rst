@@ -152,23 +152,22 @@ tests as known failures without failing the run.
        the list and which large units go through their leaves or at a reduced size). Under the
        present constraints, whose input and output delays have an early edge at the clock edge
        beside the late budget of 20 % of the period, a clock uncertainty, a driving cell and an
-       output load, 19 units have been routed and pass at both corners: ``lbg_regs``,
-       ``lbg_hb_interp``, ``lbg_cfr_cpg``, ``lbg_magnitude``, ``lbg_recip``, ``lbg_gmp_branch``,
-       ``lbg_beam_switcher``, ``lbg_chain_credit``, ``lbg_align_mac``, ``lbg_align_gain``,
-       ``lbg_align_select``, ``lbg_fp32_fma``, ``lbg_solver_conv``, ``lbg_solver_decode``,
-       ``lbg_solver_seq``, ``lbg_adapt_ctrl``, ``lbg_adapt_ctrl_regs``, ``lbg_adapt_regs`` and
-       ``lbg_adapt_store_arb``. ``lbg_lut_compiler``, ``lbg_beam_store`` and
-       ``lbg_solver_issue`` have been taken to their global route under them but not routed in
-       detail, because a detailed route of each needed about 7 to 11 GB and 1.3 to 1.8 hours in
-       its earlier layout, and the machine's 23 GB holds two or three such routes at a time
-       beside the other layouts. Their only routed layouts are under the earlier constraints,
-       which used one port delay for both edges and so checked no hold path from or to a port.
-       Those figures stand as they were measured, and these three units are not signed off under
-       the present constraints. The compiler's routed layout is of commit bf012d3, before its
-       saturation compare and its done after an abort changed. ``lbg_obs_lowpass``,
-       ``lbg_neq_mac``, ``lbg_adapt_reader``, ``lbg_quality``, ``lbg_farrow``,
-       ``lbg_cfr_detect``, ``lbg_neq_basis`` (to be laid out with 2 of its 8 branches, 25,855
-       cells) and the observation model's leaves ``lbg_obs_equalizer``, ``lbg_obs_error`` and
+       output load, 20 units have been routed and pass at both corners: ``lbg_regs``,
+       ``lbg_hb_interp``, ``lbg_cfr_cpg``, ``lbg_lut_compiler``, ``lbg_magnitude``,
+       ``lbg_recip``, ``lbg_gmp_branch``, ``lbg_beam_switcher``, ``lbg_chain_credit``,
+       ``lbg_align_mac``, ``lbg_align_gain``, ``lbg_align_select``, ``lbg_fp32_fma``,
+       ``lbg_solver_conv``, ``lbg_solver_decode``, ``lbg_solver_seq``, ``lbg_adapt_ctrl``,
+       ``lbg_adapt_ctrl_regs``, ``lbg_adapt_regs`` and ``lbg_adapt_store_arb``.
+       ``lbg_beam_store`` and ``lbg_solver_issue`` have been taken to their global route under
+       them but not routed in detail, because a detailed route of each needed about 10 to 11 GB
+       and 1.3 to 1.8 hours in its earlier layout, and the machine's 23 GB holds two or three
+       such routes at a time beside the other layouts. Their only routed layouts are under the
+       earlier constraints, which used one port delay for both edges and so checked no hold path
+       from or to a port. Those figures stand as they were measured, and these two units are not
+       signed off under the present constraints. ``lbg_obs_lowpass``, ``lbg_neq_mac``,
+       ``lbg_adapt_reader``, ``lbg_quality``, ``lbg_farrow``, ``lbg_cfr_detect``,
+       ``lbg_neq_basis`` (to be laid out with 2 of its 8 branches, 25,855 cells) and the
+       observation model's leaves ``lbg_obs_equalizer``, ``lbg_obs_error`` and
        ``lbg_obs_output`` (38,515, 19,981 and 14,836 cells in ``make synth BUILD=small``) have
        never been laid out, because a unit of 12,000 to 28,000 cells takes one to two hours of
        detailed routing and up to 10 GB on the shared machine. Neither build has been laid out

@@ -503,6 +503,16 @@ Layouts under the present constraints
      - 0
      - 30 min
      - passed
+   * - ``make pnr-lbg_lut_compiler``
+     - ``lbg_lut_compiler``
+     - 25,579
+     - +433.2
+     - +73.9
+     - +1,082.8
+     - +24.5
+     - 0
+     - 1 h 10 min
+     - passed
    * - ``make pnr-lbg_adapt_ctrl``
      - ``lbg_adapt_ctrl``
      - 14,042
@@ -550,12 +560,13 @@ flow time adds up the wall time of the flow's steps from their logs, without the
 on the present RTL and the constraints of this document, two to seven layouts at a time on the
 shared 8-core machine beside test runs, so their flow times were taken under load. Most ran as
 ``make pnr-<unit>``. ``lbg_align_select`` and ``lbg_align_gain`` ran the same flow calls in two
-parts, to the global route and then on. ``lbg_beam_switcher``, ``lbg_adapt_regs`` and
-``lbg_cfr_cpg`` went on from the global route of a run of ``make pnr-<unit>`` that had been
-stopped in detailed routing. Their flow time adds the steps of the first run up to its global
-route and those of the second, and not the time of the stopped route. The largest process of a
-run peaked at 1.2 GB (``lbg_solver_decode``) to 9.1 GB (``lbg_hb_interp``). No unit in the table
-has an unrouted net or a router violation, and no endpoint fails at either corner.
+parts, to the global route and then on, and so did ``lbg_lut_compiler``, whose second part ran
+with ``NUM_CORES=6``. ``lbg_beam_switcher``, ``lbg_adapt_regs`` and ``lbg_cfr_cpg`` went on from
+the global route of a run of ``make pnr-<unit>`` that had been stopped in detailed routing.
+Their flow time adds the steps of the first run up to its global route and those of the second,
+and not the time of the stopped route. The largest process of a run peaked at 1.2 GB
+(``lbg_solver_decode``) to 9.3 GB (``lbg_lut_compiler``). No unit in the table has an unrouted
+net or a router violation, and no endpoint fails at either corner.
 
 In the units with a multiplier the worst setup path at the slow corner is a multiplier stage:
 the gain products of ``lbg_gmp_branch`` (``x_s28`` to ``product_s29``, 30 cells deep) and of
@@ -566,18 +577,20 @@ of ``lbg_align_mac`` (``b_i_s1`` to ``product_ii_s2``, 30 cells deep), the squar
 to ``square_q6``, 28 cells deep), the 12x12 partial products of the FMA's sum
 (``mant_a_high_q3`` to ``part_hl_q4``, 22 cells deep) and the pulse products of ``lbg_cfr_cpg``
 (``pulse_q32`` to ``product_ii_q33``, 29 cells deep). In ``lbg_hb_interp`` it is the first adder
-level of the filter (``pre_q`` to ``high_tree``, 22 cells deep), in ``lbg_solver_seq`` the phase
-decode into the column counter (16 cells deep) and in ``lbg_solver_conv`` a flop that drives an
-output port. In the other units it starts at an input port: ``paddr`` into the window address of
-``lbg_regs`` (21 cells deep), ``cfr_act_valid`` into the upper half of the sample counter of
-``lbg_beam_switcher`` (25 cells deep), the window request into a counter of
-``lbg_adapt_ctrl_regs`` (16 cells deep) and into the step register of ``lbg_adapt_regs`` (39
-cells deep, 30 of them hold buffers, at +321.2 ps the least setup slack of the table), and the
-settings port of ``lbg_adapt_ctrl`` into the engine's take gate, an output (23 cells deep). In
-``lbg_chain_credit`` (the chain enable into ``s_axis_tx_tready``, 7 cells deep) and
-``lbg_adapt_store_arb`` (``ctrl_arb_op`` into ``arb_ctrl_taken``, 8 cells deep) it runs from an
-input to an output under both port budgets, and so it does in ``lbg_solver_decode``, which has
-no flop of its own: from its column input to its stream output through 15 cells (+322.2 ps).
+level of the filter (``pre_q`` to ``high_tree``, 22 cells deep), in ``lbg_lut_compiler`` the
+issue chain into the FMA request register (``issue_chain_q`` to ``compiler_fma_req``, 22 cells
+deep), in ``lbg_solver_seq`` the phase decode into the column counter (16 cells deep) and in
+``lbg_solver_conv`` a flop that drives an output port. In the other units it starts at an input
+port: ``paddr`` into the window address of ``lbg_regs`` (21 cells deep), ``cfr_act_valid`` into
+the upper half of the sample counter of ``lbg_beam_switcher`` (25 cells deep), the window
+request into a counter of ``lbg_adapt_ctrl_regs`` (16 cells deep) and into the step register of
+``lbg_adapt_regs`` (39 cells deep, 30 of them hold buffers, at +321.2 ps the least setup slack
+of the table), and the settings port of ``lbg_adapt_ctrl`` into the engine's take gate, an
+output (23 cells deep). In ``lbg_chain_credit`` (the chain enable into ``s_axis_tx_tready``, 7
+cells deep) and ``lbg_adapt_store_arb`` (``ctrl_arb_op`` into ``arb_ctrl_taken``, 8 cells deep)
+it runs from an input to an output under both port budgets, and so it does in
+``lbg_solver_decode``, which has no flop of its own: from its column input to its stream output
+through 15 cells (+322.2 ps).
 
 The early edges of the ports set the hold repair of these units. An input that reaches a flop
 through fewer cells than the clock tree's insertion delay needs delay buffers, and the table
@@ -645,6 +658,9 @@ tree, timed from the port, is part of these checks.
    * - ``lbg_solver_seq``
      - 2,312
      - 37
+   * - ``lbg_lut_compiler``
+     - 17,974
+     - 5,687
    * - ``lbg_adapt_ctrl``
      - 11,949
      - 2,326
@@ -690,16 +706,6 @@ signed off under the present constraints.
      - 0
      - 2 h 49 min
      - passed
-   * - ``make pnr-lbg_lut_compiler``
-     - ``lbg_lut_compiler``
-     - 20,098
-     - +936.6
-     - +83.9
-     - +1,279.3
-     - +31.8
-     - 0
-     - 3 h 16 min
-     - passed
    * - ``make pnr-lbg_beam_store``
      - ``lbg_beam_store``
      - 12,668 and 3 macros
@@ -719,23 +725,19 @@ run is detailed routing, and the largest process of a run peaked at about 11 GB 
 endpoint meets its check at both corners but one hold endpoint of ``lbg_beam_store`` at the fast
 corner.
 
-Under the present constraints ``lbg_solver_issue``, ``lbg_lut_compiler`` and ``lbg_beam_store``
-have been taken to their global route but not routed in detail, because a detailed route of each
-needed about 7 to 11 GB and 1.3 to 1.8 hours in the layouts of the table, and the shared
-machine, with 23 GB, holds two or three such routes at a time beside the other layouts. After
-its clock tree the hold repair added 5,687 buffers to the 17,974 cells after synthesis of
-``lbg_lut_compiler`` and 9,893 to the 9,955 of ``lbg_beam_store`` (and 34 more after its global
-route). In ``lbg_solver_issue`` (17,706 cells after synthesis, its ten macros included) the
-repair after the clock tree stopped with -332.7 ps left at a read address of a register-file
-macro, reporting no buffer count, and the repair after the global route added 588 buffers and
-met its 15 ps margin.
+Under the present constraints ``lbg_solver_issue`` and ``lbg_beam_store`` have been taken to
+their global route but not routed in detail, because a detailed route of each needed about 10 to
+11 GB and 1.3 to 1.8 hours in the layouts of the table, and the shared machine, with 23 GB,
+holds two or three such routes at a time beside the other layouts. After its clock tree the hold
+repair added 9,893 buffers to the 9,955 cells after synthesis of ``lbg_beam_store`` (and 34 more
+after its global route). In ``lbg_solver_issue`` (17,706 cells after synthesis, its ten macros
+included) the repair after the clock tree stopped with -332.7 ps left at a read address of a
+register-file macro, reporting no buffer count, and the repair after the global route added 588
+buffers and met its 15 ps margin.
 
-``lbg_lut_compiler`` and ``lbg_beam_store`` were laid out from commit bf012d3 with
-``NUM_CORES=2``, beside two other layouts, test runs and a CI run on two cores of their own.
-Their detailed routing took five router passes each (about 1.3 hours, up to 7.2 GB for the
-compiler and 9.6 GB for the store). Since that commit the compiler compares its saturation
-limits on the integer part and the rounding bit, and an abort suppresses its done pulse, so
-its layout is of the RTL before those two changes. ``lbg_beam_store`` misses hold at the fast
+``lbg_beam_store`` was laid out from commit bf012d3 with ``NUM_CORES=2``, beside two other
+layouts, test runs and a CI run on two cores of their own. Its detailed routing took five router
+passes (about 1.3 hours, up to 9.6 GB). ``lbg_beam_store`` misses hold at the fast
 corner by 4.7 ps at one endpoint, a flop of the adaptation request (``adapt_req_q[123]``) into
 the write data of a slot RAM macro through 5 cells, with the flow's 15 ps hold margin in place.
 It is the kind of flop-to-macro path that ``lbg_solver_issue`` needed the margin for. This was
