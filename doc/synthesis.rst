@@ -718,9 +718,8 @@ signed off under the present constraints.
      - failed
 
 The rows of this table are runs of ``make pnr-<unit> NUM_CORES=2`` (3 for the resumed route of
-``lbg_solver_issue``) beside other layouts and test runs, so their times were taken under
-load. ``lbg_solver_issue`` was laid out with the hold margin from commit 71edc5a. Most of each
-run is detailed routing, and the largest process of a run peaked at about 11 GB for
+``lbg_solver_issue``) beside other layouts and test runs, so their times were taken under load.
+Most of each run is detailed routing, and the largest process of a run peaked at about 11 GB for
 ``lbg_solver_issue``. No unit in the table has an unrouted net or a router violation, and every
 endpoint meets its check at both corners but one hold endpoint of ``lbg_beam_store`` at the fast
 corner.
@@ -737,36 +736,32 @@ buffers and met its 15 ps margin.
 
 ``lbg_beam_store`` was laid out from commit bf012d3 with ``NUM_CORES=2``, beside two other
 layouts, test runs and a CI run on two cores of their own. Its detailed routing took five router
-passes (about 1.3 hours, up to 9.6 GB). ``lbg_beam_store`` misses hold at the fast
-corner by 4.7 ps at one endpoint, a flop of the adaptation request (``adapt_req_q[123]``) into
-the write data of a slot RAM macro through 5 cells, with the flow's 15 ps hold margin in place.
-It is the kind of flop-to-macro path that ``lbg_solver_issue`` needed the margin for. This was
-the store's second layout (the first ran out of memory), so it stands as a miss with this
-figure in ``doc/known_issues.rst``.
+passes (about 1.3 hours, up to 9.6 GB). It misses hold at the fast corner by 4.7 ps at one
+endpoint, a flop of the adaptation request (``adapt_req_q[123]``) into the write data of a slot
+RAM macro through 5 cells, with the flow's 15 ps hold margin in place. It is the kind of
+flop-to-macro path that ``lbg_solver_issue`` needed the margin for. This was the store's second
+layout (the first ran out of memory), so it stands as a miss with this figure in
+``doc/known_issues.rst``.
 
-``lbg_solver_issue`` (17,701 cells and ten ``fakeregfile_128x64`` macros before placement)
-was laid out with the hold margin, and passes. Its worst hold path at the fast corner, +16.3
-ps, runs from ``flight_q[1][170]`` straight into the write address of one register-file macro
-(``waddr_in[4]``), the kind of pin that missed hold by 2.7 ps in its layout without the margin.
-The global route buffered the 2 endpoints that the margin found there. Setup keeps +50.5 ps at
-the slow corner, from the issue queue's head to its pop (21 cells deep). Its detailed routing
-needs about 11 GB and five router passes (6,738, 875, 695, 15 and then no violations), which
-took 1 h 48 min on three threads of the loaded machine. The run was resumed from the global
-route of an earlier run with the margin that was stopped in detailed routing, so its flow time
-adds the steps before the route from that run. Two earlier runs without the margin were ended
-by the machine running out of memory in the router's first pass, at 8.1 GB and 10.3 GB beside
-other runs.
+``lbg_solver_issue`` (17,701 cells and ten ``fakeregfile_128x64`` macros before placement) was
+laid out from commit 71edc5a with the hold margin, and passes. Its worst hold path at the fast
+corner, +16.3 ps, runs from ``flight_q[1][170]`` straight into the write address of one
+register-file macro (``waddr_in[4]``), the kind of pin that missed hold by 2.7 ps in its layout
+without the margin. The global route buffered the 2 endpoints that the margin found there. Setup
+keeps +50.5 ps at the slow corner, from the issue queue's head to its pop (21 cells deep). Its
+detailed routing needs about 11 GB and five router passes (6,738, 875, 695, 15 and then no
+violations), which took 1 h 48 min on three threads of the loaded machine. The run was resumed
+from the global route of an earlier run with the margin that was stopped in detailed routing, so
+its flow time adds the steps before the route from that run. Two earlier runs without the margin
+were ended by the machine running out of memory in the router's first pass, at 8.1 GB and 10.3
+GB beside other runs.
 
 The following units of ``PNR_UNITS`` have no layout at all.
 
-- ``lbg_capture`` has no finished layout. Its first layout under the present constraints
-  stopped in detailed placement, which could not place 517 wire buffers between the buffer
-  macros at the flow's 30 % utilization and 2 um halos. The second, at 25 % and 7 um
-  (``PNR_FLOW_lbg_capture``) on a 535 um die, built a clock tree whose paths to the flops are
-  7 to 8 buffers deep with 369 ps of skew, and after it the hold repair ended at -780.1 ps worst
-  and -209 ns in total (509 endpoints) with placement parasitics, because the inputs fail by
-  about the tree's insertion delay against their early edge. That run was stopped in its
-  global route, so the unit stands as a miss with that figure in ``doc/known_issues.rst``.
+- ``lbg_capture`` has no finished layout after two attempts. In the second, at 25 %
+  utilization and 7 um macro halos (``PNR_FLOW_lbg_capture``), the hold repair after the clock
+  tree ended at -780.1 ps worst, so the unit stands as a miss with that figure in
+  ``doc/known_issues.rst``, which describes both attempts.
 - ``lbg_obs_lowpass``, ``lbg_neq_mac``, ``lbg_adapt_reader``, ``lbg_quality``
   (``Taps = 2``), ``lbg_farrow`` and ``lbg_cfr_detect`` have no finished layout. A unit of
   12,000 to 28,000 cells takes one to two hours of detailed routing on the shared machine and
