@@ -251,9 +251,11 @@ Results
 The figures below were measured with the targets named in the first column. Before placement
 the clock is ideal and nets carry no wire load, so the synthesis slacks are optimistic. After
 routing the clock is propagated and the parasitics are extracted. The run times were taken on
-a shared 8-core machine under load. Every synthesis below was timed under the earlier
-constraints, with one delay of 407 ps on both edges of every port and no clock uncertainty
-(see the earlier layouts below), and none has been repeated under the present ones.
+a shared 8-core machine under load. The runs of the two builds were timed under earlier
+constraints, which put one delay of 407 ps on both edges of every port and had no clock
+uncertainty, driving cell or output load, so that a hold check from or to a port passed by about
+407 ps whatever the logic. They have not been repeated under the present constraints. The runs
+of ``lbg_chain`` and ``lbg_regs`` are of commit 83f78c7 under the present constraints.
 
 .. list-table:: Synthesis, slow corner setup and fast corner hold
    :header-rows: 1
@@ -284,52 +286,59 @@ constraints, with one delay of 407 ps on both edges of every port and no clock u
      - 3 h 3 min
    * - ``make synth BUILD=small SYN_TOP=lbg_chain``
      - ``lbg_chain``, small
-     - 398,729
+     - 403,823
      - 37
-     - 68,903
-     - +582.0
-     - +1.1
-     - 13 min
+     - 69,798
+     - +552.0
+     - -17.9
+     - 7 min
    * - ``make synth BUILD=small SYN_TOP=lbg_regs``
      - ``lbg_regs``, small
-     - 3,704
+     - 3,916
      - 0
-     - 523
-     - +1,202.6
-     - +32.9
-     - 16 s
+     - 549
+     - +1,160.8
+     - -18.6
+     - 24 s
 
 No setup endpoint fails at either corner in any of these runs. Both builds' runs contain every
-unit, the 16-tap Farrow filters and the error low-pass included. In the large build's run the
-ten worst setup paths are the first adder stage of the quality monitor's filter tree
-(``pre_q_q2``, ``pre_i_q2`` and ``taps_q2`` to ``sum_q_q`` and ``sum_i_q``, 36 to 37 cells
-deep, +253.3 ps). At the fast corner 32 hold endpoints of the large build fail by up to 1.7 ps
-(-51.8 ps in all): the write-data pins of the reference-figure RAM of the adaptation control
-(``u_refs``, a ``fakeram7_256x32``, which the small build keeps in flops), each driven
-straight from a flop (``write_figures_q``) with the ideal clock of synthesis. A flop that
-drives a macro pin directly leaves nothing in the RTL to change. The layout flow repairs hold
-once the clock tree is built, but the large build's control has not been laid out, so these
-endpoints are listed in the known issues. The timing step of this run was ended twice by the
-machine running out of memory, at 13.4 and 12.6 GB beside other runs, and then repeated on the
-synthesized netlist with more memory free, which took 10 minutes and 19.6 GB. The small build's run holds every unit
-too. It synthesized the RTL of commit 71edc5a, with the error low-pass on the raw error and
-the present adaptation control except for two later changes of ``lbg_adapt_ctrl`` (a killed
-job counts no accumulator saturation in the clock of its solver start, and the background
-unit drives no output that repeats another), which have not been synthesized. Its ten worst
-setup paths are the same first adder stage of the quality monitor (``taps_q2`` and
-``pre_q_q2`` to ``sum_q_q`` and ``sum_i_q``, 36 to 38 cells deep, +259.3 ps), and at the fast
-corner setup keeps +1,189.4 ps and hold +1.1 ps, from the actuator's delayed magnitudes
-(``tap_mag_s24``) straight into the read address of a LUT macro. It took 3 h 3 min beside
-layouts and a CI run, about 2 h 55 min of it in Yosys at 3.3 GB, and the flow's last synthesis step peaked at
-5.1 GB. The large build's run synthesized the RTL of commit e694e5b, before the adaptation
-control latched a chain disable and let its timers expire at or past their timeouts, and
-before the error low-pass took the raw error, and the present RTL of the large build has not
-been synthesized. The chain's run predates the capture and
-adaptation RTL and has not been repeated. In it each of the ten worst setup paths is a
-multiplier stage, the gain products of the GMP branches (``gain_s28`` to ``product_s29``, 30
-to 31 cells deep). The worst hold paths run from a flop straight into a
-macro input pin. They are checked again once the clock tree is built, and the flow repairs
-hold there.
+unit, the 16-tap Farrow filters and the error low-pass included. In the large build's run the ten
+worst setup paths are the first adder stage of the quality monitor's filter tree (``pre_q_q2``,
+``pre_i_q2`` and ``taps_q2`` to ``sum_q_q`` and ``sum_i_q``, 36 to 37 cells deep, +253.3 ps). At
+the fast corner 32 hold endpoints of the large build fail by up to 1.7 ps (-51.8 ps in all): the
+write- data pins of the reference-figure RAM of the adaptation control (``u_refs``, a
+``fakeram7_256x32``, which the small build keeps in flops), each driven straight from a flop
+(``write_figures_q``) with the ideal clock of synthesis. A flop that drives a macro pin directly
+leaves nothing in the RTL to change. The layout flow repairs hold once the clock tree is built, but
+the large build's control has not been laid out, so these endpoints are listed in the known issues.
+The timing step of this run was ended twice by the machine running out of memory, at 13.4 and 12.6
+GB beside other runs, and then repeated on the synthesized netlist with more memory free, which
+took 10 minutes and 19.6 GB. The small build's run holds every unit too. It synthesized the RTL of
+commit 71edc5a, with the error low-pass on the raw error and the present adaptation control except
+for two later changes of ``lbg_adapt_ctrl`` (a killed job counts no accumulator saturation in the
+clock of its solver start, and the background unit drives no output that repeats another), which
+have not been synthesized. Its ten worst setup paths are the same first adder stage of the quality
+monitor (``taps_q2`` and ``pre_q_q2`` to ``sum_q_q`` and ``sum_i_q``, 36 to 38 cells deep, +259.3
+ps), and at the fast corner setup keeps +1,189.4 ps and hold +1.1 ps, from the actuator's delayed
+magnitudes (``tap_mag_s24``) straight into the read address of a LUT macro. It took 3 h 3 min
+beside layouts and a CI run, about 2 h 55 min of it in Yosys at 3.3 GB, and the flow's last
+synthesis step peaked at 5.1 GB. The large build's run synthesized the RTL of commit e694e5b,
+before the adaptation control latched a chain disable and let its timers expire at or past their
+timeouts, and before the error low-pass took the raw error, and the present RTL of the large build
+has not been synthesized.
+
+The runs of ``lbg_chain`` and ``lbg_regs`` synthesized the present RTL under the present
+constraints. In the chain each of the ten worst setup paths is a multiplier stage, the gain
+products of the GMP branches (``gain_s28`` to ``product_s29``, 29 cells deep, +552.0 ps), and in
+``lbg_regs`` it runs from ``paddr`` into the access select (8 cells deep). Both fail hold at the
+fast corner before placement, by up to 17.9 ps (1,546 endpoints) and 18.6 ps (84 endpoints), and at
+the slow corner by up to 24.1 and 24.7 ps, at inputs that reach a flop with no cell between them,
+such as ``regs_chain_enable`` into ``chain_enable_q``: with the ideal clock of synthesis such an
+input meets its early edge at the clock edge only with the delay that the layout's hold repair
+adds, and the layout of ``lbg_regs`` below passes with it. The chain's worst fast-corner hold
+endpoint behind a flop, -8.9 ps, runs from the actuator's delayed magnitudes (``tap_mag_s24``)
+straight into the read address of a LUT macro, which the hold uncertainty of 10 ps reaches before
+the clock tree is built.
 
 A CPG of the large build has about 17,000 cells, so the 64 CPGs of the four chains take about
 1.09 million of the 4.45 million cells. The adaptation engine takes most of the 1.69 million
