@@ -138,40 +138,37 @@ tests as known failures without failing the run.
        elaboration and on some ``return`` lines, so its line figures are pessimistic.
    * - CI run time on two cores
      - over its aim
-     - The requirements aim CI at half an hour. A clean ``.ci/run`` of commit 64855d6 (302
-       tests) on two cores (``taskset -c 6,7``, a clean clone, an empty HOME, layouts on the
-       other six cores of the shared machine) passed in 4,565 s (76 minutes), of which ``make
-       lint`` and ``make test`` took 51 minutes. That is within CI's limit of 120 minutes and
-       under the 100 that we keep as a bound, but over the aim. To keep it there, the large
-       build's closed-loop smoke run and its 28 longest loop cases, each with a twin of the same
-       case in the small build, run in ``make test-long`` outside CI, and the test plan names
-       them.
+     - The requirements aim CI at half an hour. A clean ``.ci/run`` of commit 83f78c7 (302 tests) on
+       two cores (``taskset -c 6,7``, a clean clone, an empty HOME, layouts on the other six cores
+       of the shared machine) passed in 2,771 s (46 minutes), of which ``make lint`` and ``make
+       test`` took about 33 minutes (read from the times of its build folders). The commits after it
+       change only documents. That is within CI's limit of 120 minutes and under the 100 that we
+       keep as a bound, but over the aim. To keep it there, the large build's closed-loop smoke run
+       and its 28 longest loop cases, each with a twin of the same case in the small build, run in
+       ``make test-long`` outside CI, and the test plan names them.
    * - layout
      - partly run
-     - ``make pnr`` lays out the units of ``PNR_UNITS`` one by one (``doc/synthesis.rst`` gives
-       the list and which large units go through their leaves or at a reduced size). Under the
-       present constraints, whose input and output delays have an early edge at the clock edge
-       beside the late budget of 20 % of the period, a clock uncertainty, a driving cell and an
-       output load, 20 units have been routed and pass at both corners: ``lbg_regs``,
-       ``lbg_hb_interp``, ``lbg_cfr_cpg``, ``lbg_lut_compiler``, ``lbg_magnitude``,
-       ``lbg_recip``, ``lbg_gmp_branch``, ``lbg_beam_switcher``, ``lbg_chain_credit``,
-       ``lbg_align_mac``, ``lbg_align_gain``, ``lbg_align_select``, ``lbg_fp32_fma``,
-       ``lbg_solver_conv``, ``lbg_solver_decode``, ``lbg_solver_seq``, ``lbg_adapt_ctrl``,
-       ``lbg_adapt_ctrl_regs``, ``lbg_adapt_regs`` and ``lbg_adapt_store_arb``.
-       ``lbg_beam_store`` and ``lbg_solver_issue`` have been taken to their global route under
-       them but not routed in detail, because a detailed route of each needed about 10 to 11 GB
-       and 1.3 to 1.8 hours in its earlier layout, and the machine's 23 GB holds two or three
-       such routes at a time beside the other layouts. Their only routed layouts are under the
-       earlier constraints, which used one port delay for both edges and so checked no hold path
-       from or to a port. Those figures stand as they were measured, and these two units are not
-       signed off under the present constraints. ``lbg_obs_lowpass``, ``lbg_neq_mac``,
-       ``lbg_adapt_reader``, ``lbg_quality``, ``lbg_farrow``, ``lbg_cfr_detect``,
-       ``lbg_neq_basis`` (to be laid out with 2 of its 8 branches, 25,855 cells) and the
-       observation model's leaves ``lbg_obs_equalizer``, ``lbg_obs_error`` and
-       ``lbg_obs_output`` (38,515, 19,981 and 14,836 cells in ``make synth BUILD=small``) have
-       never been laid out, because a unit of 12,000 to 28,000 cells takes one to two hours of
-       detailed routing and up to 10 GB on the shared machine. Neither build has been laid out
-       whole, because both are far past the size the flow routes in reasonable time.
+     - ``make pnr`` lays out the units of ``PNR_UNITS`` one by one (``doc/synthesis.rst`` gives the
+       list and which large units go through their leaves or at a reduced size). Under the present
+       constraints, whose input and output delays have an early edge at the clock edge beside the
+       late budget of 20 % of the period, a clock uncertainty, a driving cell and an output load, 22
+       units have been routed and pass at both corners: ``lbg_regs``, ``lbg_hb_interp``,
+       ``lbg_cfr_cpg``, ``lbg_lut_compiler``, ``lbg_magnitude``, ``lbg_recip``, ``lbg_gmp_branch``,
+       ``lbg_beam_switcher``, ``lbg_chain_credit``, ``lbg_align_mac``, ``lbg_align_gain``,
+       ``lbg_align_select``, ``lbg_obs_output``, ``lbg_fp32_fma``, ``lbg_solver_conv``,
+       ``lbg_solver_decode``, ``lbg_solver_seq``, ``lbg_solver_issue``, ``lbg_adapt_ctrl``,
+       ``lbg_adapt_ctrl_regs``, ``lbg_adapt_regs`` and ``lbg_adapt_store_arb``. ``lbg_solver_issue``
+       passes setup at the slow corner by only 0.3 ps, on a path from its issue-queue head input to
+       its pop output through 21 cells, three of them hold buffers, so it has no margin left within
+       its port budgets. ``lbg_beam_store`` and ``lbg_capture`` are misses (their rows).
+       ``lbg_obs_lowpass``, ``lbg_neq_mac``, ``lbg_adapt_reader``, ``lbg_quality``, ``lbg_farrow``,
+       ``lbg_cfr_detect``, ``lbg_neq_basis`` (to be laid out with 2 of its 8 branches, 25,855 cells)
+       and the observation model's leaves ``lbg_obs_equalizer`` and ``lbg_obs_error`` (38,515 and
+       19,981 cells in ``make synth BUILD=small``) have never been laid out, because a unit of
+       12,000 to 28,000 cells takes half an hour to two hours of detailed routing and 6 to 13 GB on
+       the shared machine; a run of ``lbg_adapt_reader`` was taken to its global route and not
+       routed, to leave the memory to ``lbg_beam_store``. Neither build has been laid out whole,
+       because both are far past the size the flow routes in reasonable time.
    * - ``lbg_capture`` layout
      - missed target
      - ``make pnr-lbg_capture`` (28,969 cells and 24 buffer macros) has no finished layout.
@@ -190,28 +187,37 @@ tests as known failures without failing the run.
        progress stops in the deciding clock, has no layout either.
    * - hold buffers on the inputs of a unit
      - weakness
-     - A unit's layout times its inputs against an early edge at the clock edge, while its
-       flops see the clock later through the unit's own tree, and a neighbour's flop that
-       drives the input in the block would sit on the same tree. The hold repair therefore
-       delays nearly every input by about the tree's insertion delay: it added 2,775 buffers to
-       the 2,359 cells of ``lbg_adapt_store_arb``, 4,713 to the 12,344 of
-       ``lbg_beam_switcher``, 1,321 to the 3,918 of ``lbg_regs`` and, up to its global route,
-       9,927 to the 9,955 of ``lbg_beam_store``, and in ``lbg_capture``, whose tree is several
-       hundred picoseconds deep, it could not close (see its row). The buffers cost area and
-       setup slack on input paths: the worst setup path of ``lbg_adapt_regs`` (+321.2 ps at
-       the slow corner) runs from its window request port through 30 hold buffers and 9 other
-       cells. A layout of the block with its whole clock tree would not need them.
-   * - ``lbg_beam_store`` hold at the fast corner
+     - A unit's layout times its inputs against an early edge at the clock edge, while its flops see
+       the clock later through the unit's own tree, and a neighbour's flop that drives the input in
+       the block would sit on the same tree. The hold repair therefore delays nearly every input by
+       about the tree's insertion delay: it added 2,775 buffers to the 2,359 cells of
+       ``lbg_adapt_store_arb``, 4,713 to the 12,344 of ``lbg_beam_switcher``, 1,321 to the 3,918 of
+       ``lbg_regs`` and, up to its global route, 11,681 to the 9,955 of ``lbg_beam_store``, whose
+       detailed route could not converge among them (its row), and in ``lbg_capture``, whose tree is
+       several hundred picoseconds deep, it could not close (its row). The buffers cost area and
+       setup slack on input paths: the worst setup path of ``lbg_adapt_regs`` (+321.2 ps at the slow
+       corner) runs from its window request port through 30 hold buffers and 9 other cells, and that
+       of ``lbg_solver_issue`` (+0.3 ps) carries about 150 ps of them. A layout of the block with
+       its whole clock tree would not need them. Most buffer counts in ``doc/synthesis.rst`` are the
+       totals that the repair reported, and the totals of its repair after global routing were short
+       of the instances it named in ``lbg_solver_issue`` (588 reported for 1,318) and
+       ``lbg_beam_store`` (34 for 1,788), so the counts of units that needed buffers after global
+       routing may be low.
+   * - ``lbg_beam_store`` layout
      - missed target
-     - ``make pnr-lbg_beam_store`` (commit bf012d3, under the earlier constraints, 12,668 cells
-       and 3 macros) routes every net
-       with no violation and meets setup at both corners (+652.1 ps and +1,175.3 ps) and hold at
-       the slow one (+63.2 ps), but misses hold at the fast corner by 4.7 ps at one endpoint: a
-       flop of the adaptation request (``adapt_req_q[123]``) into the write data of a slot RAM
-       macro through 5 cells, with the flow's 15 ps hold margin in place. This was the store's
-       second layout (the first ran out of memory in its first router pass), so it is listed
-       here with that figure. The path is of the same kind as the flop-to-macro hold path of
-       ``lbg_solver_issue``.
+     - ``make pnr-lbg_beam_store`` (9,955 cells and 3 slot RAM macros after synthesis) has no
+       finished layout under the present constraints after two attempts. In the first, at the flow's
+       30 % utilization, the hold repair left 11,681 buffers after global routing, 4,891 of them in
+       an area of 40 by 20 um at the lower die edge beside the macros, where 157 pins of
+       ``adapt_store_req`` lie, and the detailed route did not converge in that area: 941 violations
+       after 14 router passes (1 h 35 min), when it was stopped. In the second, at 20 % utilization,
+       the hold repair after global routing could not place 12 of its buffers at the slot RAM's pins
+       and the flow stopped in detailed placement. The store therefore stands as a miss with the
+       first attempt's 941 violations. Its one routed layout, under the earlier constraints (commit
+       bf012d3, 12,668 cells), checked no hold path from or to a port and missed hold at the fast
+       corner by 4.7 ps at one flop-to-macro endpoint (``adapt_req_q[123]`` into a slot RAM's write
+       data). Wider macro halos or a layout inside its parent with the real input timing are the
+       next steps, not tried.
    * - netlist runs
      - partly run
      - ``make netlist-x`` passes on the netlist of ``make synth BUILD=small`` (2,060,714

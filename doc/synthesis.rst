@@ -472,6 +472,16 @@ Layouts under the present constraints
      - 0
      - 48 min
      - passed
+   * - ``make pnr-lbg_obs_output``
+     - ``lbg_obs_output``
+     - 15,661
+     - +727.3
+     - +91.9
+     - +1,214.0
+     - +37.3
+     - 0
+     - 40 min
+     - passed
    * - ``make pnr-lbg_fp32_fma``
      - ``lbg_fp32_fma``
      - 14,082
@@ -511,6 +521,16 @@ Layouts under the present constraints
      - +22.2
      - 0
      - 30 min
+     - passed
+   * - ``make pnr-lbg_solver_issue``
+     - ``lbg_solver_issue``
+     - 25,423 and 10 macros
+     - +0.3
+     - +49.7
+     - +611.3
+     - +6.5
+     - 0
+     - 51 min
      - passed
    * - ``make pnr-lbg_lut_compiler``
      - ``lbg_lut_compiler``
@@ -565,56 +585,72 @@ Layouts under the present constraints
 
 ``syn/pnr_table.py`` writes the layout tables from the run folders (``make pnr-table``). Its
 flow time adds up the wall time of the flow's steps from their logs, without the final timing by
-``syn/sta.tcl``. The rows above were made with the flow calls of ``make pnr-<unit> NUM_CORES=2``
-on the present RTL and the constraints of this document, two to seven layouts at a time on the
-shared 8-core machine beside test runs, so their flow times were taken under load. Most ran as
-``make pnr-<unit>``. ``lbg_align_select`` and ``lbg_align_gain`` ran the same flow calls in two
-parts, to the global route and then on, and so did ``lbg_lut_compiler``, whose second part ran
-with ``NUM_CORES=6``. ``lbg_beam_switcher``, ``lbg_adapt_regs`` and ``lbg_cfr_cpg`` went on from
-the global route of a run of ``make pnr-<unit>`` that had been stopped in detailed routing.
-Their flow time adds the steps of the first run up to its global route and those of the second,
-and not the time of the stopped route. The largest process of a run peaked at 1.2 GB
-(``lbg_solver_decode``) to 9.3 GB (``lbg_lut_compiler``). No unit in the table has an unrouted
-net or a router violation, and no endpoint fails at either corner.
+``syn/sta.tcl``. The rows above were made with the flow calls of ``make pnr-<unit>`` on the present
+RTL and the constraints of this document, two to seven layouts at a time on the shared 8-core
+machine beside test runs, so their flow times were taken under load. Most ran as ``make pnr-<unit>
+NUM_CORES=2``. ``lbg_align_select`` and ``lbg_align_gain`` ran the same flow calls in two parts, to
+the global route and then on, and so did ``lbg_lut_compiler``, whose second part ran with
+``NUM_CORES=6``, ``lbg_solver_issue``, with ``NUM_CORES=3`` and then 4, and ``lbg_obs_output``,
+with 2 in both parts. ``lbg_beam_switcher``, ``lbg_adapt_regs`` and ``lbg_cfr_cpg`` went on from
+the global route of a run of ``make pnr-<unit>`` that had been stopped in detailed routing. Their
+flow time adds the steps of the first run up to its global route and those of the second, and not
+the time of the stopped route. The largest process of a run peaked at 1.2 GB
+(``lbg_solver_decode``) to 12.1 GB (``lbg_solver_issue``, in detailed routing). No unit in the
+table has an unrouted net or a router violation, and no endpoint fails at either corner.
 
-In the units with a multiplier the worst setup path at the slow corner is a multiplier stage:
-the gain products of ``lbg_gmp_branch`` (``x_s28`` to ``product_s29``, 30 cells deep) and of
-``lbg_align_gain`` (``factor_a0_q`` to ``product_0_q``, 27 cells deep), the correlation products
-of ``lbg_align_mac`` (``b_i_s1`` to ``product_ii_s2``, 30 cells deep), the squares of
+In the units with a multiplier the worst setup path at the slow corner is a multiplier stage: the
+gain products of ``lbg_gmp_branch`` (``x_s28`` to ``product_s29``, 30 cells deep) and of
+``lbg_align_gain`` (``factor_a0_q`` to ``product_0_q``, 27 cells deep), the correlation products of
+``lbg_align_mac`` (``b_i_s1`` to ``product_ii_s2``, 30 cells deep), the squares of
 ``lbg_align_select`` (``im_s2`` to ``square_im_s3``, 28 cells deep), of ``lbg_magnitude``
-(``in_data_q1`` to ``square_q_q2``, 25 cells deep) and of the seed in ``lbg_recip`` (``seed_q5``
-to ``square_q6``, 28 cells deep), the 12x12 partial products of the FMA's sum
-(``mant_a_high_q3`` to ``part_hl_q4``, 22 cells deep) and the pulse products of ``lbg_cfr_cpg``
-(``pulse_q32`` to ``product_ii_q33``, 29 cells deep). In ``lbg_hb_interp`` it is the first adder
-level of the filter (``pre_q`` to ``high_tree``, 22 cells deep), in ``lbg_lut_compiler`` the
-issue chain into the FMA request register (``issue_chain_q`` to ``compiler_fma_req``, 22 cells
-deep), in ``lbg_solver_seq`` the phase decode into the column counter (16 cells deep) and in
-``lbg_solver_conv`` a flop that drives an output port. In the other units it starts at an input
-port: ``paddr`` into the window address of ``lbg_regs`` (21 cells deep), ``cfr_act_valid`` into
-the upper half of the sample counter of ``lbg_beam_switcher`` (25 cells deep), the window
-request into a counter of ``lbg_adapt_ctrl_regs`` (16 cells deep) and into the step register of
-``lbg_adapt_regs`` (39 cells deep, 30 of them hold buffers, at +321.2 ps the least setup slack
-of the table), and the settings port of ``lbg_adapt_ctrl`` into the engine's take gate, an
-output (23 cells deep). In ``lbg_chain_credit`` (the chain enable into ``s_axis_tx_tready``, 7
-cells deep) and ``lbg_adapt_store_arb`` (``ctrl_arb_op`` into ``arb_ctrl_taken``, 8 cells deep)
-it runs from an input to an output under both port budgets, and so it does in
-``lbg_solver_decode``, which has no flop of its own: from its column input to its stream output
-through 15 cells (+322.2 ps).
+(``in_data_q1`` to ``square_q_q2``, 25 cells deep) and of the seed in ``lbg_recip`` (``seed_q5`` to
+``square_q6``, 28 cells deep), the 12x12 partial products of the FMA's sum (``mant_a_high_q3`` to
+``part_hl_q4``, 22 cells deep) and the pulse products of ``lbg_cfr_cpg`` (``pulse_q32`` to
+``product_ii_q33``, 29 cells deep). In ``lbg_hb_interp`` it is the first adder level of the filter
+(``pre_q`` to ``high_tree``, 22 cells deep), in ``lbg_lut_compiler`` the issue chain into the FMA
+request register (``issue_chain_q`` to ``compiler_fma_req``, 22 cells deep), in ``lbg_solver_seq``
+the phase decode into the column counter (16 cells deep) and in ``lbg_solver_conv`` a flop that
+drives an output port. In the other units it starts at an input port: ``paddr`` into the window
+address of ``lbg_regs`` (21 cells deep), ``cfr_act_valid`` into the upper half of the sample
+counter of ``lbg_beam_switcher`` (25 cells deep), the window request into a counter of
+``lbg_adapt_ctrl_regs`` (16 cells deep) and into the step register of ``lbg_adapt_regs`` (39 cells
+deep, 30 of them hold buffers, +321.2 ps), the accumulator's ready into the read data of a beat
+queue of ``lbg_obs_output`` (19 cells deep), and the settings port of ``lbg_adapt_ctrl`` into the
+engine's take gate, an output (23 cells deep). In ``lbg_chain_credit`` (the chain enable into
+``s_axis_tx_tready``, 7 cells deep) and ``lbg_adapt_store_arb`` (``ctrl_arb_op`` into
+``arb_ctrl_taken``, 8 cells deep) it runs from an input to an output under both port budgets, and
+so it does in ``lbg_solver_decode``, which has no flop of its own: from its column input to its
+stream output through 15 cells (+322.2 ps). The least setup slack of the table, +0.3 ps, is such a
+path of ``lbg_solver_issue``: from the head of the issue queue, an input, to its pop, an output,
+through 21 cells, three of them hold buffers on the input (about 150 ps).
 
 The early edges of the ports set the hold repair of these units. An input that reaches a flop
-through fewer cells than the clock tree's insertion delay needs delay buffers, and the table
-below gives the buffers that the repair added after the clock tree and after global routing. In
+through fewer cells than the clock tree's insertion delay needs delay buffers, and the table below
+gives the buffers that the repair added after the clock tree and after global routing. In
 ``lbg_adapt_store_arb``, whose wide request and answer ports pass through a few cells, they
 outnumber the unit's own cells, and in ``lbg_beam_switcher`` they add 4,713 to its 12,344.
-``lbg_solver_decode`` has no flop, so it needs none. The worst hold path at the fast corner,
-+9.5 ps in ``lbg_adapt_store_arb``, runs from the input ``store_arb_rsp[75]`` through one cell
-to the output ``arb_compiler_rsp[75]``. In ``lbg_chain_credit`` (+10.2 ps) it runs from a FIFO
-address flop straight into the write address of its register-file macro, in
-``lbg_adapt_ctrl_regs``, ``lbg_align_mac``, ``lbg_magnitude`` and ``lbg_recip`` from an input
-through 8 to 11 cells, most of them the repair's buffers, in ``lbg_solver_seq`` from an input
-through an input buffer and five gates, in ``lbg_solver_decode`` from an input to an output
-through 4 cells, and in the other units between two flops through at most two cells. The reset
-tree, timed from the port, is part of these checks.
+``lbg_solver_decode`` has no flop, so it needs none. The worst hold path at the fast corner, +6.5
+ps in ``lbg_solver_issue``, runs from a flop of its flight queue (``flight_q[1][179]``) straight
+into the write address of a register-file macro (``waddr_in[3]``), the kind of pin that the
+repair's 15 ps margin is for: the repair after global routing met the margin there, and the routed
+and extracted design keeps 6.5 ps of it. In ``lbg_adapt_store_arb`` (+9.5 ps) it runs from the
+input ``store_arb_rsp[75]`` through one cell to the output ``arb_compiler_rsp[75]``, in
+``lbg_chain_credit`` (+10.2 ps) from a FIFO address flop straight into the write address of its
+register-file macro, in ``lbg_adapt_ctrl_regs``, ``lbg_align_mac``, ``lbg_magnitude`` and
+``lbg_recip`` from an input through 8 to 11 cells, most of them the repair's buffers, in
+``lbg_solver_seq`` from an input through an input buffer and five gates, in ``lbg_solver_decode``
+from an input to an output through 4 cells, and in the other units between two flops through at
+most two cells. The reset tree, timed from the port, is part of these checks.
+
+Most counts in the table are the totals that the repair reported (``Inserted N hold buffers``). For
+``lbg_solver_issue`` they are the instances that the repair named ``hold`` in the routed layout,
+3,360 after the clock tree and 1,318 more after global routing, because its repair after the clock
+tree stopped without a total (RSZ-0064) and the one after global routing reported 588. In the first
+layout of ``lbg_beam_store`` (below) the repair's total after the clock tree matches the named
+instances, and the one after global routing reports 34 for 1,788. A reported total after global
+routing may therefore be short, so the rows of units whose repair added buffers after global
+routing may be low. In ``lbg_obs_output``, whose repair after global routing found nothing to
+repair, the two counts agree.
 
 .. list-table:: Hold buffers of the layouts under the present constraints
    :header-rows: 1
@@ -655,6 +691,9 @@ tree, timed from the port, is part of these checks.
    * - ``lbg_align_select``
      - 11,469
      - 1,342
+   * - ``lbg_obs_output``
+     - 14,837
+     - 1,371
    * - ``lbg_fp32_fma``
      - 13,330
      - 1,288
@@ -667,6 +706,9 @@ tree, timed from the port, is part of these checks.
    * - ``lbg_solver_seq``
      - 2,312
      - 37
+   * - ``lbg_solver_issue``
+     - 17,706
+     - 4,678
    * - ``lbg_lut_compiler``
      - 17,974
      - 5,687
@@ -683,16 +725,32 @@ tree, timed from the port, is part of these checks.
      - 2,359
      - 2,775
 
-Layouts under the earlier constraints
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+``lbg_beam_store`` under the present and the earlier constraints
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The earlier constraints put one delay of 407 ps on both edges of every port and had no clock
-uncertainty, driving cell or output load. A hold check from or to a port therefore passed by
-about 407 ps whatever the logic, and the removal of a unit's ``rst_n`` could not fail. The units
-of the table below were routed under them and have not been routed again, so they are not
-signed off under the present constraints.
+``lbg_beam_store`` has no finished layout under the present constraints after two attempts. In the
+first, at the flow's 30 % utilization, the layout after global routing holds 11,681 instances that
+the hold repair named ``hold``, more than the 9,955 cells after synthesis (9,893 after the clock
+tree, as the repair reported, and 1,788 after global routing, for which it reported 34), and 4,891
+of them sit in an area of 40 by 20 um at the lower die edge, right of the three slot RAM macros,
+where 157 pins of the adaptation's store request port (``adapt_store_req``) lie: about 31 buffers
+on each of those inputs. Its detailed route did not converge there: it left 941 violations after 14
+router passes (1 h 35 min, up to 13.0 GB with ``NUM_CORES=5``), mostly end-of-line keep-out and
+shorts on M2 to M5, and it was stopped (the router's report after its sixth pass places all of its
+1,718 violations in that area). The second, at 20 % utilization (``CORE_UTILIZATION=20``), placed
+and buffered (9,010 hold buffers reported after the clock tree), but the hold repair after global
+routing could not place 12 of its buffers at the slot RAM's pins, and the flow stopped in detailed
+placement (DPL-0036). Both ran the flow calls of ``make pnr-lbg_beam_store`` in two parts on the
+present RTL, the second with the one setting added, and the store stands as a miss with these
+figures in ``doc/known_issues.rst``.
 
-.. list-table:: Layout under the earlier constraints, routed and extracted
+Its only routed layout is one under the earlier constraints, which put one delay of 407 ps on both
+edges of every port and had no clock uncertainty, driving cell or output load, so that a hold check
+from or to a port passed by about 407 ps whatever the logic and the removal of the unit's ``rst_n``
+could not fail. That layout, from commit bf012d3 with ``NUM_CORES=2``, beside other layouts and
+test runs, is not signed off under the present constraints.
+
+.. list-table:: Layout of ``lbg_beam_store`` under the earlier constraints, routed and extracted
    :header-rows: 1
 
    * - Target
@@ -705,16 +763,6 @@ signed off under the present constraints.
      - Route violations
      - Flow time
      - Status
-   * - ``make pnr-lbg_solver_issue``
-     - ``lbg_solver_issue``
-     - 20,385 and 10 macros
-     - +50.5
-     - +52.4
-     - +653.4
-     - +16.3
-     - 0
-     - 2 h 49 min
-     - passed
    * - ``make pnr-lbg_beam_store``
      - ``lbg_beam_store``
      - 12,668 and 3 macros
@@ -726,44 +774,9 @@ signed off under the present constraints.
      - 3 h 24 min
      - failed
 
-The rows of this table are runs of ``make pnr-<unit> NUM_CORES=2`` (3 for the resumed route of
-``lbg_solver_issue``) beside other layouts and test runs, so their times were taken under load.
-Most of each run is detailed routing, and the largest process of a run peaked at about 11 GB for
-``lbg_solver_issue``. No unit in the table has an unrouted net or a router violation, and every
-endpoint meets its check at both corners but one hold endpoint of ``lbg_beam_store`` at the fast
-corner.
-
-Under the present constraints ``lbg_solver_issue`` and ``lbg_beam_store`` have been taken to
-their global route but not routed in detail, because a detailed route of each needed about 10 to
-11 GB and 1.3 to 1.8 hours in the layouts of the table, and the shared machine, with 23 GB,
-holds two or three such routes at a time beside the other layouts. After its clock tree the hold
-repair added 9,893 buffers to the 9,955 cells after synthesis of ``lbg_beam_store`` (and 34 more
-after its global route). In ``lbg_solver_issue`` (17,706 cells after synthesis, its ten macros
-included) the repair after the clock tree stopped with -332.7 ps left at a read address of a
-register-file macro, reporting no buffer count, and the repair after the global route added 588
-buffers and met its 15 ps margin.
-
-``lbg_beam_store`` was laid out from commit bf012d3 with ``NUM_CORES=2``, beside two other
-layouts, test runs and a CI run on two cores of their own. Its detailed routing took five router
-passes (about 1.3 hours, up to 9.6 GB). It misses hold at the fast corner by 4.7 ps at one
-endpoint, a flop of the adaptation request (``adapt_req_q[123]``) into the write data of a slot
-RAM macro through 5 cells, with the flow's 15 ps hold margin in place. It is the kind of
-flop-to-macro path that ``lbg_solver_issue`` needed the margin for. This was the store's second
-layout (the first ran out of memory), so it stands as a miss with this figure in
-``doc/known_issues.rst``.
-
-``lbg_solver_issue`` (17,701 cells and ten ``fakeregfile_128x64`` macros before placement) was
-laid out from commit 71edc5a with the hold margin, and passes. Its worst hold path at the fast
-corner, +16.3 ps, runs from ``flight_q[1][170]`` straight into the write address of one
-register-file macro (``waddr_in[4]``), the kind of pin that missed hold by 2.7 ps in its layout
-without the margin. The global route buffered the 2 endpoints that the margin found there. Setup
-keeps +50.5 ps at the slow corner, from the issue queue's head to its pop (21 cells deep). Its
-detailed routing needs about 11 GB and five router passes (6,738, 875, 695, 15 and then no
-violations), which took 1 h 48 min on three threads of the loaded machine. The run was resumed
-from the global route of an earlier run with the margin that was stopped in detailed routing, so
-its flow time adds the steps before the route from that run. Two earlier runs without the margin
-were ended by the machine running out of memory in the router's first pass, at 8.1 GB and 10.3
-GB beside other runs.
+Its detailed routing took five router passes (about 1.3 hours, up to 9.6 GB). It misses hold at the
+fast corner by 4.7 ps at one endpoint, a flop of the adaptation request (``adapt_req_q[123]``) into
+the write data of a slot RAM macro through 5 cells, with the flow's 15 ps hold margin in place.
 
 The following units of ``PNR_UNITS`` have no layout at all.
 
@@ -771,22 +784,23 @@ The following units of ``PNR_UNITS`` have no layout at all.
   utilization and 7 um macro halos (``PNR_FLOW_lbg_capture``), the hold repair after the clock
   tree ended at -780.1 ps worst, so the unit stands as a miss with that figure in
   ``doc/known_issues.rst``, which describes both attempts.
-- ``lbg_obs_lowpass``, ``lbg_neq_mac``, ``lbg_adapt_reader``, ``lbg_quality``
-  (``Taps = 2``), ``lbg_farrow`` and ``lbg_cfr_detect`` have no finished layout. A unit of
-  12,000 to 28,000 cells takes one to two hours of detailed routing on the shared machine and
-  up to 10 GB, and the machine routes two or three of them at a time beside other work. A run of
-  ``lbg_farrow`` stopped in synthesis, because its phase table was above the flow's memory
-  limit of the time, which has since been raised, and a second run was stopped in its first
-  router pass to leave memory to a testbench build. An earlier layout of
-  ``lbg_adapt_reader``, on older RTL, was ended by the machine running out of memory in
-  detailed routing, at 8 GB.
+- ``lbg_obs_lowpass``, ``lbg_neq_mac``, ``lbg_adapt_reader``, ``lbg_quality`` (``Taps = 2``),
+  ``lbg_farrow`` and ``lbg_cfr_detect`` have no finished layout. A unit of 12,000 to 28,000 cells
+  takes half an hour to two hours of detailed routing on the shared machine and 6 to 13 GB, and
+  the machine routes two or three of them at a time beside other work. A run of ``lbg_farrow``
+  stopped in synthesis, because its phase table was above the flow's memory limit of the time,
+  which has since been raised, and a second run was stopped in its first router pass to leave
+  memory to a testbench build. An earlier layout of ``lbg_adapt_reader``, on older RTL, was ended
+  by the machine running out of memory in detailed routing, at 8 GB, and a run on the present RTL
+  was taken to its global route and not routed in detail, to leave the memory to the first
+  attempt of ``lbg_beam_store``.
 - ``lbg_neq_basis`` has no layout. Whole (63,220 cells) it would need about 19 GB, more than
   the shared machine leaves free, so it is set up to be laid out with ``Branches = 2``
   (``PNR_PARAMS_lbg_neq_basis``), at which it synthesizes to 25,855 cells.
-- ``lbg_obs_equalizer``, ``lbg_obs_error`` and ``lbg_obs_output``, which hold the equalizer,
-  the error stage and the queues of ``lbg_obs_model``, are in ``PNR_UNITS`` but have not been
-  laid out yet. A run of ``lbg_obs_error`` was stopped in its first router pass to leave memory
-  to the other layouts. Their figures before placement are in the table below.
+- ``lbg_obs_equalizer`` and ``lbg_obs_error``, which hold the equalizer and the error stage of
+  ``lbg_obs_model``, are in ``PNR_UNITS`` but have not been laid out yet. A run of
+  ``lbg_obs_error`` was stopped in its first router pass to leave memory to the other layouts.
+  Their figures before placement are in the table below.
 
 .. list-table:: Adaptation units alone, slow corner setup and fast corner hold, before placement
    :header-rows: 1
