@@ -442,6 +442,16 @@ Layouts under the present constraints
      - 0
      - 11 min
      - passed
+   * - ``make pnr-lbg_adapt_reader``
+     - ``lbg_adapt_reader``
+     - 36,266
+     - +270.7
+     - +61.2
+     - +1,021.8
+     - +21.6
+     - 0
+     - 36 min
+     - passed
    * - ``make pnr-lbg_align_mac``
      - ``lbg_align_mac``
      - 10,686
@@ -590,13 +600,14 @@ RTL and the constraints of this document, two to seven layouts at a time on the 
 machine beside test runs, so their flow times were taken under load. Most ran as ``make pnr-<unit>
 NUM_CORES=2``. ``lbg_align_select`` and ``lbg_align_gain`` ran the same flow calls in two parts, to
 the global route and then on, and so did ``lbg_lut_compiler``, whose second part ran with
-``NUM_CORES=6``, ``lbg_solver_issue``, with ``NUM_CORES=3`` and then 4, and ``lbg_obs_output``,
-with 2 in both parts. ``lbg_beam_switcher``, ``lbg_adapt_regs`` and ``lbg_cfr_cpg`` went on from
-the global route of a run of ``make pnr-<unit>`` that had been stopped in detailed routing. Their
-flow time adds the steps of the first run up to its global route and those of the second, and not
-the time of the stopped route. The largest process of a run peaked at 1.2 GB
-(``lbg_solver_decode``) to 12.1 GB (``lbg_solver_issue``, in detailed routing). No unit in the
-table has an unrouted net or a router violation, and no endpoint fails at either corner.
+``NUM_CORES=6``, ``lbg_solver_issue``, with ``NUM_CORES=3`` and then 4, ``lbg_obs_output``, with 2
+in both parts, and ``lbg_adapt_reader``, with 2 and then 7. ``lbg_beam_switcher``,
+``lbg_adapt_regs`` and ``lbg_cfr_cpg`` went on from the global route of a run of ``make
+pnr-<unit>`` that had been stopped in detailed routing. Their flow time adds the steps of the first
+run up to its global route and those of the second, and not the time of the stopped route. The
+largest process of a run peaked at 1.2 GB (``lbg_solver_decode``) to 13.3 GB (``lbg_adapt_reader``,
+in detailed routing). No unit in the table has an unrouted net or a router violation, and no
+endpoint fails at either corner.
 
 In the units with a multiplier the worst setup path at the slow corner is a multiplier stage: the
 gain products of ``lbg_gmp_branch`` (``x_s28`` to ``product_s29``, 30 cells deep) and of
@@ -614,15 +625,17 @@ drives an output port. In the other units it starts at an input port: ``paddr`` 
 address of ``lbg_regs`` (21 cells deep), ``cfr_act_valid`` into the upper half of the sample
 counter of ``lbg_beam_switcher`` (25 cells deep), the window request into a counter of
 ``lbg_adapt_ctrl_regs`` (16 cells deep) and into the step register of ``lbg_adapt_regs`` (39 cells
-deep, 30 of them hold buffers, +321.2 ps), the accumulator's ready into the read data of a beat
-queue of ``lbg_obs_output`` (19 cells deep), and the settings port of ``lbg_adapt_ctrl`` into the
-engine's take gate, an output (23 cells deep). In ``lbg_chain_credit`` (the chain enable into
-``s_axis_tx_tready``, 7 cells deep) and ``lbg_adapt_store_arb`` (``ctrl_arb_op`` into
-``arb_ctrl_taken``, 8 cells deep) it runs from an input to an output under both port budgets, and
-so it does in ``lbg_solver_decode``, which has no flop of its own: from its column input to its
-stream output through 15 cells (+322.2 ps). The least setup slack of the table, +0.3 ps, is such a
-path of ``lbg_solver_issue``: from the head of the issue queue, an input, to its pop, an output,
-through 21 cells, three of them hold buffers on the input (about 150 ps).
+deep, 30 of them hold buffers, +321.2 ps), the read request into the words-left counter of
+``lbg_adapt_reader`` (43 cells deep, 27 of them hold buffers with about 860 ps, +270.7 ps), the
+accumulator's ready into the read data of a beat queue of ``lbg_obs_output`` (19 cells deep), and
+the settings port of ``lbg_adapt_ctrl`` into the engine's take gate, an output (23 cells deep). In
+``lbg_chain_credit`` (the chain enable into ``s_axis_tx_tready``, 7 cells deep) and
+``lbg_adapt_store_arb`` (``ctrl_arb_op`` into ``arb_ctrl_taken``, 8 cells deep) it runs from an
+input to an output under both port budgets, and so it does in ``lbg_solver_decode``, which has no
+flop of its own: from its column input to its stream output through 15 cells (+322.2 ps). The least
+setup slack of the table, +0.3 ps, is such a path of ``lbg_solver_issue``: from the head of the
+issue queue, an input, to its pop, an output, through 21 cells, three of them hold buffers on the
+input (about 150 ps).
 
 The early edges of the ports set the hold repair of these units. An input that reaches a flop
 through fewer cells than the clock tree's insertion delay needs delay buffers, and the table below
@@ -649,8 +662,8 @@ tree stopped without a total (RSZ-0064) and the one after global routing reporte
 layout of ``lbg_beam_store`` (below) the repair's total after the clock tree matches the named
 instances, and the one after global routing reports 34 for 1,788. A reported total after global
 routing may therefore be short, so the rows of units whose repair added buffers after global
-routing may be low. In ``lbg_obs_output``, whose repair after global routing found nothing to
-repair, the two counts agree.
+routing may be low. In ``lbg_obs_output`` and ``lbg_adapt_reader``, whose repair after global
+routing found nothing to repair, the two counts agree.
 
 .. list-table:: Hold buffers of the layouts under the present constraints
    :header-rows: 1
@@ -682,6 +695,9 @@ repair, the two counts agree.
    * - ``lbg_chain_credit``
      - 1,002
      - 354
+   * - ``lbg_adapt_reader``
+     - 28,261
+     - 8,699
    * - ``lbg_align_mac``
      - 10,377
      - 641
@@ -784,16 +800,13 @@ The following units of ``PNR_UNITS`` have no layout at all.
   utilization and 7 um macro halos (``PNR_FLOW_lbg_capture``), the hold repair after the clock
   tree ended at -780.1 ps worst, so the unit stands as a miss with that figure in
   ``doc/known_issues.rst``, which describes both attempts.
-- ``lbg_obs_lowpass``, ``lbg_neq_mac``, ``lbg_adapt_reader``, ``lbg_quality`` (``Taps = 2``),
-  ``lbg_farrow`` and ``lbg_cfr_detect`` have no finished layout. A unit of 12,000 to 28,000 cells
-  takes half an hour to two hours of detailed routing on the shared machine and 6 to 13 GB, and
-  the machine routes two or three of them at a time beside other work. A run of ``lbg_farrow``
-  stopped in synthesis, because its phase table was above the flow's memory limit of the time,
-  which has since been raised, and a second run was stopped in its first router pass to leave
-  memory to a testbench build. An earlier layout of ``lbg_adapt_reader``, on older RTL, was ended
-  by the machine running out of memory in detailed routing, at 8 GB, and a run on the present RTL
-  was taken to its global route and not routed in detail, to leave the memory to the first
-  attempt of ``lbg_beam_store``.
+- ``lbg_obs_lowpass``, ``lbg_neq_mac``, ``lbg_quality`` (``Taps = 2``), ``lbg_farrow`` and
+  ``lbg_cfr_detect`` have no finished layout. A unit of 12,000 to 28,000 cells takes half an hour
+  to two hours of detailed routing on the shared machine and 6 to 13 GB, and the machine routes
+  two or three of them at a time beside other work. A run of ``lbg_farrow`` stopped in synthesis,
+  because its phase table was above the flow's memory limit of the time, which has since been
+  raised, and a second run was stopped in its first router pass to leave memory to a testbench
+  build.
 - ``lbg_neq_basis`` has no layout. Whole (63,220 cells) it would need about 19 GB, more than
   the shared machine leaves free, so it is set up to be laid out with ``Branches = 2``
   (``PNR_PARAMS_lbg_neq_basis``), at which it synthesizes to 25,855 cells.
