@@ -151,20 +151,20 @@ tests as known failures without failing the run.
      - ``make pnr`` lays out the units of ``PNR_UNITS`` one by one (``doc/synthesis.rst`` gives the
        list and which large units go through their leaves or at a reduced size). Under the present
        constraints, whose input and output delays have an early edge at the clock edge beside the
-       late budget of 20 % of the period, a clock uncertainty, a driving cell and an output load, 23
+       late budget of 20 % of the period, a clock uncertainty, a driving cell and an output load, 24
        units have been routed and pass at both corners: ``lbg_regs``, ``lbg_hb_interp``,
        ``lbg_cfr_cpg``, ``lbg_lut_compiler``, ``lbg_magnitude``, ``lbg_recip``, ``lbg_gmp_branch``,
        ``lbg_beam_switcher``, ``lbg_chain_credit``, ``lbg_adapt_reader``, ``lbg_align_mac``,
-       ``lbg_align_gain``, ``lbg_align_select``, ``lbg_obs_output``, ``lbg_fp32_fma``,
-       ``lbg_solver_conv``, ``lbg_solver_decode``, ``lbg_solver_seq``, ``lbg_solver_issue``,
-       ``lbg_adapt_ctrl``, ``lbg_adapt_ctrl_regs``, ``lbg_adapt_regs`` and ``lbg_adapt_store_arb``.
-       ``lbg_solver_issue`` passes setup at the slow corner by only 0.3 ps, on a path from its
-       issue-queue head input to its pop output through 21 cells, three of them hold buffers, so it
-       has no margin left within its port budgets. ``lbg_beam_store`` and ``lbg_capture`` are misses
-       (their rows). ``lbg_obs_lowpass``, ``lbg_neq_mac``, ``lbg_quality``, ``lbg_farrow``,
-       ``lbg_cfr_detect``, ``lbg_neq_basis`` (to be laid out with 2 of its 8 branches, 25,855 cells)
-       and the observation model's leaves ``lbg_obs_equalizer`` and ``lbg_obs_error`` (38,515 and
-       19,981 cells in ``make synth BUILD=small``) have never been laid out, because a unit of
+       ``lbg_align_gain``, ``lbg_align_select``, ``lbg_obs_error``, ``lbg_obs_output``,
+       ``lbg_fp32_fma``, ``lbg_solver_conv``, ``lbg_solver_decode``, ``lbg_solver_seq``,
+       ``lbg_solver_issue``, ``lbg_adapt_ctrl``, ``lbg_adapt_ctrl_regs``, ``lbg_adapt_regs`` and
+       ``lbg_adapt_store_arb``. ``lbg_solver_issue`` passes setup at the slow corner by only 0.3 ps,
+       on a path from its issue-queue head input to its pop output through 21 cells, three of them
+       hold buffers, so it has no margin left within its port budgets. ``lbg_beam_store`` and
+       ``lbg_capture`` are misses (their rows). ``lbg_obs_lowpass``, ``lbg_neq_mac``,
+       ``lbg_quality``, ``lbg_farrow``, ``lbg_cfr_detect``, ``lbg_neq_basis`` (to be laid out with 2
+       of its 8 branches, 25,855 cells) and the observation model's equalizer ``lbg_obs_equalizer``
+       (38,515 cells in ``make synth BUILD=small``) have never been laid out, because a unit of
        12,000 to 28,000 cells takes half an hour to two hours of detailed routing and 6 to 13 GB on
        the shared machine. Neither build has been laid out whole, because both are far past the size
        the flow routes in reasonable time.
@@ -199,9 +199,10 @@ tests as known failures without failing the run.
        ``lbg_adapt_reader`` (+270.7 ps) carries 27 of them with about 860 ps, and that of
        ``lbg_solver_issue`` (+0.3 ps) about 150 ps of them. A layout of the block with its whole
        clock tree would not need them. Most buffer counts in ``doc/synthesis.rst`` are the totals
-       that the repair reported, and the totals of its repair after global routing were short of the
-       instances it named in ``lbg_solver_issue`` (588 reported for 1,318) and ``lbg_beam_store``
-       (34 for 1,788), so the counts of units that needed buffers after global routing may be low.
+       that the repair reported, and these did not match the instances it named in
+       ``lbg_solver_issue`` (588 reported for 1,318 after global routing), ``lbg_obs_error`` (1 for
+       1,947 after the clock tree) and ``lbg_beam_store`` (34 for 1,788 after global routing), so
+       the counts of the units that were not recounted by name may be off.
    * - ``lbg_beam_store`` layout
      - missed target
      - ``make pnr-lbg_beam_store`` (9,955 cells and 3 slot RAM macros after synthesis) has no

@@ -482,6 +482,16 @@ Layouts under the present constraints
      - 0
      - 48 min
      - passed
+   * - ``make pnr-lbg_obs_error``
+     - ``lbg_obs_error``
+     - 21,569
+     - +43.6
+     - +65.9
+     - +898.9
+     - +22.4
+     - 0
+     - 18 min
+     - passed
    * - ``make pnr-lbg_obs_output``
      - ``lbg_obs_output``
      - 15,661
@@ -601,13 +611,13 @@ machine beside test runs, so their flow times were taken under load. Most ran as
 NUM_CORES=2``. ``lbg_align_select`` and ``lbg_align_gain`` ran the same flow calls in two parts, to
 the global route and then on, and so did ``lbg_lut_compiler``, whose second part ran with
 ``NUM_CORES=6``, ``lbg_solver_issue``, with ``NUM_CORES=3`` and then 4, ``lbg_obs_output``, with 2
-in both parts, and ``lbg_adapt_reader``, with 2 and then 7. ``lbg_beam_switcher``,
-``lbg_adapt_regs`` and ``lbg_cfr_cpg`` went on from the global route of a run of ``make
-pnr-<unit>`` that had been stopped in detailed routing. Their flow time adds the steps of the first
-run up to its global route and those of the second, and not the time of the stopped route. The
-largest process of a run peaked at 1.2 GB (``lbg_solver_decode``) to 13.3 GB (``lbg_adapt_reader``,
-in detailed routing). No unit in the table has an unrouted net or a router violation, and no
-endpoint fails at either corner.
+in both parts, ``lbg_obs_error``, with 4 in both, and ``lbg_adapt_reader``, with 2 and then 7.
+``lbg_beam_switcher``, ``lbg_adapt_regs`` and ``lbg_cfr_cpg`` went on from the global route of a
+run of ``make pnr-<unit>`` that had been stopped in detailed routing. Their flow time adds the
+steps of the first run up to its global route and those of the second, and not the time of the
+stopped route. The largest process of a run peaked at 1.2 GB (``lbg_solver_decode``) to 13.3 GB
+(``lbg_adapt_reader``, in detailed routing). No unit in the table has an unrouted net or a router
+violation, and no endpoint fails at either corner.
 
 In the units with a multiplier the worst setup path at the slow corner is a multiplier stage: the
 gain products of ``lbg_gmp_branch`` (``x_s28`` to ``product_s29``, 30 cells deep) and of
@@ -627,15 +637,16 @@ counter of ``lbg_beam_switcher`` (25 cells deep), the window request into a coun
 ``lbg_adapt_ctrl_regs`` (16 cells deep) and into the step register of ``lbg_adapt_regs`` (39 cells
 deep, 30 of them hold buffers, +321.2 ps), the read request into the words-left counter of
 ``lbg_adapt_reader`` (43 cells deep, 27 of them hold buffers with about 860 ps, +270.7 ps), the
-accumulator's ready into the read data of a beat queue of ``lbg_obs_output`` (19 cells deep), and
-the settings port of ``lbg_adapt_ctrl`` into the engine's take gate, an output (23 cells deep). In
-``lbg_chain_credit`` (the chain enable into ``s_axis_tx_tready``, 7 cells deep) and
-``lbg_adapt_store_arb`` (``ctrl_arb_op`` into ``arb_ctrl_taken``, 8 cells deep) it runs from an
-input to an output under both port budgets, and so it does in ``lbg_solver_decode``, which has no
-flop of its own: from its column input to its stream output through 15 cells (+322.2 ps). The least
-setup slack of the table, +0.3 ps, is such a path of ``lbg_solver_issue``: from the head of the
-issue queue, an input, to its pop, an output, through 21 cells, three of them hold buffers on the
-input (about 150 ps).
+error weight into the weight products of ``lbg_obs_error`` (40 cells deep, 11 of them hold buffers
+with about 390 ps, +43.6 ps), the accumulator's ready into the read data of a beat queue of
+``lbg_obs_output`` (19 cells deep), and the settings port of ``lbg_adapt_ctrl`` into the engine's
+take gate, an output (23 cells deep). In ``lbg_chain_credit`` (the chain enable into
+``s_axis_tx_tready``, 7 cells deep) and ``lbg_adapt_store_arb`` (``ctrl_arb_op`` into
+``arb_ctrl_taken``, 8 cells deep) it runs from an input to an output under both port budgets, and
+so it does in ``lbg_solver_decode``, which has no flop of its own: from its column input to its
+stream output through 15 cells (+322.2 ps). The least setup slack of the table, +0.3 ps, is such a
+path of ``lbg_solver_issue``: from the head of the issue queue, an input, to its pop, an output,
+through 21 cells, three of them hold buffers on the input (about 150 ps).
 
 The early edges of the ports set the hold repair of these units. An input that reaches a flop
 through fewer cells than the clock tree's insertion delay needs delay buffers, and the table below
@@ -649,21 +660,22 @@ repair's 15 ps margin is for: the repair after global routing met the margin the
 and extracted design keeps 6.5 ps of it. In ``lbg_adapt_store_arb`` (+9.5 ps) it runs from the
 input ``store_arb_rsp[75]`` through one cell to the output ``arb_compiler_rsp[75]``, in
 ``lbg_chain_credit`` (+10.2 ps) from a FIFO address flop straight into the write address of its
-register-file macro, in ``lbg_adapt_ctrl_regs``, ``lbg_align_mac``, ``lbg_magnitude`` and
-``lbg_recip`` from an input through 8 to 11 cells, most of them the repair's buffers, in
-``lbg_solver_seq`` from an input through an input buffer and five gates, in ``lbg_solver_decode``
-from an input to an output through 4 cells, and in the other units between two flops through at
-most two cells. The reset tree, timed from the port, is part of these checks.
+register-file macro, in ``lbg_adapt_ctrl_regs``, ``lbg_align_mac``, ``lbg_magnitude``,
+``lbg_obs_error`` and ``lbg_recip`` from an input through 8 to 11 cells, most of them the repair's
+buffers, in ``lbg_solver_seq`` from an input through an input buffer and five gates, in
+``lbg_solver_decode`` from an input to an output through 4 cells, and in the other units between
+two flops through at most two cells. The reset tree, timed from the port, is part of these checks.
 
 Most counts in the table are the totals that the repair reported (``Inserted N hold buffers``). For
-``lbg_solver_issue`` they are the instances that the repair named ``hold`` in the routed layout,
-3,360 after the clock tree and 1,318 more after global routing, because its repair after the clock
-tree stopped without a total (RSZ-0064) and the one after global routing reported 588. In the first
-layout of ``lbg_beam_store`` (below) the repair's total after the clock tree matches the named
-instances, and the one after global routing reports 34 for 1,788. A reported total after global
-routing may therefore be short, so the rows of units whose repair added buffers after global
-routing may be low. In ``lbg_obs_output`` and ``lbg_adapt_reader``, whose repair after global
-routing found nothing to repair, the two counts agree.
+``lbg_solver_issue`` and ``lbg_obs_error`` they are the instances that the repair named ``hold`` in
+the layout, because the reports do not match them. In ``lbg_solver_issue`` the repair after the
+clock tree stopped without a total (RSZ-0064) and the layout holds 3,360 such instances after it,
+and the repair after global routing reported 588 for 1,318 more. In ``lbg_obs_error`` the repair
+after the clock tree also stopped with RSZ-0064 and reported 1 for 1,947, and the one after global
+routing reported 6 while the named count stayed the same. In the first layout of ``lbg_beam_store``
+(below) the total after the clock tree matches the named instances and the one after global routing
+reports 34 for 1,788. In ``lbg_obs_output`` and ``lbg_adapt_reader`` the reports and the names
+agree. The other rows, taken from the reports, may therefore be off.
 
 .. list-table:: Hold buffers of the layouts under the present constraints
    :header-rows: 1
@@ -707,6 +719,9 @@ routing found nothing to repair, the two counts agree.
    * - ``lbg_align_select``
      - 11,469
      - 1,342
+   * - ``lbg_obs_error``
+     - 19,982
+     - 1,947
    * - ``lbg_obs_output``
      - 14,837
      - 1,371
@@ -810,10 +825,8 @@ The following units of ``PNR_UNITS`` have no layout at all.
 - ``lbg_neq_basis`` has no layout. Whole (63,220 cells) it would need about 19 GB, more than
   the shared machine leaves free, so it is set up to be laid out with ``Branches = 2``
   (``PNR_PARAMS_lbg_neq_basis``), at which it synthesizes to 25,855 cells.
-- ``lbg_obs_equalizer`` and ``lbg_obs_error``, which hold the equalizer and the error stage of
-  ``lbg_obs_model``, are in ``PNR_UNITS`` but have not been laid out yet. A run of
-  ``lbg_obs_error`` was stopped in its first router pass to leave memory to the other layouts.
-  Their figures before placement are in the table below.
+- ``lbg_obs_equalizer``, which holds the equalizer of ``lbg_obs_model``, is in ``PNR_UNITS`` but
+  has not been laid out yet. Its figures before placement are in the table below.
 
 .. list-table:: Adaptation units alone, slow corner setup and fast corner hold, before placement
    :header-rows: 1
