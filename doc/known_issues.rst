@@ -160,10 +160,10 @@ tests as known failures without failing the run.
        ``lbg_solver_issue``, ``lbg_adapt_ctrl``, ``lbg_adapt_ctrl_regs``, ``lbg_adapt_regs`` and
        ``lbg_adapt_store_arb``. ``lbg_solver_issue`` passes setup at the slow corner by only 0.3 ps,
        on a path from its issue-queue head input to its pop output through 21 cells, three of them
-       hold buffers, so it has no margin left within its port budgets. ``lbg_beam_store`` and
-       ``lbg_capture`` are misses (their rows). ``lbg_obs_lowpass``, ``lbg_neq_mac``,
-       ``lbg_quality``, ``lbg_farrow``, ``lbg_cfr_detect``, ``lbg_neq_basis`` (to be laid out with 2
-       of its 8 branches, 25,855 cells) and the observation model's equalizer ``lbg_obs_equalizer``
+       hold buffers, so it has no margin left within its port budgets. ``lbg_beam_store``,
+       ``lbg_capture`` and ``lbg_cfr_detect`` are misses (their rows). ``lbg_obs_lowpass``,
+       ``lbg_neq_mac``, ``lbg_quality``, ``lbg_farrow``, ``lbg_neq_basis`` (to be laid out with 2 of
+       its 8 branches, 25,855 cells) and the observation model's equalizer ``lbg_obs_equalizer``
        (38,515 cells in ``make synth BUILD=small``) have never been laid out, because a unit of
        12,000 to 28,000 cells takes half an hour to two hours of detailed routing and 6 to 13 GB on
        the shared machine. Neither build has been laid out whole, because both are far past the size
@@ -184,6 +184,16 @@ tests as known failures without failing the run.
        after 30 minutes, to leave the machine to the other layouts. After these two attempts
        the unit stands as a miss with the -780.1 ps figure, and the capture slot, whose window
        progress stops in the deciding clock, has no layout either.
+   * - ``lbg_cfr_detect`` setup at the slow corner
+     - missed target
+     - ``make pnr-lbg_cfr_detect`` (31,060 cells after synthesis, 31,842 routed) routes every net
+       with no violation and meets hold at both corners and setup at the fast one (+861.8 ps), but
+       misses setup at the slow corner by 73.3 ps at 5 endpoints (-174.2 ps in all): from the window
+       input ``stage_detect_window_q1[32]`` into the pair products ``pair_inner_i_q2`` through 52
+       cells, 34 of them hold buffers with about 1,080 ps. The hold repair, which delays the window
+       input for its short paths under the early input edge at the clock edge, put those buffers
+       where the long path shares them (see the hold-buffer row). This was the unit's first layout,
+       and a second has not been run.
    * - hold buffers on the inputs of a unit
      - weakness
      - A unit's layout times its inputs against an early edge at the clock edge, while its flops see

@@ -382,6 +382,16 @@ Layouts under the present constraints
      - 0
      - 1 h 26 min
      - passed
+   * - ``make pnr-lbg_cfr_detect``
+     - ``lbg_cfr_detect``
+     - 31,842
+     - -73.3
+     - +67.3
+     - +861.8
+     - +24.3
+     - 0
+     - 30 min
+     - failed
    * - ``make pnr-lbg_cfr_cpg``
      - ``lbg_cfr_cpg``
      - 10,775 and 1 macro
@@ -611,13 +621,14 @@ machine beside test runs, so their flow times were taken under load. Most ran as
 NUM_CORES=2``. ``lbg_align_select`` and ``lbg_align_gain`` ran the same flow calls in two parts, to
 the global route and then on, and so did ``lbg_lut_compiler``, whose second part ran with
 ``NUM_CORES=6``, ``lbg_solver_issue``, with ``NUM_CORES=3`` and then 4, ``lbg_obs_output``, with 2
-in both parts, ``lbg_obs_error``, with 4 in both, and ``lbg_adapt_reader``, with 2 and then 7.
-``lbg_beam_switcher``, ``lbg_adapt_regs`` and ``lbg_cfr_cpg`` went on from the global route of a
-run of ``make pnr-<unit>`` that had been stopped in detailed routing. Their flow time adds the
-steps of the first run up to its global route and those of the second, and not the time of the
-stopped route. The largest process of a run peaked at 1.2 GB (``lbg_solver_decode``) to 13.3 GB
-(``lbg_adapt_reader``, in detailed routing). No unit in the table has an unrouted net or a router
-violation, and no endpoint fails at either corner.
+in both parts, ``lbg_obs_error`` and ``lbg_cfr_detect``, with 4 in both, and ``lbg_adapt_reader``,
+with 2 and then 7. ``lbg_beam_switcher``, ``lbg_adapt_regs`` and ``lbg_cfr_cpg`` went on from the
+global route of a run of ``make pnr-<unit>`` that had been stopped in detailed routing. Their flow
+time adds the steps of the first run up to its global route and those of the second, and not the
+time of the stopped route. The largest process of a run peaked at 1.2 GB (``lbg_solver_decode``) to
+13.3 GB (``lbg_adapt_reader``, in detailed routing). No unit in the table has an unrouted net or a
+router violation, and no endpoint fails at either corner but five setup endpoints of
+``lbg_cfr_detect`` at the slow corner.
 
 In the units with a multiplier the worst setup path at the slow corner is a multiplier stage: the
 gain products of ``lbg_gmp_branch`` (``x_s28`` to ``product_s29``, 30 cells deep) and of
@@ -646,7 +657,12 @@ take gate, an output (23 cells deep). In ``lbg_chain_credit`` (the chain enable 
 so it does in ``lbg_solver_decode``, which has no flop of its own: from its column input to its
 stream output through 15 cells (+322.2 ps). The least setup slack of the table, +0.3 ps, is such a
 path of ``lbg_solver_issue``: from the head of the issue queue, an input, to its pop, an output,
-through 21 cells, three of them hold buffers on the input (about 150 ps).
+through 21 cells, three of them hold buffers on the input (about 150 ps). In ``lbg_cfr_detect`` the
+worst path runs from the window input (``stage_detect_window_q1``) into the pair products
+(``pair_inner_i_q2``) through 52 cells, 34 of them hold buffers with about 1,080 ps, and misses
+setup at the slow corner by 73.3 ps at 5 endpoints: the buffers that the hold repair put on the
+window input for its short paths lie on this long one too. This first layout of the unit stands as
+a miss in ``doc/known_issues.rst``.
 
 The early edges of the ports set the hold repair of these units. An input that reaches a flop
 through fewer cells than the clock tree's insertion delay needs delay buffers, and the table below
@@ -667,15 +683,17 @@ buffers, in ``lbg_solver_seq`` from an input through an input buffer and five ga
 two flops through at most two cells. The reset tree, timed from the port, is part of these checks.
 
 Most counts in the table are the totals that the repair reported (``Inserted N hold buffers``). For
-``lbg_solver_issue`` and ``lbg_obs_error`` they are the instances that the repair named ``hold`` in
-the layout, because the reports do not match them. In ``lbg_solver_issue`` the repair after the
-clock tree stopped without a total (RSZ-0064) and the layout holds 3,360 such instances after it,
-and the repair after global routing reported 588 for 1,318 more. In ``lbg_obs_error`` the repair
-after the clock tree also stopped with RSZ-0064 and reported 1 for 1,947, and the one after global
-routing reported 6 while the named count stayed the same. In the first layout of ``lbg_beam_store``
-(below) the total after the clock tree matches the named instances and the one after global routing
-reports 34 for 1,788. In ``lbg_obs_output`` and ``lbg_adapt_reader`` the reports and the names
-agree. The other rows, taken from the reports, may therefore be off.
+``lbg_solver_issue``, ``lbg_obs_error`` and ``lbg_cfr_detect`` they are the instances that the
+repair named ``hold`` in the layout, because the reports do not match them. In ``lbg_solver_issue``
+the repair after the clock tree stopped without a total (RSZ-0064) and the layout holds 3,360 such
+instances after it, and the repair after global routing reported 588 for 1,318 more. In
+``lbg_obs_error`` the repair after the clock tree also stopped with RSZ-0064 and reported 1 for
+1,947, and the one after global routing reported 6 while the named count stayed the same. In
+``lbg_cfr_detect`` the two repairs, the first again ending with RSZ-0064, reported 1 and 218 for
+2,165 named in the routed layout. In the first layout of ``lbg_beam_store`` (below) the total after
+the clock tree matches the named instances and the one after global routing reports 34 for 1,788.
+In ``lbg_obs_output`` and ``lbg_adapt_reader`` the reports and the names agree. The other rows,
+taken from the reports, may therefore be off.
 
 .. list-table:: Hold buffers of the layouts under the present constraints
    :header-rows: 1
@@ -689,6 +707,9 @@ agree. The other rows, taken from the reports, may therefore be off.
    * - ``lbg_hb_interp``
      - 28,190
      - 598
+   * - ``lbg_cfr_detect``
+     - 31,060
+     - 2,165
    * - ``lbg_cfr_cpg``
      - 8,890
      - 1,934
@@ -815,17 +836,16 @@ The following units of ``PNR_UNITS`` have no layout at all.
   utilization and 7 um macro halos (``PNR_FLOW_lbg_capture``), the hold repair after the clock
   tree ended at -780.1 ps worst, so the unit stands as a miss with that figure in
   ``doc/known_issues.rst``, which describes both attempts.
-- ``lbg_obs_lowpass``, ``lbg_neq_mac``, ``lbg_quality`` (``Taps = 2``), ``lbg_farrow`` and
-  ``lbg_cfr_detect`` have no finished layout. A unit of 12,000 to 28,000 cells takes half an hour
-  to two hours of detailed routing on the shared machine and 6 to 13 GB, and the machine routes
-  two or three of them at a time beside other work. A run of ``lbg_farrow`` stopped in synthesis,
-  because its phase table was above the flow's memory limit of the time, which has since been
-  raised, and a second run was stopped in its first router pass to leave memory to a testbench
-  build.
-- ``lbg_neq_basis`` has no layout. Whole (63,220 cells) it would need about 19 GB, more than
-  the shared machine leaves free, so it is set up to be laid out with ``Branches = 2``
-  (``PNR_PARAMS_lbg_neq_basis``), at which it synthesizes to 25,855 cells.
-- ``lbg_obs_equalizer``, which holds the equalizer of ``lbg_obs_model``, is in ``PNR_UNITS`` but
+- ``lbg_obs_lowpass``, ``lbg_neq_mac``, ``lbg_quality`` (``Taps = 2``) and ``lbg_farrow`` have no
+  finished layout. A unit of 12,000 to 28,000 cells takes half an hour to two hours of detailed
+  routing on the shared machine and 6 to 13 GB, and the machine routes two or three of them at a
+  time beside other work. A run of ``lbg_farrow`` stopped in synthesis, because its phase table
+  was above the flow's memory limit of the time, which has since been raised, and a second run
+  was stopped in its first router pass to leave memory to a testbench build. - ``lbg_neq_basis``
+  has no layout. Whole (63,220 cells) it would need about 19 GB, more than the shared machine
+  leaves free, so it is set up to be laid out with ``Branches = 2``
+  (``PNR_PARAMS_lbg_neq_basis``), at which it synthesizes to 25,855 cells. -
+  ``lbg_obs_equalizer``, which holds the equalizer of ``lbg_obs_model``, is in ``PNR_UNITS`` but
   has not been laid out yet. Its figures before placement are in the table below.
 
 .. list-table:: Adaptation units alone, slow corner setup and fast corner hold, before placement

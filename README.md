@@ -111,7 +111,7 @@ list.
 | the same, reference model with the engine's formats bit for bit on the testbench plant, N = 8,064, four captures an iteration, trials judged per port over four captures, every set measured on the same eight streams of 76,800 samples, beam 0 (untapered) and beam 1 (tapered) | -35 dB, -40 dBc | -42.3 dB, -41.2 dBc; -48.0 dB, -44.6 dBc | -42.2 dB, -40.1 dBc; -47.8 dB, -43.2 dBc | `make closed-loop-model`, on commit 05af6d4 (error low-pass on the raw error) |
 | worst setup slack at 491.52 MHz, slow corner, before placement, under the earlier constraints (one port delay for both edges, no clock uncertainty) | 0 or more | +253.3 ps (4.45 M cells; 32 hold endpoints at flop-to-macro pins fail by up to 1.7 ps at the fast corner before the clock tree) | +259.3 ps (2.06 M cells, hold met) | `make synth` on commit e694e5b, before the present error low-pass and adaptation control; `make synth BUILD=small` on commit 71edc5a, before the last two changes to the adaptation control |
 | planted one-line RTL faults caught | 30, at most 2 waived | 28 of the 30 drawn rows killed, 2 waived; the 2 rows restored from the first table proved equivalent in both builds by a Yosys miter from a common all-zero state, not by eqy or mcy | the same run | `make mutants` |
-| routed units of the small build under the present constraints (port delays with early and late edges, clock uncertainty, driving cell, load), worst setup and hold slack over both corners, route violations | 0 or more, none | not run | 24 units routed and passing, none with a route violation: worst +0.3 ps setup (`lbg_solver_issue`, an input-to-output path) and +6.5 ps hold (`lbg_solver_issue`); `lbg_beam_store` misses after two attempts (941 route violations left when its detailed route was stopped, a listed miss); `lbg_capture` misses hold by 780.1 ps after its clock tree in its second layout (a listed miss); 7 units never laid out | `make pnr-<unit>` for `lbg_regs`, `lbg_hb_interp`, `lbg_cfr_cpg`, `lbg_lut_compiler`, `lbg_magnitude`, `lbg_recip`, `lbg_gmp_branch`, `lbg_beam_switcher`, `lbg_chain_credit`, `lbg_adapt_reader`, `lbg_align_mac`, `lbg_align_gain`, `lbg_align_select`, `lbg_obs_error`, `lbg_obs_output`, `lbg_fp32_fma`, `lbg_solver_conv`, `lbg_solver_decode`, `lbg_solver_seq`, `lbg_solver_issue`, `lbg_adapt_ctrl`, `lbg_adapt_ctrl_regs`, `lbg_adapt_regs`, `lbg_adapt_store_arb` and `lbg_beam_store`; `make pnr-table` |
+| routed units of the small build under the present constraints (port delays with early and late edges, clock uncertainty, driving cell, load), worst setup and hold slack over both corners, route violations | 0 or more, none | not run | 24 units routed and passing, none with a route violation: worst +0.3 ps setup (`lbg_solver_issue`, an input-to-output path) and +6.5 ps hold (`lbg_solver_issue`); `lbg_beam_store` misses after two attempts (941 route violations left when its detailed route was stopped, a listed miss); `lbg_capture` misses hold by 780.1 ps after its clock tree in its second layout (a listed miss); `lbg_cfr_detect` misses setup by 73.3 ps at the slow corner in its first layout, on an input path through 34 hold buffers (a listed miss); 6 units never laid out | `make pnr-<unit>` for `lbg_regs`, `lbg_hb_interp`, `lbg_cfr_detect`, `lbg_cfr_cpg`, `lbg_lut_compiler`, `lbg_magnitude`, `lbg_recip`, `lbg_gmp_branch`, `lbg_beam_switcher`, `lbg_chain_credit`, `lbg_adapt_reader`, `lbg_align_mac`, `lbg_align_gain`, `lbg_align_select`, `lbg_obs_error`, `lbg_obs_output`, `lbg_fp32_fma`, `lbg_solver_conv`, `lbg_solver_decode`, `lbg_solver_seq`, `lbg_solver_issue`, `lbg_adapt_ctrl`, `lbg_adapt_ctrl_regs`, `lbg_adapt_regs`, `lbg_adapt_store_arb` and `lbg_beam_store`; `make pnr-table` |
 | synthesized netlist from X in Icarus, every tvalid, tready, pready, pslverr and irq known after reset | every control output known | not applicable | passes on the small build's `lbg_top` (2,060,666 cells, 68 clocks from reset, 3 minutes) on commit 71edc5a, before the last two changes to the adaptation control, and on the netlists of `lbg_regs` (3,918 cells, 200 random APB transfers) and `lbg_chain` (403,823 cells) | `make netlist-x`, `make netlist-x NETLIST_TOP=lbg_regs`, `make netlist-x NETLIST_TOP=lbg_chain` |
 | synthesized netlist, one top-level case with beam switches (`tx_off_edges`) | passes | not applicable | passes on the small build's `lbg_top`: 13,892 clocks, all 4,000 DAC beats and the chain counters equal to the model's (1 h 25 min in Icarus, 5.4 GB), on the netlist of commit e694e5b, before the present error low-pass and adaptation control; not run on the netlist of 71edc5a | `make netlist-test` |
 
@@ -141,9 +141,10 @@ the late budget, 24 units have been routed and pass at both corners: `lbg_regs`,
 two attempts: the hold buffers on its store request inputs crowd a stretch of the die edge, where
 the detailed route did not converge (941 violations when it was stopped), and at a lower utilization
 the flow could not place them all. Its one routed layout is under earlier constraints that checked
-no hold path from or to a port. `lbg_capture` has no finished layout after two attempts, and the
-other units have never been laid out (`doc/known_issues.rst`). `doc/synthesis.rst` gives the flow,
-the constraints and every figure.
+no hold path from or to a port. `lbg_capture` has no finished layout after two attempts,
+`lbg_cfr_detect` misses setup at the slow corner by 73.3 ps in its first layout, and the other units
+have never been laid out (`doc/known_issues.rst`). `doc/synthesis.rst` gives the flow, the
+constraints and every figure.
 
 ## Running
 
