@@ -209,25 +209,30 @@ tests as known failures without failing the run.
        ``lbg_adapt_reader`` (+270.7 ps) carries 27 of them with about 860 ps, and that of
        ``lbg_solver_issue`` (+0.3 ps) about 150 ps of them. A layout of the block with its whole
        clock tree would not need them. Most buffer counts in ``doc/synthesis.rst`` are the totals
-       that the repair reported, and these did not match the instances it named in
-       ``lbg_solver_issue`` (588 reported for 1,318 after global routing), ``lbg_obs_error`` (1 for
-       1,947 after the clock tree) and ``lbg_beam_store`` (34 for 1,788 after global routing), so
-       the counts of the units that were not recounted by name may be off.
+       that the repair reported, which did not match the buffers in the layout where both were
+       counted (``doc/synthesis.rst`` gives the figures), so the counts of the units not recounted
+       by name may be off.
    * - ``lbg_beam_store`` layout
      - missed target
      - ``make pnr-lbg_beam_store`` (9,955 cells and 3 slot RAM macros after synthesis) has no
-       finished layout under the present constraints after two attempts. In the first, at the flow's
-       30 % utilization, the hold repair left 11,681 buffers after global routing, 4,891 of them in
-       an area of 40 by 20 um at the lower die edge beside the macros, where 157 pins of
-       ``adapt_store_req`` lie, and the detailed route did not converge in that area: 941 violations
-       after 14 router passes (1 h 35 min), when it was stopped. In the second, at 20 % utilization,
-       the hold repair after global routing could not place 12 of its buffers at the slot RAM's pins
-       and the flow stopped in detailed placement. The store therefore stands as a miss with the
-       first attempt's 941 violations. Its one routed layout, under the earlier constraints (commit
-       bf012d3, 12,668 cells), checked no hold path from or to a port and missed hold at the fast
-       corner by 4.7 ps at one flop-to-macro endpoint (``adapt_req_q[123]`` into a slot RAM's write
-       data). Wider macro halos or a layout inside its parent with the real input timing are the
-       next steps, not tried.
+       finished layout under the present constraints after two attempts, each run as the flow calls
+       of ``make pnr-lbg_beam_store`` in two parts on the present RTL. In the first, at the flow's
+       30 % utilization, the layout after global routing holds 11,681 instances that the hold repair
+       named ``hold`` (9,893 after the clock tree, as the repair reported, and 1,788 after global
+       routing, for which it reported 34), 4,891 of them in an area of 40 by 20 um at the lower die
+       edge, right of the macros, where 157 pins of ``adapt_store_req`` lie: about 31 buffers on
+       each of those inputs. The detailed route did not converge there: it left 941 violations after
+       14 router passes (1 h 35 min, up to 13.0 GB with ``NUM_CORES=5``), mostly end-of-line
+       keep-out and shorts on M2 to M5, when it was stopped (the router's report after its sixth
+       pass places all of its 1,718 violations in that area). The second, at 20 % utilization
+       (``CORE_UTILIZATION=20``), placed and buffered (9,010 hold buffers after the clock tree), but
+       the hold repair after global routing could not place 12 of its buffers at the slot RAM's
+       pins, and the flow stopped in detailed placement (DPL-0036). The store therefore stands as a
+       miss with the first attempt's 941 violations. Its one routed layout, under the earlier
+       constraints (commit bf012d3, 12,668 cells, ``doc/synthesis.rst``), checked no hold path from
+       or to a port and missed hold at the fast corner by 4.7 ps at one flop-to-macro endpoint
+       (``adapt_req_q[123]`` into a slot RAM's write data). Wider macro halos or a layout inside its
+       parent with the real input timing are the next steps, not tried.
    * - netlist runs
      - partly run
      - ``make netlist-x`` passes on the netlist of ``make synth BUILD=small`` (2,060,714

@@ -306,7 +306,7 @@ unit, the 16-tap Farrow filters and the error low-pass included. In the large bu
 worst setup paths are the first adder stage of the quality monitor's filter tree (``pre_q_q2``,
 ``pre_i_q2`` and ``taps_q2`` to ``sum_q_q`` and ``sum_i_q``, 36 to 37 cells deep, +253.3 ps). At
 the fast corner 32 hold endpoints of the large build fail by up to 1.7 ps (-51.8 ps in all): the
-write- data pins of the reference-figure RAM of the adaptation control (``u_refs``, a
+write-data pins of the reference-figure RAM of the adaptation control (``u_refs``, a
 ``fakeram7_256x32``, which the small build keeps in flops), each driven straight from a flop
 (``write_figures_q``) with the ideal clock of synthesis. A flop that drives a macro pin directly
 leaves nothing in the RTL to change. The layout flow repairs hold once the clock tree is built, but
@@ -690,10 +690,10 @@ instances after it, and the repair after global routing reported 588 for 1,318 m
 ``lbg_obs_error`` the repair after the clock tree also stopped with RSZ-0064 and reported 1 for
 1,947, and the one after global routing reported 6 while the named count stayed the same. In
 ``lbg_cfr_detect`` the two repairs, the first again ending with RSZ-0064, reported 1 and 218 for
-2,165 named in the routed layout. In the first layout of ``lbg_beam_store`` (below) the total after
-the clock tree matches the named instances and the one after global routing reports 34 for 1,788.
-In ``lbg_obs_output`` and ``lbg_adapt_reader`` the reports and the names agree. The other rows,
-taken from the reports, may therefore be off.
+2,165 named in the routed layout. In the first attempt at ``lbg_beam_store``
+(``doc/known_issues.rst``) the total after the clock tree matches the named instances and the one
+after global routing reports 34 for 1,788. In ``lbg_obs_output`` and ``lbg_adapt_reader`` the
+reports and the names agree. The other rows, taken from the reports, may therefore be off.
 
 .. list-table:: Hold buffers of the layouts under the present constraints
    :header-rows: 1
@@ -780,21 +780,11 @@ taken from the reports, may therefore be off.
 ``lbg_beam_store`` under the present and the earlier constraints
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``lbg_beam_store`` has no finished layout under the present constraints after two attempts. In the
-first, at the flow's 30 % utilization, the layout after global routing holds 11,681 instances that
-the hold repair named ``hold``, more than the 9,955 cells after synthesis (9,893 after the clock
-tree, as the repair reported, and 1,788 after global routing, for which it reported 34), and 4,891
-of them sit in an area of 40 by 20 um at the lower die edge, right of the three slot RAM macros,
-where 157 pins of the adaptation's store request port (``adapt_store_req``) lie: about 31 buffers
-on each of those inputs. Its detailed route did not converge there: it left 941 violations after 14
-router passes (1 h 35 min, up to 13.0 GB with ``NUM_CORES=5``), mostly end-of-line keep-out and
-shorts on M2 to M5, and it was stopped (the router's report after its sixth pass places all of its
-1,718 violations in that area). The second, at 20 % utilization (``CORE_UTILIZATION=20``), placed
-and buffered (9,010 hold buffers reported after the clock tree), but the hold repair after global
-routing could not place 12 of its buffers at the slot RAM's pins, and the flow stopped in detailed
-placement (DPL-0036). Both ran the flow calls of ``make pnr-lbg_beam_store`` in two parts on the
-present RTL, the second with the one setting added, and the store stands as a miss with these
-figures in ``doc/known_issues.rst``.
+``lbg_beam_store`` has no finished layout under the present constraints after two attempts, at the
+flow's 30 % utilization and at 20 %. The hold buffers on its store request inputs crowd the die
+edge beside its three slot RAM macros: the first attempt's detailed route left 941 violations there
+when it was stopped, and the second stopped in detailed placement. The store stands as a miss in
+``doc/known_issues.rst``, which describes both attempts.
 
 Its only routed layout is one under the earlier constraints, which put one delay of 407 ps on both
 edges of every port and had no clock uncertainty, driving cell or output load, so that a hold check
@@ -841,11 +831,11 @@ The following units of ``PNR_UNITS`` have no layout at all.
   routing on the shared machine and 6 to 13 GB, and the machine routes two or three of them at a
   time beside other work. A run of ``lbg_farrow`` stopped in synthesis, because its phase table
   was above the flow's memory limit of the time, which has since been raised, and a second run
-  was stopped in its first router pass to leave memory to a testbench build. - ``lbg_neq_basis``
-  has no layout. Whole (63,220 cells) it would need about 19 GB, more than the shared machine
-  leaves free, so it is set up to be laid out with ``Branches = 2``
-  (``PNR_PARAMS_lbg_neq_basis``), at which it synthesizes to 25,855 cells. -
-  ``lbg_obs_equalizer``, which holds the equalizer of ``lbg_obs_model``, is in ``PNR_UNITS`` but
+  was stopped in its first router pass to leave memory to a testbench build.
+- ``lbg_neq_basis`` has no layout. Whole (63,220 cells) it would need about 19 GB, more than the
+  shared machine leaves free, so it is set up to be laid out with ``Branches = 2``
+  (``PNR_PARAMS_lbg_neq_basis``), at which it synthesizes to 25,855 cells.
+- ``lbg_obs_equalizer``, which holds the equalizer of ``lbg_obs_model``, is in ``PNR_UNITS`` but
   has not been laid out yet. Its figures before placement are in the table below.
 
 .. list-table:: Adaptation units alone, slow corner setup and fast corner hold, before placement
