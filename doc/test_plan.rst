@@ -463,6 +463,14 @@ Adaptation loop
        7, a sample count outside 1,024 to 8,064 with bit 13 part of it, bit 15 of the margin
        and tolerance), keeping the value; ``SOLVE_STEP`` has no reserved bit
      -
+   * - ``regs_adapt_readonly``
+     - a write to each read-only register of the engine and control is refused with an error
+       and leaves the register at its reset value: ``ADAPT_STATUS``, ``ACCUM_STATUS``, the
+       results of both slots, ``LOOP_STATUS`` (all ones, zero, bit 12 alone, bits 19:16),
+       ``SOLVE_STATUS`` and the 14 counters, and the trial sums, ``BEAM_STATE`` and
+       ``BEAM_REF`` of the first and last chain and beam of the build; ``LOOP_CTRL``,
+       ``LOOP_BEAM_ENABLE`` and ``LOOP_COUNT_CLEAR`` beside them still take a write
+     -
    * - ``regs_enable_unaligned``
      - ``CHAIN_ENABLE`` written at ``0x00011`` enables every chain, which carries its
        transmit feed to the DAC under backpressure, and a write of zero at ``0x00013`` disables
