@@ -404,6 +404,18 @@ tests as known failures without failing the run.
        counters. They would need 2^32 capture events or 65,535 loop events, far more than a test
        can run, and the capture engine's unit testbench and the top-level testbench have no way
        to preset a counter.
+   * - refused writes to read-only registers
+     - weakness
+     - The top-level cases write a sample of the read-only registers and expect an error, not
+       every one. None writes ``CAP_SLOT_STATUS``, ``CAP_SLOT_RECORD``, ``CAP_SLOT_TRIGGER_LO``,
+       ``CAP_SLOT_TRIGGER_HI``, ``CAP_DECLINE_COUNT``, the ``CAP_REJECT_COUNT`` words other
+       than the DAC miss, the status and counters of chains 1 to 3, or the ``MAP``,
+       ``SLOT_STATE`` and ``TRIAL`` words above index 0. The capture engine, the register bank
+       and the adaptation engine refuse a write by default and list the writable registers.
+       The beam store refuses a write to each of its three read-only groups in one line for
+       every word of the group, and ``regs_beam_window`` writes word 0 of each. The adaptation
+       control refuses each of its read-only groups on a line of its own, and
+       ``regs_adapt_readonly`` writes every one of them.
    * - REMAP rule of the reference model
      - weakness
      - ``Control.remap`` of ``dv/model/lbg_model/adapt_ctrl.py`` judges a REMAP against the beam
