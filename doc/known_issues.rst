@@ -138,10 +138,10 @@ tests as known failures without failing the run.
        elaboration and on some ``return`` lines, so its line figures are pessimistic.
    * - CI run time on two cores
      - over its aim
-     - The requirements aim CI at half an hour. A clean ``.ci/run`` of commit 83f78c7 (302 tests) on
-       two cores (``taskset -c 6,7``, a clean clone, an empty HOME, layouts on the other six cores
-       of the shared machine) passed in 2,771 s (46 minutes), of which ``make lint`` and ``make
-       test`` took about 33 minutes (read from the times of its build folders). The commits after it
+     - The requirements aim CI at half an hour. A clean ``.ci/run`` of commit a2dd602 (304 tests) on
+       two cores (``taskset -c 6,7``, a clean clone, an empty HOME, the other six cores of the
+       machine nearly idle) passed in 2,232 s (37 minutes), of which ``make lint`` and ``make
+       test`` took about 26 minutes (read from the time of its test summary). The commits after it
        change only documents. That is within CI's limit of 120 minutes and under the 100 that we
        keep as a bound, but over the aim. To keep it there, the large build's closed-loop smoke run
        and its 28 longest loop cases, each with a twin of the same case in the small build, run in

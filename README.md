@@ -155,9 +155,9 @@ make sim SIM_BUILD=small   # top-level testbench, then build/sim_small/Vlbg_tb +
 python3 dv/run_tests.py -k 'top_small_*'   # a subset of the tests
 ```
 
-A clean `.ci/run` of commit 83f78c7 (302 tests) passed in 46 minutes on two cores (`taskset -c 6,7`,
-a clean clone, an empty HOME, layouts on the other six cores of the shared machine), of which `make
-lint` and `make test` took about 33 minutes. That is within CI's limit of 120 minutes and under the
+A clean `.ci/run` of commit a2dd602 (304 tests) passed in 37 minutes on two cores (`taskset -c 6,7`,
+a clean clone, an empty HOME, the other six cores of the machine nearly idle), of which `make lint`
+and `make test` took about 26 minutes. That is within CI's limit of 120 minutes and under the
 100 that we keep as a bound. The large build's 28 longest loop cases and its closed-loop smoke run,
 each with a twin in the small build, run in `make test-long`, outside CI (`doc/test_plan.rst` names
 them).
