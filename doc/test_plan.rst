@@ -464,12 +464,13 @@ Adaptation loop
        and tolerance), keeping the value; ``SOLVE_STEP`` has no reserved bit
      -
    * - ``regs_adapt_readonly``
-     - a write to each read-only register of the engine and control is refused with an error
-       and leaves the register at its reset value: ``ADAPT_STATUS``, ``ACCUM_STATUS``, the
-       results of both slots, ``LOOP_STATUS`` (all ones, zero, bit 12 alone, bits 19:16),
-       ``SOLVE_STATUS`` and the 14 counters, and the trial sums, ``BEAM_STATE`` and
-       ``BEAM_REF`` of the first and last chain and beam of the build; ``LOOP_CTRL``,
-       ``LOOP_BEAM_ENABLE`` and ``LOOP_COUNT_CLEAR`` beside them still take a write
+     - a write to each read-only register of the engine and control is refused with an error,
+       and the registers read back after the writes hold their reset values: ``ADAPT_STATUS``,
+       ``ACCUM_STATUS``, the results of both slots, ``LOOP_STATUS`` (all ones, zero, bit 12
+       alone, bits 19:16), ``SOLVE_STATUS`` and the 14 counters, and the trial sums,
+       ``BEAM_STATE`` and ``BEAM_REF`` of the first and last chain and beam of the build;
+       ``LOOP_CTRL``, ``LOOP_BEAM_ENABLE`` and ``LOOP_COUNT_CLEAR`` beside them still take a
+       write
      -
    * - ``regs_enable_unaligned``
      - ``CHAIN_ENABLE`` written at ``0x00011`` enables every chain, which carries its
