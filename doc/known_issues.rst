@@ -142,7 +142,7 @@ tests as known failures without failing the run.
        two cores (``taskset -c 6,7``, a clean clone, an empty HOME, the other six cores of the
        machine nearly idle) passed in 2,232 s (37 minutes), of which ``make lint`` and ``make
        test`` took about 26 minutes (read from the time of its test summary). The commits after it
-       change only documents. That is within CI's limit of 120 minutes and under the 100 that we
+       change only documents and one comment line of a register script. That is within CI's limit of 120 minutes and under the 100 that we
        keep as a bound, but over the aim. To keep it there, the large build's closed-loop smoke run
        and its 28 longest loop cases, each with a twin of the same case in the small build, run in
        ``make test-long`` outside CI, and the test plan names them.
